@@ -1,0 +1,128 @@
+/* Pyroxenite-ICT register map */
+
+#ifndef PXT_REGS_H
+#define PXT_REGS_H
+
+/* Identification and control */
+#define PXT_ID                  0x0000u
+#define PXT_ID_VALUE            0x50585431u
+#define PXT_VERSION             0x0004u
+#define PXT_VERSION_VALUE       0x00010000u
+#define PXT_CTRL                0x0008u
+#define PXT_CTRL_ENABLE         (1u << 0)
+#define PXT_CTRL_COMMIT         (1u << 1)
+#define PXT_STATUS              0x000Cu
+#define PXT_STATUS_COMMIT_PENDING (1u << 0)
+#define PXT_STATUS_FRAME_ACTIVE (1u << 1)
+#define PXT_STATUS_TMPL_SET     (1u << 2)
+#define PXT_IRQ_STATUS          0x0010u
+#define PXT_IRQ_ENABLE          0x0014u
+
+/* Interrupt bits, for IRQ_STATUS and IRQ_ENABLE */
+#define PXT_IRQ_FRAME_DONE      (1u << 0)
+#define PXT_IRQ_MALFORMED       (1u << 1)
+#define PXT_IRQ_OVERFLOW        (1u << 2)
+#define PXT_IRQ_WRITE_ERROR     (1u << 3)
+#define PXT_IRQ_ION_LOST        (1u << 4)
+#define PXT_IRQ_REORDER         (1u << 5)
+#define PXT_IRQ_ORDER_ACQUIRED  (1u << 6)
+#define PXT_IRQ_CAL_ERROR       (1u << 7)
+#define PXT_IRQ_CAND_OVERFLOW   (1u << 8)
+#define PXT_IRQ_TMPL_REFUSED    (1u << 9)
+#define PXT_IRQ_EVENT_DROPPED   (1u << 10)
+#define PXT_IRQ_ALL             0x000007FFu
+
+/* Shadow set, copied to the active set at the frame boundary after a commit */
+#define PXT_SH_MODE             0x0040u
+#define PXT_SH_TMPL             0x0044u
+#define PXT_SH_PSF              0x0048u
+#define PXT_SH_WIN_ORIGIN       0x004Cu
+#define PXT_SH_WIN_SIZE         0x0050u
+
+/* Active set, read only, same layouts as the shadow set */
+#define PXT_ACT_MODE            0x0060u
+#define PXT_ACT_TMPL            0x0064u
+#define PXT_ACT_PSF             0x0068u
+#define PXT_ACT_WIN_ORIGIN      0x006Cu
+#define PXT_ACT_WIN_SIZE        0x0070u
+
+/* MODE fields */
+#define PXT_MODE_2D             (1u << 0)
+#define PXT_MODE_ION_COUNT_SHIFT 8
+#define PXT_MODE_ION_COUNT_MASK (0x7Fu << 8)
+#define PXT_MODE_SPECIES_SHIFT  16
+#define PXT_MODE_SPECIES_MASK   (0x7u << 16)
+#define PXT_MODE_FIT_ITERS_SHIFT 24
+#define PXT_MODE_FIT_ITERS_MASK (0x7u << 24)
+
+/* TMPL fields: template size of species n in bits 4n+3..4n */
+#define PXT_TMPL_SIZE_SHIFT(n)  (4u * (n))
+
+/* PSF fields: Q4.4 width of species n in bits 8n+7..8n */
+#define PXT_PSF_WIDTH_SHIFT(n)  (8u * (n))
+
+/* WIN_ORIGIN and WIN_SIZE fields */
+#define PXT_WIN_X0_SHIFT        0
+#define PXT_WIN_Y0_SHIFT        16
+#define PXT_WIN_WIDTH_SHIFT     0
+#define PXT_WIN_WIDTH_MASK      0x000003FFu
+#define PXT_WIN_HEIGHT_SHIFT    16
+#define PXT_WIN_HEIGHT_MASK     0x00FF0000u
+
+/* Live parameters, sampled by each unit when it starts a frame */
+#define PXT_CAL_CTRL            0x0080u
+#define PXT_CAL_CTRL_MAP_ENABLE (1u << 0)
+#define PXT_CAL_OFFSET          0x0084u
+#define PXT_CAL_GAIN            0x0088u
+#define PXT_DET_BOX             0x008Cu
+#define PXT_DET_TAPS            0x0090u
+#define PXT_DET_THRESHOLD       0x0094u
+#define PXT_MATCH_THRESHOLD     0x0098u
+#define PXT_TRACK_GAIN          0x009Cu
+#define PXT_TRACK_GAIN_ALPHA_SHIFT 0
+#define PXT_TRACK_GAIN_BETA_SHIFT 8
+#define PXT_TRACK_COAST         0x00A0u
+#define PXT_ASSIGN_SKIP         0x00A4u
+#define PXT_ASSIGN_SKIP_SITE_SHIFT 0
+#define PXT_ASSIGN_SKIP_ION_SHIFT 16
+#define PXT_ACQUIRE             0x00A8u
+#define PXT_REORDER             0x00ACu
+#define PXT_FIT_CONVERGE        0x00B0u
+
+/* Host ring */
+#define PXT_RING_BASE           0x00C0u
+#define PXT_RING_SLOTS          0x00C4u
+#define PXT_RING_HEAD           0x00C8u
+#define PXT_RING_TAIL           0x00CCu
+#define PXT_RING_SLOT_BYTES     2048u
+
+/* Counters, read only, cleared by reset, wrap at 2^32 */
+#define PXT_CNT_FRAMES_SEEN     0x0100u
+#define PXT_CNT_FRAMES_ACCEPTED 0x0104u
+#define PXT_CNT_ABORT_SHORT_LINE 0x0108u
+#define PXT_CNT_ABORT_LONG_LINE 0x010Cu
+#define PXT_CNT_ABORT_MISSING_START 0x0110u
+#define PXT_CNT_ABORT_SOF_MID_LINE 0x0114u
+#define PXT_CNT_ABORT_LINE_COUNT 0x0118u
+#define PXT_CNT_FLAGGED_PIXELS  0x011Cu
+#define PXT_CNT_CAL_ERRORS      0x0120u
+#define PXT_CNT_CAND_OVERFLOW   0x0124u
+#define PXT_CNT_ION_OVERFLOW    0x0128u
+#define PXT_CNT_RECORDS         0x012Cu
+#define PXT_CNT_RECORD_OVERFLOW 0x0130u
+#define PXT_CNT_WRITE_ERRORS    0x0134u
+#define PXT_CNT_EVENTS_DROPPED  0x0138u
+#define PXT_CNT_IONS_LOST       0x013Cu
+#define PXT_CNT_REORDERS        0x0140u
+#define PXT_CNT_TMPL_REFUSED    0x0144u
+
+/* Gate table, one word per site or track */
+#define PXT_GATE_BASE           0x0400u
+#define PXT_GATE(n)             (PXT_GATE_BASE + 4u * (n))
+#define PXT_GATE_COUNT          64u
+
+/* Template tables, reserved until the template matcher is built */
+#define PXT_TMPL_BASE           0x1000u
+#define PXT_TMPL_END            0x1FFFu
+
+#endif

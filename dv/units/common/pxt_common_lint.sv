@@ -1,6 +1,6 @@
 // Lint and elaboration wrapper for the common library: one instance of
 // each storage mapping (flops, each macro family, tiling in width and
-// depth), so that lint and gatesyn see every generate branch that the
+// depth), so that lint and synthesis lint see every generate branch that the
 // units may reach. Not part of the product.
 
 module pxt_common_lint (

@@ -1,0 +1,95 @@
+# Pyroxenite-ICT build and test
+
+include tools/tools.mk
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+
+# Parallel jobs for `make` (each test is one job)
+JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+
+# Lint and elab builds: name|file list|top. The first is the shipped build.
+LINT_BUILDS := pxt_top|rtl/pxt.f|pxt_top common|dv/units/common/common_lint.f|pxt_common_lint
+build_name  = $(word 1,$(subst |, ,$(1)))
+build_flist = $(word 2,$(subst |, ,$(1)))
+build_top   = $(word 3,$(subst |, ,$(1)))
+build_of    = $(filter $(1)|%,$(LINT_BUILDS))
+
+
+# Models of the ASAP7 macros (simulation only). Lint reads them as library
+# files; synthesis lint as trusted black boxes, so macros are checked at their pins.
+MACROS_F    := dv/macros/macros.f
+MACRO_FILES := $(shell $(PYTHON) dv/scripts/filelist.py files $(MACROS_F))
+MACRO_NAMES := $(basename $(notdir $(MACRO_FILES)))
+
+# $(call FILELIST_CHECK,list): every file named exists, else fail clearly
+FILELIST_CHECK = $(PYTHON) dv/scripts/filelist.py check $(1)
+
+# $(call LINT_VERILATOR,list,top)
+LINT_VERILATOR = $(VERILATOR) --lint-only -Wall --top-module $(2) \
+    rtl/lint_waivers.vlt $(addprefix -v ,$(MACRO_FILES)) -f $(1)
+
+# $(call LINT_SLANG,list,top): default warnings, every warning an error
+LINT_SLANG = $(SLANG) -Werror --top $(2) $(addprefix -v ,$(MACRO_FILES)) -f $(1)
+
+
+MAKEFLAGS += --jobs=$(JOBS) --output-sync=target --keep-going --no-builtin-rules
+.DEFAULT_GOAL := help
+
+BUILD_NAMES := $(foreach b,$(LINT_BUILDS),$(call build_name,$(b)))
+
+.PHONY: help lint test elab versions clean
+.PHONY: $(addprefix lint-,$(BUILD_NAMES)) $(addprefix elab-,$(BUILD_NAMES))
+.PHONY: $(addprefix run-,$(TEST_IDS)) $(addprefix test-,$(TEST_IDS))
+
+help:
+	@echo "Targets:"
+	@echo "  lint        Verilator -Wall and slang on each lint build (pxt_top, common)"
+	@echo "  test        every unit and top-level test, then dv/check_results.py"
+	@echo "  elab        synthesis lint with latches, loops and bad drivers refused, on each build"
+	@echo "  test-<id>   one test run and its results, e.g. make test-common.skid"
+	@echo "  lint-<b>, elab-<b>   one build: $(BUILD_NAMES)"
+	@echo "  versions    tool versions"
+	@echo "  clean       remove build/"
+	@echo "Variables: JOBS=$(JOBS) (parallel jobs), PXT_SEED (test seed, default 1),"
+	@echo "  PXT_TEST_TIMEOUT (seconds a test run, default 1800)"
+	@echo "Tests ($(words $(TEST_IDS))): see dv/units/tests.list and dv/top/tests.list"
+
+versions:
+	@$(TOOL_VERSIONS)
+
+lint: $(addprefix lint-,$(BUILD_NAMES))
+
+elab: $(addprefix elab-,$(BUILD_NAMES))
+
+test: $(addprefix run-,$(TEST_IDS))
+	@$(CHECK_RESULTS)
+
+# One lint and one elab target per build (explicit rules: phony targets
+# take no pattern rules)
+define BUILD_RULES
+lint-$(call build_name,$(1)):
+	@echo "== lint $(call build_name,$(1))"
+	@$$(call FILELIST_CHECK,$(call build_flist,$(1)))
+	$$(call LINT_VERILATOR,$(call build_flist,$(1)),$(call build_top,$(1)))
+	$$(call LINT_SLANG,$(call build_flist,$(1)),$(call build_top,$(1)))
+
+elab-$(call build_name,$(1)):
+	@echo "== elab $(call build_name,$(1))"
+	@$$(call FILELIST_CHECK,$(call build_flist,$(1)))
+	$$(call ELAB_SYNTH_LINT,$(call build_flist,$(1)),$(call build_top,$(1)))
+endef
+$(foreach b,$(LINT_BUILDS),$(eval $(call BUILD_RULES,$(b))))
+
+# One run per test id, and test-<id> to run one test and judge it
+define TEST_RULES
+run-$(1):
+	@$$(RUN_TEST) $(1)
+
+test-$(1): run-$(1)
+	@$$(CHECK_RESULTS) $(1)
+endef
+$(foreach t,$(TEST_IDS),$(eval $(call TEST_RULES,$(t))))
+
+clean:
+	rm -rf build

@@ -1,0 +1,15 @@
+// Simulation file list: the design, the macro models, the bound checkers.
+// Paths are relative to the repository root.
+-f rtl/pxt.f
+-f dv/macros/macros.f
+
+// Bound checkers (one module a file), then every bind
+dv/checkers/pxt_fifo_chk.sv
+dv/checkers/pxt_skid_chk.sv
+dv/checkers/pxt_ram_1r1w_chk.sv
+dv/checkers/pxt_ram_sp_chk.sv
+dv/checkers/pxt_track_chk.sv
+dv/checkers/pxt_assign_chk.sv
+dv/checkers/pxt_axis_chk.sv
+dv/checkers/pxt_ingest_chk.sv
+dv/checkers/pxt_binds.sv

@@ -1,0 +1,144 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported the faults they could
+show. A second set of cases was found later by reading the plan against the
+requirements. The table keeps each failing case, its severity, the fix and
+the test or run that covers it. "Not yet covered" means that no test exists
+for it in this tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 1
+     - Back-to-back 512x64 frames with a detector that reads one pixel per
+       clock: it still owes 11 rows of frame N when frame N+1 starts, and
+       ingest stalls 15 to 40 percent of the time.
+     - high
+     - The detector reads at two pixels per clock behind the watermark and
+       ingest takes the next frame as soon as a bank is free.
+     - Not yet covered
+   * - 2
+     - An abort at row 47 while the matcher waits on the watermark for that
+       row: the watermark freezes and the early release lets a later frame
+       reuse a bank still being read.
+     - high
+     - An abort also goes straight to the frame store, which marks the bank
+       complete and answers pending reads at once as invalid. A bank is freed
+       only when both readers have released it.
+     - Not yet covered
+   * - 3
+     - The result stream is held, the event queue is full and a reorder
+       event is dropped, so the sequencer never learns of it.
+     - high
+     - State-changing events merge into pending registers of their kind.
+       Only frame-done events are dropped and counted.
+     - Not yet covered
+   * - 4
+     - A write error on one burst of a record leaves the frame with neither
+       a record nor a counted overflow.
+     - high
+     - A failed record also counts as a record overflow.
+     - Not yet covered
+   * - 5
+     - A new window origin committed late in frame N after row 0 of frame
+       N+1 was prefetched with the old origin.
+     - high
+     - The shadow set is captured at the frame boundary and the next start of
+       frame and its prefetch use exactly that capture.
+     - Not yet covered (calibration fetch not built)
+   * - 6
+     - After a clear the confirmed order is empty, so a later swap is never
+       declared, and in 2D every start-up raises a false reorder.
+     - high
+     - Each site acquires its species after the programmed frames with
+       margin and sends an order-acquired event.
+     - Not yet covered (permutation search not built)
+   * - 7
+     - Neighbour subtraction in the fitter reads parameters that are being
+       rewritten in the same round, so results depend on solver latency.
+     - high
+     - Initial-estimate table and two round tables by parity, with a barrier
+       per round.
+     - Not yet covered (fitter not built)
+   * - 8
+     - In 2D, a per-track argmax hypothesis turns one misread into a false
+       reorder that changes species counts.
+     - high
+     - 2D hypotheses are single and paired exchanges among at most eight
+       tracks whose best species changed.
+     - Not yet covered (permutation search not built)
+   * - 9
+     - Masked template sums for saturated or clipped windows on the MAC
+       array triple matcher time.
+     - high
+     - Masked sums run in adder lanes beside the MAC array in the same
+       passes.
+     - Not yet covered (matcher not built)
+   * - 10
+     - One Q10.8 format for position, amplitude and background overflows at
+       5,000 photons and width 1.2, and at a start position of 514.
+     - high
+     - Reported positions are clamped Q10.8 with a clipped flag, internal
+       formats are wider.
+     - Not yet covered (fitter not built)
+   * - 11
+     - Bad pixels at x = 100 and 101: one pixel of look-ahead averages pixel
+       100 with the uncorrected pixel 101.
+     - high
+     - Eight-pixel look-ahead and the nearest good pixel on each side.
+     - Not yet covered (bad-pixel list not built)
+   * - 12
+     - The box background needs the centre row as well as the entering and
+       leaving rows, which the first port budget left out.
+     - medium
+     - The detector reads three rows per output row, and the port budget
+       counts six detector reads per 32 cycles.
+     - Not yet covered
+   * - 13
+     - The camera switches to 64-line frames while the active height is 128.
+       The next start aborts the frame in progress, and if only completed
+       frames or idle time were boundaries, the new height would never be
+       captured and every later frame would be aborted.
+     - high
+     - Every abort is a frame boundary. A pending commit is captured before
+       the aborting start of frame begins its own frame.
+     - Not yet covered
+   * - 14
+     - A dark ion beside a lost ion: empty sites make a swap with the dark
+       ion's site win every frame, which is declared as a reorder.
+     - high
+     - A swap is declared only when every site it changes had a measured
+       ion in that frame (:doc:`planned_units`).
+     - Not yet covered (permutation search not built)
+   * - 15
+     - Two close ions within each other's search both settle on the brighter
+       peak, so one ion is never fitted.
+     - high
+     - Each candidate's best offset is chosen only among placements nearer
+       to it than to any other candidate (:doc:`planned_units`).
+     - Not yet covered (matcher not built)
+   * - 16
+     - After a stall, pending events sent ahead of older queued events reach
+       the sequencer out of order, and a merged reorder loses which sites
+       moved.
+     - high
+     - Pending registers enter the queue after the older entries and ahead
+       of newer events. A merged reorder is followed by the full confirmed
+       order (:doc:`planned_units`).
+     - Not yet covered
+   * - 17
+     - A track lost or started renumbers the later sites, but the confirmed
+       order is not moved with them, so an unchanged chain looks reordered.
+     - high
+     - The track table reports each site removal and insertion, and a new
+       site acquires its species alone (:doc:`tracking`,
+       :doc:`planned_units`).
+     - Not yet covered (permutation search not built)

@@ -1,0 +1,722 @@
+Interface specification
+=======================
+
+Pyroxenite-ICT takes one 16-bit camera pixel per clock, calibrates it, stores
+the frame, detects ions, tracks them from frame to frame and writes one record
+per frame to a ring in host memory. Events go to the pulse sequencer on a
+64-bit result stream. Software configures the block over APB and is told of
+records and faults by one interrupt.
+
+Everything runs on one clock (``clk``, 333 MHz) and one active-low
+asynchronous reset (``rst_n``). The pixel stream, APB, the AXI4 manager and the
+result stream are all synchronous to ``clk``. This chapter specifies what you
+see at the ports and registers. The unit chapters (:doc:`ingest`,
+:doc:`detector`, :doc:`tracking`, :doc:`results`) define the arithmetic
+exactly.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 8 56
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 333 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low, released synchronously inside
+   * - ``s_axis_pix_tvalid``
+     - in
+     - 1
+     - Pixel stream valid
+   * - ``s_axis_pix_tready``
+     - out
+     - 1
+     - Pixel stream ready
+   * - ``s_axis_pix_tdata``
+     - in
+     - 16
+     - Raw pixel, unsigned
+   * - ``s_axis_pix_tuser``
+     - in
+     - 1
+     - Start of frame, on the first pixel of a frame
+   * - ``s_axis_pix_tlast``
+     - in
+     - 1
+     - End of line, on the last pixel of every line
+   * - ``m_axi_aw*``
+     - out/in
+     - 
+     - Write address: ``awvalid``, ``awready``, ``awid`` (4, always 0),
+       ``awaddr`` (32), ``awlen`` (8), ``awsize`` (always 3), ``awburst``
+       (always INCR), ``awlock`` (0), ``awcache`` (0x3), ``awprot`` (0),
+       ``awqos`` (0)
+   * - ``m_axi_w*``
+     - out/in
+     - 
+     - Write data: ``wvalid``, ``wready``, ``wdata`` (64), ``wstrb`` (8,
+       always all ones), ``wlast``
+   * - ``m_axi_b*``
+     - in/out
+     - 
+     - Write response: ``bvalid``, ``bready``, ``bid`` (4), ``bresp`` (2)
+   * - ``m_axi_ar*``
+     - out/in
+     - 
+     - Read address, same fields as the write address
+   * - ``m_axi_r*``
+     - in/out
+     - 
+     - Read data: ``rvalid``, ``rready``, ``rid``, ``rdata`` (64), ``rresp``,
+       ``rlast``
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB control
+   * - ``paddr``
+     - in
+     - 16
+     - APB byte address
+   * - ``pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB write strobes
+   * - ``pprot``
+     - in
+     - 3
+     - APB protection, ignored
+   * - ``prdata``
+     - out
+     - 32
+     - APB read data
+   * - ``pready``
+     - out
+     - 1
+     - APB ready
+   * - ``pslverr``
+     - out
+     - 1
+     - APB error
+   * - ``m_axis_res_tvalid``
+     - out
+     - 1
+     - Result stream valid
+   * - ``m_axis_res_tready``
+     - in
+     - 1
+     - Result stream ready
+   * - ``m_axis_res_tdata``
+     - out
+     - 64
+     - Event message
+   * - ``m_axis_res_tlast``
+     - out
+     - 1
+     - Always 1 with ``tvalid``, every event is one beat
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, level, active high
+
+The AXI4 read channel is reserved for the calibration map fetch, which is not
+built yet. Until then ``arvalid`` and ``rready`` stay low.
+
+Pixel stream
+------------
+
+A frame is ``HEIGHT`` lines of ``WIDTH`` pixels taken from the active
+configuration (see `Configuration and commit`_). The first pixel has
+``tuser`` set and the last pixel of every line has ``tlast`` set. The block
+holds ``tready`` low while it is in reset, for one cycle when it captures a
+commit, and at a start of frame while no frame bank is free. Otherwise it
+takes one pixel per clock, back to back across lines and frames.
+
+A frame that breaks these rules is malformed. It is aborted, nothing of it is
+reported except its counter and an error event, and pixels are dropped until
+the next ``tuser``. The causes are counted separately.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Cause
+     - Detected when
+   * - Short line
+     - ``tlast`` arrives on a pixel before the last pixel of a line
+   * - Long line
+     - The last pixel of a line arrives without ``tlast``
+   * - Missing start
+     - A pixel without ``tuser`` arrives while no frame is in progress and
+       pixels are not being dropped after an abort
+   * - Start in mid-line
+     - ``tuser`` arrives on a pixel other than the first of a line while a
+       frame is in progress
+   * - Line count
+     - ``tuser`` arrives on the first pixel of a line before all ``HEIGHT``
+       lines of the frame in progress were received
+
+A ``tuser`` that aborts a frame (start in mid-line, line count) also starts
+the next frame with that pixel. A line beyond ``HEIGHT`` counts as a missing
+start, because the frame before it is complete. Every pixel that carries
+``tuser`` counts as a frame seen and takes the next frame number, whether the
+frame completes or not, so aborted frames show as gaps in the record frame
+numbers. A frame is accepted when its last line is taken without error.
+Every accepted frame yields exactly one record in the ring or one counted
+record overflow, in frame order.
+
+While ``CTRL.ENABLE`` is 0 the block keeps ``tready`` high and discards every
+pixel without counting anything. Enable is sampled at each start of frame, so
+a frame in progress when software clears it is still completed.
+
+Reset
+-----
+
+While ``rst_n`` is low and for two clock cycles after it rises, every ready
+and valid output is low (``s_axis_pix_tready``, ``m_axi_awvalid``,
+``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``,
+``pready``, ``m_axis_res_tvalid``) and ``irq`` is low. A reset discards all
+work in flight: the frame being received, frames being processed, a record
+being written (its bursts are abandoned, so the host must not rely on a slot
+that was not published), queued events and an APB transfer in progress (it
+ends without ``pready``, and the bus master must restart it). Every register
+returns to its reset value, which clears the track table, the head and tail
+pointers and all counters. The first transfer offered in the third cycle after
+``rst_n`` rises is accepted normally.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Every access completes with
+``pready`` high in the access phase (no wait states) unless the table says
+otherwise. ``pslverr`` is set, and a write has no effect, for an address that
+is not in the map, a write to a read-only register, a write with ``pstrb``
+other than ``0xF``, and a write whose value the table marks as refused. The
+template table range is reserved until the template matcher is built, and
+every access to it returns ``pslverr``. The addresses and fields are given in
+``include/pxt_regs.h``, which is the reference for software and the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 8 12 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x50585431
+     - Block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - Register map version
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``. [1] ``COMMIT``, write 1 to request a commit of the
+       shadow set, reads as 1 while the commit is pending. Writing 0 to
+       ``COMMIT`` has no effect.
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ``COMMIT_PENDING``. [1] ``FRAME_ACTIVE``, a frame is being received.
+       [2] ``TMPL_SET``, the template set that the next frame uses.
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - One bit per interrupt source (see `Interrupt`_)
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - One enable per interrupt source
+   * - 0x040
+     - ``SH_MODE``
+     - RW
+     - 0x01010100
+     - [0] ``MODE`` (0 linear chain, 1 2D crystal). [14:8] ``ION_COUNT``
+       1 to 64. [18:16] ``SPECIES`` 1 to 4. [26:24] ``FIT_ITERS`` 1 to 4.
+       Other values of these fields are refused.
+   * - 0x044
+     - ``SH_TMPL``
+     - RW
+     - 0x00009999
+     - Template size of species n in bits [4n+3:4n], 5, 7 or 9. Other
+       values are refused.
+   * - 0x048
+     - ``SH_PSF``
+     - RW
+     - 0x18181818
+     - PSF width of species n in bits [8n+7:8n], unsigned Q4.4 pixels, used
+       by the fitter
+   * - 0x04C
+     - ``SH_WIN_ORIGIN``
+     - RW
+     - 0
+     - [15:0] ``X0``, [31:16] ``Y0``, sensor coordinates of the window origin,
+       used to index the calibration maps
+   * - 0x050
+     - ``SH_WIN_SIZE``
+     - RW
+     - 0x00400080
+     - [9:0] ``WIDTH`` 16 to 512. [23:16] ``HEIGHT`` 8 to 128. Other values are
+       refused.
+   * - 0x060 to 0x070
+     - ``ACT_*``
+     - RO
+     - as shadow
+     - The active set, same layouts as 0x040 to 0x050
+   * - 0x080
+     - ``CAL_CTRL``
+     - RW
+     - 0
+     - [0] ``MAP_ENABLE``, calibration maps (not built yet, ignored)
+   * - 0x084
+     - ``CAL_OFFSET``
+     - RW
+     - 0
+     - [15:0] global offset in ADU
+   * - 0x088
+     - ``CAL_GAIN``
+     - RW
+     - 0x1000
+     - [15:0] global gain, unsigned Q4.12 photoelectrons per ADU
+   * - 0x08C
+     - ``DET_BOX``
+     - RW
+     - 15
+     - [3:0] box background width, odd, 3 to 15. Other values are refused.
+   * - 0x090
+     - ``DET_TAPS``
+     - RW
+     - 0x060F1B22
+     - Gaussian taps, unsigned: [7:0] g0 (centre), [15:8] g1, [23:16] g2,
+       [31:24] g3
+   * - 0x094
+     - ``DET_THRESHOLD``
+     - RW
+     - 0x000400
+     - [23:0] detection threshold, signed, in filter output units
+   * - 0x098
+     - ``MATCH_THRESHOLD``
+     - RW
+     - 0x4000
+     - [15:0] NCC acceptance threshold, Q1.15 (template matcher, not built
+       yet)
+   * - 0x09C
+     - ``TRACK_GAIN``
+     - RW
+     - 0x4080
+     - [7:0] ``ALPHA``, [15:8] ``BETA``, unsigned Q0.8 predictor gains
+   * - 0x0A0
+     - ``TRACK_COAST``
+     - RW
+     - 3
+     - [7:0] ``COAST_LIMIT``, frames a track may coast before it is lost
+   * - 0x0A4
+     - ``ASSIGN_SKIP``
+     - RW
+     - 0x01000100
+     - [15:0] ``SKIP_SITE``, cost of a site with no ion. [31:16]
+       ``SKIP_ION``, cost of an ion left unmatched.
+   * - 0x0A8
+     - ``ACQUIRE``
+     - RW
+     - 0x00030800
+     - [15:0] margin, Q1.15. [19:16] consecutive frames (permutation search,
+       not built yet)
+   * - 0x0AC
+     - ``REORDER``
+     - RW
+     - 0x00020800
+     - [15:0] margin. [19:16] consecutive frames (permutation search, not
+       built yet)
+   * - 0x0B0
+     - ``FIT_CONVERGE``
+     - RW
+     - 0x0010
+     - [15:0] convergence threshold, Q8.8 pixels (fitter, not built yet)
+   * - 0x0C0
+     - ``RING_BASE``
+     - RW
+     - 0
+     - Byte address of slot 0. Bits [10:0] must be 0. Refused while
+       ``ENABLE`` is 1 or when bits [10:0] are not 0.
+   * - 0x0C4
+     - ``RING_SLOTS``
+     - RW
+     - 2
+     - [15:0] number of slots, 2 to 65535. A write sets ``RING_HEAD`` and
+       ``RING_TAIL`` to 0. Refused while ``ENABLE`` is 1 or out of range.
+   * - 0x0C8
+     - ``RING_HEAD``
+     - RO
+     - 0
+     - [15:0] next slot the block writes
+   * - 0x0CC
+     - ``RING_TAIL``
+     - RW
+     - 0
+     - [15:0] next slot the host reads. Refused when not below
+       ``RING_SLOTS``.
+   * - 0x100 to 0x144
+     - ``CNT_*``
+     - RO
+     - 0
+     - Counters, see `Counters`_
+   * - 0x400 to 0x4FC
+     - ``GATE[0..63]``
+     - RW
+     - 0xFFFF
+     - [15:0] gate of site or track n, in cost units (see :doc:`tracking`)
+   * - 0x1000 to 0x1FFF
+     - ``TMPL``
+     - 
+     - 
+     - Template tables, reserved
+
+Configuration and commit
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Mode, ion count, species count, template sizes, PSF widths, fit iterations
+and the frame window form the shadow set. You write the shadow registers
+freely and then write ``CTRL.COMMIT``. The commit stays pending until the next
+frame boundary, where the whole shadow set is copied into the active set in
+one cycle and ``COMMIT_PENDING`` clears. The template set flips at the same
+moment. A frame boundary is any of these:
+
+* the cycle in which the last line of a frame is taken;
+* the cycle in which a frame is aborted, so a ``tuser`` that aborts a frame
+  starts its own frame with the new set;
+* any cycle in which no frame is in progress, including while the block is
+  disabled.
+
+The block holds ``tready`` low for the cycle of the capture, so the start of
+frame that follows always uses the captured set. A frame already in progress
+keeps the set it started with, and every later unit uses the set recorded in
+the frame's context, never the live registers. A shadow write in the same
+cycle as a capture is not part of that capture and stays in the shadow set. A
+``COMMIT`` write in the cycle of a capture leaves a new commit pending.
+
+A change of ``MODE`` or ``ION_COUNT`` clears the track table when the first
+frame with the new set reaches it.
+
+Live parameters (``CAL_*``, ``DET_*``, ``MATCH_THRESHOLD``, ``TRACK_*``,
+``ASSIGN_SKIP``, ``ACQUIRE``, ``REORDER``, ``FIT_CONVERGE``, ``GATE``) take no
+commit. Each unit samples the ones it uses when it starts a frame, so a write
+takes effect for a given frame at a unit-dependent point. To change them for a
+known frame, change them while no frame is in flight.
+
+Host ring
+~~~~~~~~~
+
+The ring has ``RING_SLOTS`` slots of 2 KiB at ``RING_BASE``. The block owns
+``RING_HEAD`` and you own ``RING_TAIL``. The ring is empty when the two are
+equal and full when ``RING_HEAD + 1`` equals ``RING_TAIL`` modulo
+``RING_SLOTS``, so one slot is never used. When a record is due, the block
+compares against the value of ``RING_TAIL`` at that moment. If the ring is
+full the record is not written and ``CNT_RECORD_OVERFLOW`` rises. Otherwise
+it writes the record into slot ``RING_HEAD`` and advances ``RING_HEAD`` only
+after every write response of the record has returned OKAY. A tail write
+that arrives while a record is being written is taken into account by the
+next record. A non-OKAY response counts a write error and a record overflow,
+and the slot is not published, so the next record reuses it. Program
+``RING_BASE`` and ``RING_SLOTS`` before you set ``ENABLE``.
+
+Interrupt
+~~~~~~~~~
+
+``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. A status
+bit is set by its event and cleared by writing 1 to it. When an event and a
+clearing write meet in one cycle, the bit stays set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``FRAME_DONE``
+     - A record was published
+   * - 1
+     - ``MALFORMED``
+     - A frame was aborted or a missing start was seen
+   * - 2
+     - ``OVERFLOW``
+     - A record was dropped (ring full or write error)
+   * - 3
+     - ``WRITE_ERROR``
+     - A record write returned a non-OKAY response
+   * - 4
+     - ``ION_LOST``
+     - A track was lost
+   * - 5
+     - ``REORDER``
+     - A reorder was declared (not built yet)
+   * - 6
+     - ``ORDER_ACQUIRED``
+     - A site acquired its species (not built yet)
+   * - 7
+     - ``CAL_ERROR``
+     - A calibration read failed (not built yet)
+   * - 8
+     - ``CAND_OVERFLOW``
+     - A frame had more than 128 candidates
+   * - 9
+     - ``TMPL_REFUSED``
+     - A template write was refused (not built yet)
+   * - 10
+     - ``EVENT_DROPPED``
+     - A frame-done event was dropped
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits, read only, cleared by reset, and wrap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x100
+     - ``CNT_FRAMES_SEEN``
+     - Pixels taken with ``tuser`` while enabled
+   * - 0x104
+     - ``CNT_FRAMES_ACCEPTED``
+     - Frames whose last line was taken without error
+   * - 0x108
+     - ``CNT_ABORT_SHORT_LINE``
+     - Short lines
+   * - 0x10C
+     - ``CNT_ABORT_LONG_LINE``
+     - Long lines
+   * - 0x110
+     - ``CNT_ABORT_MISSING_START``
+     - Missing starts
+   * - 0x114
+     - ``CNT_ABORT_SOF_MID_LINE``
+     - Starts in mid-line
+   * - 0x118
+     - ``CNT_ABORT_LINE_COUNT``
+     - Frames cut short by a start before their last line
+   * - 0x11C
+     - ``CNT_FLAGGED_PIXELS``
+     - Pixels converted to a saturation code (0x7FFF or 0x8000) in frames
+       that were taken
+   * - 0x120
+     - ``CNT_CAL_ERRORS``
+     - Calibration read errors (not built yet)
+   * - 0x124
+     - ``CNT_CAND_OVERFLOW``
+     - Frames with more than 128 candidates
+   * - 0x128
+     - ``CNT_ION_OVERFLOW``
+     - Frames with more than 64 ions
+   * - 0x12C
+     - ``CNT_RECORDS``
+     - Records published
+   * - 0x130
+     - ``CNT_RECORD_OVERFLOW``
+     - Records dropped, ring full or write error
+   * - 0x134
+     - ``CNT_WRITE_ERRORS``
+     - Records with a non-OKAY write response
+   * - 0x138
+     - ``CNT_EVENTS_DROPPED``
+     - Frame-done events dropped on a full event queue
+   * - 0x13C
+     - ``CNT_IONS_LOST``
+     - Tracks lost
+   * - 0x140
+     - ``CNT_REORDERS``
+     - Reorders declared (not built yet)
+   * - 0x144
+     - ``CNT_TMPL_REFUSED``
+     - Template writes refused (not built yet)
+
+Record format
+-------------
+
+A record is a 32-byte header followed by one 16-byte entry per programmed ion
+(``ION_COUNT`` of the frame), written as little-endian 64-bit words from the
+start of its slot. Word ``k`` lies at slot address plus ``8k``. A record of 64
+ions is 132 words. Reserved bits are written as 0.
+
+.. list-table:: Header
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 31:0
+     - Frame number
+   * - 0
+     - 39:32
+     - ``ION_COUNT`` of the frame
+   * - 0
+     - 47:40
+     - Tracks held after the frame's update
+   * - 0
+     - 55:48
+     - Ions received for the frame (at most 64)
+   * - 0
+     - 56
+     - Mode, 1 for 2D
+   * - 1
+     - 7:0
+     - Frame status: [0] aborted (always 0 in a record), [1] calibration
+       error, [2] candidate overflow, [3] ion overflow, [4] tracks cleared,
+       [5] crowded
+   * - 1
+     - 15:8
+     - Tracks matched to an ion in this frame
+   * - 1
+     - 39:16
+     - Total cost of the assignment
+   * - 2
+     - 63:0
+     - Reorder state, zero until the permutation search is built: [15:0]
+       best hypothesis, [31:16] runner-up, [47:32] margin, [51:48]
+       consecutive frames, [52] reorder declared
+   * - 3
+     - 63:0
+     - Reserved
+
+.. list-table:: Entry n (words 4 + 2n and 5 + 2n)
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 17:0
+     - x position, unsigned Q10.8 pixels in window coordinates
+   * - 0
+     - 49:32
+     - y position, unsigned Q10.8
+   * - 1
+     - 15:0
+     - Best template score, Q1.15 (0 while ions are unfitted)
+   * - 1
+     - 31:16
+     - Margin to the runner-up species, Q1.15
+   * - 1
+     - 37:32
+     - Track index (the site in linear mode)
+   * - 1
+     - 39:38
+     - Species
+   * - 1
+     - 47:40
+     - Flags: [0] present, [1] coasting, [2] new, [3] unfitted, [4]
+       converged, [5] clipped, [6] empty, [7] species confirmed
+   * - 1
+     - 55:48
+     - Coast count
+
+Entry n describes site n in linear mode and track n in 2D mode. Entries past
+the number of tracks held have only the empty flag and the track index set.
+
+Events
+------
+
+Every event is one 64-bit beat with ``tlast``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Bits
+     - Field
+   * - 63:60
+     - Kind: 0 frame done, 1 order acquired, 2 reorder, 3 ion lost, 4 error,
+       5 order report
+   * - 59:56
+     - Merged count: 0 for a plain event, otherwise how many events of this
+       kind were merged into it, saturating at 15
+   * - 55:32
+     - Payload
+   * - 31:0
+     - Frame number
+
+.. list-table:: Payloads
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Kind
+     - Payload
+   * - Frame done
+     - [15:0] slot index of the published record
+   * - Ion lost
+     - [5:0] site (linear) or track (2D) that was lost
+   * - Error
+     - [3:0] cause: 0 short line, 1 long line, 2 missing start, 3 start in
+       mid-line, 4 line count, 5 record write error, 6 calibration error.
+       The frame number is that of the frame concerned (for a missing start,
+       the number the next frame will take).
+   * - Order acquired, reorder, order report
+     - Defined with the permutation search
+
+The sequencer may hold the stream for as long as it likes. A frame-done event
+that finds the event queue (eight entries) full is dropped and counted. Every
+other kind changes the sequencer's picture of the crystal and is never lost.
+When the queue is full such an event is merged into a pending register of its
+kind, which keeps the frame number and payload of the latest event and counts
+the merges. Events leave in the order in which they were raised, except that
+the events merged into one pending register leave as one message at the
+position of the first of them. A frame-done event raised while any pending
+register is occupied is dropped and counted.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Shadow write and commit capture in one cycle
+     - The capture takes the value before the write
+   * - ``COMMIT`` write and a capture in one cycle
+     - The capture completes and a new commit is pending
+   * - ``RING_TAIL`` write while a record is being written
+     - The record already written proceeds; the new tail is used for the next
+       fullness test
+   * - ``IRQ_STATUS`` clear and the same event in one cycle
+     - The bit stays set
+   * - Counter read and increment in one cycle
+     - The read returns the value before the increment
+   * - Live parameter write while frames are in flight
+     - Each unit uses the value it sampled at its own start of that frame;
+       which frame first sees the write is free
+   * - Frame store write and read of one bank in one cycle
+     - The write goes first; the read is delayed, never lost

@@ -1,0 +1,21 @@
+# Pyroxenite-ICT timing constraints
+
+# Library times are in picoseconds
+
+set clock_period 3000
+set io_max [expr {0.30 * $clock_period}]
+set io_min 50
+
+# Define the clock
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 100 [get_clocks clk]
+
+# Constrain every data port with separate minimum and maximum delays
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max $io_max $data_inputs
+set_input_delay -clock clk -min $io_min $data_inputs
+set_output_delay -clock clk -max $io_max [all_outputs]
+set_output_delay -clock clk -min $io_min [all_outputs]
+
+# Reset assertion is asynchronous and its release passes the reset synchronizer
+set_false_path -from [get_ports rst_n]

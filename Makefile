@@ -38,7 +38,7 @@ MAKEFLAGS += --jobs=$(JOBS) --output-sync=target --keep-going --no-builtin-rules
 
 BUILD_NAMES := $(foreach b,$(LINT_BUILDS),$(call build_name,$(b)))
 
-.PHONY: help lint test elab versions clean
+.PHONY: help lint test elab versions clean run-model
 .PHONY: $(addprefix lint-,$(BUILD_NAMES)) $(addprefix elab-,$(BUILD_NAMES))
 .PHONY: $(addprefix run-,$(TEST_IDS)) $(addprefix test-,$(TEST_IDS))
 
@@ -62,7 +62,7 @@ lint: $(addprefix lint-,$(BUILD_NAMES))
 
 elab: $(addprefix elab-,$(BUILD_NAMES))
 
-test: $(addprefix run-,$(TEST_IDS))
+test: $(addprefix run-,$(TEST_IDS)) run-model
 	@$(CHECK_RESULTS)
 
 # One lint and one elab target per build (explicit rules: phony targets
@@ -90,6 +90,12 @@ test-$(1): run-$(1)
 	@$$(CHECK_RESULTS) $(1)
 endef
 $(foreach t,$(TEST_IDS),$(eval $(call TEST_RULES,$(t))))
+
+# Check the reference model against its independent implementations
+run-model:
+	@mkdir -p build/tests/model
+	@$(PYTHON) -m pytest -q -p no:cacheprovider --junitxml=build/tests/model/results.xml dv/model > build/tests/model/pytest.log 2>&1; \
+	  echo "test model: pytest exit $$?"
 
 clean:
 	rm -rf build

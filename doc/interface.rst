@@ -178,8 +178,12 @@ Every accepted frame yields exactly one record in the ring or one counted
 record overflow, in frame order.
 
 While ``CTRL.ENABLE`` is 0 the block keeps ``tready`` high and discards every
-pixel without counting anything. Enable is sampled at each start of frame, so
-a frame in progress when software clears it is still completed.
+pixel that is not part of a frame in progress, without counting it and
+without changing the framing state. Enable is sampled at each start of
+frame, so a frame in progress when software clears it is still completed or
+aborted by the usual rules. A ``tuser`` that aborts such a frame is counted
+as usual but starts no frame, and dropping after an abort lasts until a
+``tuser`` arrives while the block is enabled.
 
 Reset
 -----
@@ -203,7 +207,11 @@ Registers are 32 bits wide at word addresses. Every access completes with
 ``pready`` high in the access phase (no wait states) unless the table says
 otherwise. ``pslverr`` is set, and a write has no effect, for an address that
 is not in the map, a write to a read-only register, a write with ``pstrb``
-other than ``0xF``, and a write whose value the table marks as refused. The
+other than ``0xF``, an address whose two low bits are not 0, and a write
+whose value the table marks as refused. Bits that the table does not name
+are ignored on writes and read as 0. A refused write changes nothing, even
+in the fields that were valid, and ``SH_TMPL`` checks all four species
+fields whatever the species count. The
 template table range is reserved until the template matcher is built, and
 every access to it returns ``pslverr``. The addresses and fields are given in
 ``include/pxt_regs.h``, which is the reference for software and the testbench.
@@ -526,14 +534,14 @@ Counters are 32 bits, read only, cleared by reset, and wrap.
      - Frames cut short by a start before their last line
    * - 0x11C
      - ``CNT_FLAGGED_PIXELS``
-     - Pixels converted to a saturation code (0x7FFF or 0x8000) in frames
-       that were taken
+     - Pixels written to the frame store with a saturation code (0x7FFF or
+       0x8000), including pixels of frames that are aborted later
    * - 0x120
      - ``CNT_CAL_ERRORS``
      - Calibration read errors (not built yet)
    * - 0x124
      - ``CNT_CAND_OVERFLOW``
-     - Frames with more than 128 candidates
+     - Frames, not aborted, with more than 128 candidates
    * - 0x128
      - ``CNT_ION_OVERFLOW``
      - Frames with more than 64 ions
@@ -660,8 +668,9 @@ Every event is one 64-bit beat with ``tlast``.
      - Kind: 0 frame done, 1 order acquired, 2 reorder, 3 ion lost, 4 error,
        5 order report
    * - 59:56
-     - Merged count: 0 for a plain event, otherwise how many events of this
-       kind were merged into it, saturating at 15
+     - Merged count: 0 for an event that went through the queue directly,
+       otherwise the number of events that its pending register collected
+       (1 for a single event), saturating at 15
    * - 55:32
      - Payload
    * - 31:0

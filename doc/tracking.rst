@@ -85,14 +85,22 @@ the gate table) are sampled when the frame's start beat arrives.
 
 8. Reorder sites. The surviving tracks, in their previous site order, and the
    new tracks, in sorted order, are merged by their updated x position into
-   the new site order. On equal x a surviving track comes first.
+   the new site order, as two sorted lists are merged. The survivors keep
+   their relative order even where coasting has moved them out of x order,
+   and on equal x a surviving track comes first.
 
 9. Record. The record holds one entry per site ``0`` to ``ION_COUNT - 1``
    (see :doc:`interface`, Record format). The reported position is the
    updated track position clamped to ``0`` to ``WIDTH * 256 - 1`` in x and
    ``0`` to ``HEIGHT * 256 - 1`` in y. A matched entry takes species, best
    score, margin and the unfitted, converged and clipped flags from its ion.
-   A coasting entry keeps its last species and has zero scores.
+   The present flag is set for a site that has an ion in this frame (matched
+   or new), the new flag only in the frame in which the track starts, and
+   the coasting flag for a site without an ion. A coasting entry keeps its
+   last species and has zero scores and no unfitted, converged or clipped
+   flag. Ion-lost events are raised in increasing site order with the number
+   of the frame being processed, before that frame's frame-done event. With
+   no tracks held the total cost is ``D(0, N) = N * SKIP_ION``.
 
 When a site is removed or inserted, every later site is renumbered. The
 permutation search, once built, receives each removal and insertion so that

@@ -61,6 +61,10 @@ def known_issues(path):
     return ids
 
 
+# Runs that are not cocotb rows: the reference model's own checks under pytest
+PYTEST_IDS = ["model"]
+
+
 def list_rows():
     import run_test  # noqa: E402  (tools/run_test.py)
     return run_test.read_rows()
@@ -88,7 +92,7 @@ def main(argv):
         build = os.path.abspath(args[1])
         args = args[2:]
     rows = [] if args else list_rows()
-    ids = args or [r["id"] for r in rows]
+    ids = args or [r["id"] for r in rows] + PYTEST_IDS
     known = known_issues(os.path.join(ROOT, "doc", "known_issues.rst"))
     passed = failed = skipped = 0
     for tid in ids:

@@ -1,0 +1,655 @@
+# Reference model checks
+
+import itertools
+import os
+import re
+import time
+
+import numpy as np
+import pytest
+from scipy import ndimage
+
+import frames
+import pxt_model as pm
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+REGS_HEADER = os.path.join(HERE, "..", "..", "include", "pxt_regs.h")
+
+
+# Independent implementations
+
+def brute_force_assign(cost, skip_site, skip_ion, ions):
+    """Least cost over every order-preserving partial matching."""
+    sites = len(cost)
+    best = None
+    for k in range(min(sites, ions) + 1):
+        for chosen_sites in itertools.combinations(range(sites), k):
+            for chosen_ions in itertools.combinations(range(ions), k):
+                pairs = list(zip(chosen_sites, chosen_ions))
+                if any(cost[i][j] == pm.COST_FORBIDDEN for i, j in pairs):
+                    continue
+                total = sum(cost[i][j] for i, j in pairs)
+                total += (sites - k) * skip_site + (ions - k) * skip_ion
+                if best is None or total < best:
+                    best = total
+    return best
+
+
+def assignment_problems(cost, skip_site, skip_ion, match, total, ions=None):
+    """Reasons why (match, total) is not a least-cost order-preserving matching."""
+    problems = []
+    sites = len(cost)
+    if ions is None:
+        ions = len(cost[0])
+    pairs = [(i, j) for i, j in enumerate(match) if j is not None]
+    used = [j for _, j in pairs]
+    if len(match) != sites:
+        problems.append("one entry per site expected")
+    if len(set(used)) != len(used):
+        problems.append("ion used twice")
+    if used != sorted(used):
+        problems.append("chain order broken")
+    if any(not 0 <= j < ions for j in used):
+        problems.append("ion index out of range")
+    if problems:
+        return problems
+    if any(cost[i][j] == pm.COST_FORBIDDEN for i, j in pairs):
+        problems.append("forbidden pair used")
+    own = sum(cost[i][j] for i, j in pairs)
+    own += (sites - len(pairs)) * skip_site + (ions - len(pairs)) * skip_ion
+    if own != total:
+        problems.append(f"matching costs {own}, reported {total}")
+    best = brute_force_assign(cost, skip_site, skip_ion, ions)
+    if total != best:
+        problems.append(f"reported {total}, least is {best}")
+    return problems
+
+
+def reference_convert(raw, offset, gain):
+    q = ((raw - offset) * gain + 128) // 256
+    if raw == 0xFFFF or q > 32766:
+        return 32767
+    if q < -32767:
+        return -32768
+    return q
+
+
+def exact_integers(values):
+    rounded = np.rint(values)
+    assert np.array_equal(rounded, values), "filter sum not an exact integer"
+    return rounded.astype(np.int64)
+
+
+def reference_detect(codes, box_width, taps, threshold):
+    p = np.asarray(codes, dtype=np.int64)
+    height, width = p.shape
+    reciprocal = round(65536 / box_width ** 2)
+    box = exact_integers(ndimage.correlate(p.astype(float), np.ones((box_width, box_width)),
+                                           mode="nearest"))
+    background = np.clip((box * reciprocal + 32768) // 65536, -32768, 32767)
+    difference = np.clip(p - background, -32768, 32767)
+    g0, g1, g2, g3 = taps
+    kernel = np.array([g3, g2, g1, g0, g1, g2, g3], dtype=float)
+    h = exact_integers(ndimage.correlate1d(difference.astype(float), kernel, axis=1,
+                                           mode="nearest"))
+    h = (h + 128) // 256
+    f = exact_integers(ndimage.correlate1d(h.astype(float), kernel, axis=0, mode="nearest"))
+    f = (f + 128) // 256
+
+    found = []
+    for y in range(height):
+        for x in range(width):
+            value = f[y, x]
+            if value <= threshold:
+                continue
+            peak = True
+            for dy in (-1, 0, 1):
+                for dx in (-1, 0, 1):
+                    ny, nx = y + dy, x + dx
+                    if (dy, dx) == (0, 0) or not (0 <= ny < height and 0 <= nx < width):
+                        continue
+                    earlier = (ny, nx) < (y, x)
+                    if earlier and not value > f[ny, nx]:
+                        peak = False
+                    if not earlier and not value >= f[ny, nx]:
+                        peak = False
+            if peak:
+                found.append((x, y, int(value), int(background[y, x])))
+    return found[:128], len(found) > 128
+
+
+def fresh_model(width=64, height=16, ion_count=8, slots=16, threshold=48):
+    model = pm.PxtModel()
+    assert not model.write(pm.SH_WIN_SIZE, height << 16 | width)
+    assert not model.write(pm.SH_MODE, 0x01010000 | ion_count << 8)
+    assert not model.write(pm.CAL_OFFSET, frames.CAMERA_OFFSET)
+    assert not model.write(pm.DET_THRESHOLD, threshold)
+    assert not model.write(pm.RING_SLOTS, slots)
+    assert not model.write(pm.CTRL, pm.CTRL_ENABLE | pm.CTRL_COMMIT)
+    return model
+
+
+def flat_frame(width=64, height=16, level=100):
+    return np.full((height, width), level, dtype=np.uint16)
+
+
+# Assignment
+
+def test_dp_assign_against_brute_force():
+    rng = np.random.default_rng(2001)
+    cases = 0
+    for sites in range(6):
+        for ions in range(6):
+            for _ in range(25):
+                cost = rng.integers(0, 600, (sites, ions))
+                cost[rng.random((sites, ions)) < 0.2] = pm.COST_FORBIDDEN
+                # Few distinct values, so ties are common
+                if rng.random() < 0.5:
+                    cost = np.where(cost == pm.COST_FORBIDDEN, cost, cost // 200 * 100)
+                skip_site = int(rng.integers(0, 400))
+                skip_ion = int(rng.integers(0, 400))
+                match, total = pm.dp_assign(cost, skip_site, skip_ion)
+                problems = assignment_problems(cost.tolist(), skip_site, skip_ion, match,
+                                               total, ions)
+                assert not problems, (cost, skip_site, skip_ion, match, total, problems)
+                cases += 1
+    print(f"dp_assign matched brute force on {cases} cases")
+
+
+def test_dp_assign_checker_catches_wrong_answers():
+    cost = [[10, 500], [500, 10]]
+    assert not assignment_problems(cost, 100, 100, [0, 1], 20)
+    assert assignment_problems(cost, 100, 100, [1, 0], 20)
+    assert assignment_problems(cost, 100, 100, [0, None], 110)
+    assert assignment_problems(cost, 100, 100, [0, 1], 21)
+    assert assignment_problems(cost, 100, 100, [1, 1], 20)
+
+
+def test_dp_assign_tie_rule():
+    # M against B: the site takes the later of two equal ions
+    assert pm.dp_assign([[5, 5]], 100, 100) == ([1], 105)
+    # M against A: the later site takes the ion
+    assert pm.dp_assign([[5], [5]], 100, 100) == ([None, 0], 105)
+    # A against B on a forbidden pair leaves both unmatched
+    assert pm.dp_assign([[pm.COST_FORBIDDEN]], 7, 7) == ([None], 14)
+    # With no sites every ion is skipped
+    assert pm.dp_assign([], 100, 30, ions=3) == ([], 90)
+    assert pm.dp_assign(np.zeros((0, 2), dtype=int), 100, 30) == ([], 60)
+    # Matching at equal total cost is preferred to skipping both
+    assert pm.dp_assign([[200]], 100, 100) == ([0], 200)
+
+
+def test_dp_assign_full_size_sum():
+    cost = [[pm.COST_FORBIDDEN] * 64 for _ in range(64)]
+    match, total = pm.dp_assign(cost, 0xFFFF, 0xFFFF)
+    assert match == [None] * 64
+    assert total == 128 * 0xFFFF < 1 << 24
+
+
+# Conversion
+
+def test_convert_against_formula():
+    rng = np.random.default_rng(2002)
+    raw = np.concatenate([rng.integers(0, 65536, 4000), [0, 1, 0xFFFE, 0xFFFF]])
+    checked = 0
+    for offset, gain in [(0, 0x1000), (100, 0x1000), (0xFFFF, 0xFFFF), (0, 0xFFFF),
+                         (40000, 0x0800), (1, 1)] + [
+                            (int(rng.integers(0, 65536)), int(rng.integers(0, 65536)))
+                            for _ in range(6)]:
+        codes = pm.convert(raw, offset, gain)
+        assert codes.dtype == np.int16
+        expected = [reference_convert(int(r), offset, gain) for r in raw]
+        assert codes.tolist() == expected, (offset, gain)
+        checked += raw.size
+    print(f"convert matched the formula on {checked} pixels")
+
+
+def test_convert_check_can_fail():
+    raw = np.arange(0, 65536, 97)
+    wrong = [((int(r) - 100) * 0x1000) // 256 for r in raw]
+    assert pm.convert(raw, 100, 0x1000).tolist() != wrong
+    # Rounding without the +128 differs for an odd gain
+    wrong = [min(max(((int(r) - 3) * 0x1001) // 256, -32768), 32767) for r in raw]
+    assert pm.convert(raw, 3, 0x1001).tolist() != wrong
+
+
+def test_convert_saturation_codes():
+    codes = pm.convert([0xFFFF, 0xFFFE, 0, 40000], 0, 0x1000)
+    assert codes.tolist() == [32767, 32767, 0, 32767]
+    assert pm.convert([0], 40000, 0x1000).tolist() == [-32768]
+    assert pm.flagged_count(codes) == 3
+
+
+# Detector
+
+DETECT_CASES = [
+    ("chain", {}, 15, 0x060F1B22, 48),
+    ("crystal", {}, 9, 0x060F1B22, 40),
+    ("dark", {}, 15, 0x060F1B22, 48),
+    ("close_pair", {}, 7, 0x081020FF, 100),
+    ("edge", {}, 15, 0x060F1B22, 48),
+    ("edge", {}, 3, 0x060F1B22, 20),
+    ("saturated", {}, 15, 0x060F1B22, 48),
+    ("chain", {"n_ions": 20}, 5, 0xFFFFFFFF, -200),
+    ("crystal", {"rows": 3, "columns": 4}, 13, 0x01020304, -2),
+]
+
+
+@pytest.mark.parametrize("scene,options,box_width,taps,threshold", DETECT_CASES)
+def test_detect_against_reference(scene, options, box_width, taps, threshold):
+    raw_frames, truths = frames.make_scene(scene, n_frames=2, **options)
+    for raw in raw_frames:
+        codes = pm.convert(raw, frames.CAMERA_OFFSET, 0x1000)
+        got = pm.detect(codes, box_width, taps, threshold)
+        expected = reference_detect(codes, box_width, pm.unpack_taps(taps), threshold)
+        assert got == expected
+        print(f"{scene} box {box_width}: {len(got[0])} candidates, overflow {got[1]}")
+
+
+def test_detect_saturation_codes_at_numeric_value():
+    codes = np.zeros((16, 32), dtype=np.int16)
+    codes[8, 10] = 32767
+    codes[4, 20] = -32768
+    got = pm.detect(codes, 3, 0x060F1B22, 0)
+    assert got == reference_detect(codes, 3, pm.unpack_taps(0x060F1B22), 0)
+    assert (10, 8) in [(x, y) for x, y, _, _ in got[0]]
+    # The stored bit pattern gives the same answer
+    assert pm.detect(codes.view(np.uint16), 3, 0x060F1B22, 0) == got
+
+
+def test_detect_plateau_tie():
+    codes = np.zeros((16, 32), dtype=np.int16)
+    codes[8, 10:12] = 4000
+    candidates, overflow = pm.detect(codes, 15, 0x060F1B22, 10)
+    assert [(x, y) for x, y, _, _ in candidates] == [(10, 8)]
+    assert not overflow
+    assert (candidates, overflow) == reference_detect(codes, 15, pm.unpack_taps(0x060F1B22), 10)
+
+
+def test_detect_candidate_cap():
+    rng = np.random.default_rng(2003)
+    codes = rng.integers(-2000, 2000, (32, 128)).astype(np.int16)
+    candidates, overflow = pm.detect(codes, 3, 0x000000FF, -1000)
+    assert overflow and len(candidates) == 128
+    assert (candidates, overflow) == reference_detect(codes, 3, (255, 0, 0, 0), -1000)
+
+
+def test_detect_check_can_fail():
+    raw_frames, _ = frames.make_scene("chain", n_frames=1)
+    codes = pm.convert(raw_frames[0], frames.CAMERA_OFFSET, 0x1000)
+    expected = reference_detect(codes, 15, pm.unpack_taps(0x060F1B22), 20)
+    assert pm.detect(codes, 13, 0x060F1B22, 20) != expected
+    assert pm.detect(codes, 15, 0x060F1B21, 20) != expected
+
+
+def test_box_reciprocals():
+    for box_width, reciprocal in pm.BOX_RECIPROCAL.items():
+        assert reciprocal == round(65536 / box_width ** 2)
+
+
+def test_detect_speed():
+    raw_frames, _ = frames.make_scene("chain", n_frames=1)
+    model = fresh_model(width=128, height=32)
+    start = time.perf_counter()
+    model.push_frame(raw_frames[0])
+    elapsed = time.perf_counter() - start
+    print(f"one 128x32 frame through the model in {elapsed * 1000:.1f} ms")
+    assert elapsed < 0.5
+    assert len(model.records()) == 1
+
+
+# Frame generator
+
+def test_psf_integral_against_numerical_sum():
+    steps = 64
+    for x, y, sigma in [(10.3, 6.7, 1.2), (0.2, 3.9, 2.0), (15.5, 0.0, 1.6)]:
+        fractions = frames.pixel_fractions(x, y, sigma, 12, 20)
+        offsets = (np.arange(steps) + 0.5) / steps - 0.5
+        numeric = np.zeros_like(fractions)
+        for py in range(12):
+            for px in range(20):
+                gx = px + offsets[None, :] - x
+                gy = py + offsets[:, None] - y
+                density = np.exp(-(gx ** 2 + gy ** 2) / (2 * sigma ** 2)) / (2 * np.pi * sigma ** 2)
+                numeric[py, px] = density.sum() / steps ** 2
+        assert np.max(np.abs(fractions - numeric)) < 2e-5
+        wrong = frames.pixel_fractions(x, y, sigma * 1.05, 12, 20)
+        assert np.max(np.abs(wrong - numeric)) > 1e-3
+    whole = frames.pixel_fractions(32.0, 32.0, 1.7, 64, 64)
+    assert abs(whole.sum() - 1.0) < 1e-9
+
+
+def test_scenes_deterministic_and_in_range():
+    for name in frames.SCENES:
+        first, truth = frames.make_scene(name, n_frames=2)
+        again, _ = frames.make_scene(name, n_frames=2)
+        assert all(np.array_equal(a, b) for a, b in zip(first, again))
+        assert first[0].dtype == np.uint16
+        assert 1.2 <= truth[0].sigma <= 2.0
+        assert 2.0 <= truth[0].background <= 20.0
+        print(f"{name}: {first[0].shape}, {len(truth[0].x)} ions")
+    saturated, _ = frames.make_scene("saturated", n_frames=1)
+    assert saturated[0].max() == 65535
+
+
+# Registers
+
+def test_register_resets():
+    model = pm.PxtModel()
+    expected = {
+        pm.ID: 0x50585431, pm.VERSION: 0x00010000, pm.CTRL: 0, pm.STATUS: 0,
+        pm.SH_MODE: 0x01010100, pm.SH_TMPL: 0x9999, pm.SH_PSF: 0x18181818,
+        pm.SH_WIN_SIZE: 0x00400080, pm.ACT_MODE: 0x01010100, pm.ACT_WIN_SIZE: 0x00400080,
+        pm.CAL_GAIN: 0x1000, pm.DET_BOX: 15, pm.DET_TAPS: 0x060F1B22,
+        pm.DET_THRESHOLD: 0x400, pm.MATCH_THRESHOLD: 0x4000, pm.TRACK_GAIN: 0x4080,
+        pm.TRACK_COAST: 3, pm.ASSIGN_SKIP: 0x01000100, pm.ACQUIRE: 0x00030800,
+        pm.REORDER: 0x00020800, pm.FIT_CONVERGE: 0x10, pm.RING_SLOTS: 2,
+        pm.GATE_BASE: 0xFFFF, pm.GATE_BASE + 4 * 63: 0xFFFF, 0x100: 0, 0x144: 0,
+    }
+    for addr, value in expected.items():
+        assert model.read(addr) == (value, False), hex(addr)
+    for addr in (0x018, 0x054, 0x074, 0x148, 0x500, 0x1000, 0x1FFC, 0x2000, 0x002):
+        assert model.read(addr) == (0, True), hex(addr)
+
+
+def test_register_refusals():
+    model = pm.PxtModel()
+    refused = [
+        (pm.SH_MODE, 0x01010000), (pm.SH_MODE, 0x01014100), (pm.SH_MODE, 0x01050100),
+        (pm.SH_MODE, 0x05010100), (pm.SH_TMPL, 0x9996), (pm.SH_WIN_SIZE, 0x0040000F),
+        (pm.SH_WIN_SIZE, 0x00400201), (pm.SH_WIN_SIZE, 0x00070080), (pm.SH_WIN_SIZE, 0x00810080),
+        (pm.DET_BOX, 4), (pm.DET_BOX, 1), (pm.RING_BASE, 0x400), (pm.RING_SLOTS, 1),
+        (pm.RING_TAIL, 2), (pm.ID, 0), (pm.STATUS, 0), (pm.ACT_MODE, 0x01010100),
+        (pm.RING_HEAD, 0), (0x100, 0), (0x1000, 0), (0x018, 0),
+    ]
+    for addr, value in refused:
+        before = model.read(addr)
+        assert model.write(addr, value), hex(addr)
+        assert model.read(addr) == before
+    assert model.write(pm.DET_BOX, 7, strb=0x7)
+    assert model.read(pm.DET_BOX)[0] == 15
+    assert not model.write(pm.SH_MODE, 0x04044001)
+    assert not model.write(pm.RING_BASE, 0x8000_0800)
+
+    # Ring geometry is refused while enabled
+    assert not model.write(pm.CTRL, pm.CTRL_ENABLE)
+    assert model.write(pm.RING_BASE, 0x1000)
+    assert model.write(pm.RING_SLOTS, 8)
+    assert not model.write(pm.RING_TAIL, 1)
+    assert model.read(pm.RING_TAIL)[0] == 1
+
+
+def test_irq_status_w1c():
+    model = fresh_model()
+    model.write(pm.IRQ_ENABLE, pm.IRQ_FRAME_DONE)
+    model.push_frame(flat_frame())
+    assert model.read(pm.IRQ_STATUS)[0] == pm.IRQ_FRAME_DONE
+    assert model.irq() == 1
+    model.write(pm.IRQ_STATUS, pm.IRQ_MALFORMED)
+    assert model.irq() == 1
+    model.write(pm.IRQ_STATUS, pm.IRQ_FRAME_DONE)
+    assert model.irq() == 0 and model.read(pm.IRQ_STATUS)[0] == 0
+
+
+def test_register_header_addresses():
+    text = open(REGS_HEADER).read()
+    defined = dict(re.findall(r"#define PXT_(\w+)\s+0x([0-9A-Fa-f]+)u", text))
+    for name in ("CTRL", "STATUS", "IRQ_STATUS", "IRQ_ENABLE", "SH_MODE", "SH_TMPL",
+                 "SH_PSF", "SH_WIN_ORIGIN", "SH_WIN_SIZE", "ACT_MODE", "ACT_WIN_SIZE",
+                 "CAL_CTRL", "CAL_OFFSET", "CAL_GAIN", "DET_BOX", "DET_TAPS",
+                 "DET_THRESHOLD", "MATCH_THRESHOLD", "TRACK_GAIN", "TRACK_COAST",
+                 "ASSIGN_SKIP", "ACQUIRE", "REORDER", "FIT_CONVERGE", "RING_BASE",
+                 "RING_SLOTS", "RING_HEAD", "RING_TAIL", "GATE_BASE", "TMPL_BASE",
+                 "TMPL_END", "ID_VALUE", "VERSION_VALUE"):
+        assert int(defined[name], 16) == getattr(pm, name), name
+    for name, addr in zip(pm.COUNTER_NAMES, sorted(pm.COUNTER_ADDRESSES)):
+        assert int(defined[name], 16) == addr, name
+
+
+# Framing
+
+@pytest.mark.parametrize("cause,code,counter", [
+    ("short_line", pm.ERR_SHORT_LINE, "CNT_ABORT_SHORT_LINE"),
+    ("long_line", pm.ERR_LONG_LINE, "CNT_ABORT_LONG_LINE"),
+    ("sof_mid_line", pm.ERR_SOF_MID_LINE, "CNT_ABORT_SOF_MID_LINE"),
+    ("line_count", pm.ERR_LINE_COUNT, "CNT_ABORT_LINE_COUNT"),
+])
+def test_malformed_frame(cause, code, counter):
+    model = fresh_model()
+    frame = flat_frame()
+    model.push_beats(frames.malformed_beats(frame, cause, line=3))
+    model.push_frame(frame)
+    counts = model.counters()
+    assert counts[counter] == 1
+    assert counts["CNT_FRAMES_SEEN"] == 2 and counts["CNT_FRAMES_ACCEPTED"] == 1
+    assert model.events()[0] == pm.make_event(pm.EV_ERROR, code, 0)
+    assert [(slot, num) for slot, num, _ in model.records()] == [(0, 1)]
+    assert model.read(pm.IRQ_STATUS)[0] & pm.IRQ_MALFORMED
+    print(f"{cause}: {counts[counter]} abort, record of frame 1 only")
+
+
+def test_missing_start_counted_once():
+    model = fresh_model()
+    frame = flat_frame()
+    model.push_beats(frames.malformed_beats(frame, "missing_start"))
+    assert model.counters()["CNT_ABORT_MISSING_START"] == 1
+    assert model.events() == [pm.make_event(pm.EV_ERROR, pm.ERR_MISSING_START, 0)]
+
+    # A line past HEIGHT is a missing start numbered after the frame
+    model.push_frame(frame)
+    model.push_beats(frames.frame_beats(frame)[:64] * [1, 0, 1])
+    assert model.counters()["CNT_ABORT_MISSING_START"] == 2
+    assert model.events()[-1] == pm.make_event(pm.EV_ERROR, pm.ERR_MISSING_START, 1)
+
+
+def test_disabled_discards_everything():
+    model = fresh_model()
+    model.write(pm.CTRL, 0)
+    model.push_frame(flat_frame())
+    model.push_beats(frames.malformed_beats(flat_frame(), "missing_start"))
+    assert all(value == 0 for value in model.counters().values())
+    assert model.events() == [] and model.records() == []
+
+
+def test_commit_waits_for_frame_boundary():
+    model = fresh_model()
+    beats = frames.frame_beats(flat_frame())
+    model.push_beats(beats[:100])
+    assert model.read(pm.STATUS)[0] & 0x3 == 0x2
+    model.write(pm.SH_WIN_SIZE, 16 << 16 | 32)
+    model.write(pm.CTRL, pm.CTRL_ENABLE | pm.CTRL_COMMIT)
+    assert model.read(pm.CTRL)[0] == 0x3
+    assert model.read(pm.ACT_WIN_SIZE)[0] == 16 << 16 | 64
+    model.push_beats(beats[100:])
+    assert model.read(pm.ACT_WIN_SIZE)[0] == 16 << 16 | 32
+    assert model.read(pm.CTRL)[0] == 0x1
+    model.push_frame(flat_frame(width=32))
+    assert model.counters()["CNT_FRAMES_ACCEPTED"] == 2
+
+
+def test_flagged_pixels_counted_as_written():
+    model = fresh_model()
+    frame = flat_frame()
+    frame[0, :10] = 0xFFFF
+    frame[5, 3] = 0xFFFF
+    model.push_beats(frames.malformed_beats(frame, "short_line", line=2))
+    assert model.counters()["CNT_FLAGGED_PIXELS"] == 10
+    model.push_beats(frames.frame_beats(frame)[:64 * 5 + 4])
+    assert model.read(0x11C)[0] == 21
+
+
+# Tracking and records
+
+def test_tracker_update_arithmetic():
+    tracker = pm.Tracker()
+    config = pm.TrackConfig(mode=0, ion_count=2, width=64, height=16)
+    params = pm.TrackParams()
+    first = tracker.process(0, config, params, [pm.Ion(x=10 * 256, y=2048)])
+    assert first.status & pm.STATUS_TRACKS_CLEARED
+    assert first.total_cost == 0x100 and first.words[1] >> 16 == 0x100
+    assert first.words[5] >> 40 & 0xFF == pm.FLAG_PRESENT | pm.FLAG_NEW | pm.FLAG_UNFITTED
+    assert first.words[7] == 1 << 32 | pm.FLAG_EMPTY << 40
+    second = tracker.process(1, config, params, [pm.Ion(x=11 * 256, y=2048)])
+    assert (tracker.tracks[0].x, tracker.tracks[0].vx) == (2688, 64)
+    assert second.total_cost == (256 * 256) >> 12
+    tracker.process(2, config, params, [pm.Ion(x=12 * 256, y=2048)])
+    assert (tracker.tracks[0].x, tracker.tracks[0].vx) == (2912, 144)
+
+
+def test_dark_ion_lost_and_found():
+    raw_frames, truths = frames.make_scene("dark", n_frames=10)
+    model = fresh_model(width=128, height=32, ion_count=5)
+    for raw in raw_frames:
+        model.push_frame(raw)
+    records = model.records()
+    assert len(records) == 10
+    lost = [pm.decode_event(e) for e in model.events() if e >> 60 == pm.EV_ION_LOST]
+    # Dark from frame 3, coasting three frames, lost in frame 6
+    assert lost == [(pm.EV_ION_LOST, 0, 2, 6)]
+    assert model.counters()["CNT_IONS_LOST"] == 1
+    for frame_num in (3, 4, 5):
+        entry = records[frame_num][2][5 + 2 * 2]
+        assert entry >> 40 & 0xFF == pm.FLAG_COASTING and entry >> 48 & 0xFF == frame_num - 2
+    held = [words[0] >> 40 & 0xFF for _, _, words in records]
+    assert held == [5, 5, 5, 5, 5, 5, 4, 4, 5, 5]
+    entry = records[8][2][5 + 2 * 2]
+    assert entry >> 40 & 0xFF == pm.FLAG_PRESENT | pm.FLAG_NEW | pm.FLAG_UNFITTED
+    print("dark ion coasted, was lost in frame 6 and came back as new in frame 8")
+
+
+def test_ring_full_and_write_error():
+    model = fresh_model(slots=3)
+    for _ in range(3):
+        model.push_frame(flat_frame())
+    assert [slot for slot, _, _ in model.records()] == [0, 1]
+    assert model.counters()["CNT_RECORD_OVERFLOW"] == 1
+    model.write(pm.RING_TAIL, 2)
+    model.fail_record_writes()
+    model.push_frame(flat_frame())
+    model.push_frame(flat_frame())
+    assert [(slot, num) for slot, num, _ in model.records()] == [(0, 0), (1, 1), (2, 4)]
+    assert model.events()[-2:] == [pm.make_event(pm.EV_ERROR, pm.ERR_WRITE, 3),
+                                   pm.make_event(pm.EV_FRAME_DONE, 2, 4)]
+    counts = model.counters()
+    assert (counts["CNT_RECORDS"], counts["CNT_RECORD_OVERFLOW"], counts["CNT_WRITE_ERRORS"]) == (3, 2, 1)
+    assert model.read(pm.RING_HEAD)[0] == 0
+
+
+def test_chain_records_follow_truth():
+    raw_frames, truths = frames.make_scene("chain", n_frames=6)
+    model = fresh_model(width=128, height=32, ion_count=8)
+    for raw in raw_frames:
+        model.push_frame(raw)
+    for (slot, frame_num, words), truth in zip(model.records(), truths):
+        assert len(words) == 4 + 2 * 8
+        assert words[0] & pm.MASK32 == frame_num
+        x = np.array([(words[4 + 2 * n] & 0x3FFFF) / 256 for n in range(8)])
+        assert np.max(np.abs(x - np.sort(truth.x))) < 1.0
+    print("chain positions within a pixel of the truth")
+
+
+# Events
+
+def test_event_queue_merge_and_drop():
+    done = [pm.make_event(pm.EV_FRAME_DONE, n, n) for n in range(10)]
+    beats, dropped = pm.held_stream_events(done)
+    assert beats == done[:8] and dropped == 2
+
+    lost = [pm.make_event(pm.EV_ION_LOST, site, 20 + site) for site in range(3)]
+    error = pm.make_event(pm.EV_ERROR, pm.ERR_SHORT_LINE, 30)
+    raised = done[:8] + [lost[0], error, lost[1], lost[2], done[8]]
+    beats, dropped = pm.held_stream_events(raised)
+    assert dropped == 1
+    assert beats == done[:8] + [lost[2] | 3 << 56, error | 1 << 56]
+
+    # Merging never loses a state-changing event
+    wrong = done[:8] + [lost[0], error]
+    assert beats != wrong
+
+
+def test_event_queue_schedule():
+    done = [pm.make_event(pm.EV_FRAME_DONE, n, n) for n in range(12)]
+    lost = pm.make_event(pm.EV_ION_LOST, 4, 40)
+    raised = done[:9] + [lost] + done[9:]
+    # One beat taken before the ninth frame done leaves room for it
+    beats, dropped = pm.scheduled_events(raised, [0] * 8 + [1] + [0] * 4)
+    assert dropped == 3
+    assert beats == done[:9] + [lost | 1 << 56]
+    # Draining ahead of every event never drops or merges
+    beats, dropped = pm.scheduled_events(raised, [1] * len(raised))
+    assert beats == raised and dropped == 0
+
+
+def test_clear_on_ion_count_change():
+    model = fresh_model(ion_count=4)
+    model.push_frame(flat_frame())
+    model.push_frame(flat_frame())
+    model.write(pm.SH_MODE, 0x01010000 | 6 << 8)
+    model.write(pm.CTRL, pm.CTRL_ENABLE | pm.CTRL_COMMIT)
+    model.push_frame(flat_frame())
+    statuses = [words[1] & 0xFF for _, _, words in model.records()]
+    assert statuses == [pm.STATUS_TRACKS_CLEARED, 0, pm.STATUS_TRACKS_CLEARED]
+    assert [len(words) for _, _, words in model.records()] == [12, 12, 16]
+    assert model.records()[2][2][0] >> 32 & 0xFF == 6
+
+
+def test_ion_overflow():
+    rng = np.random.default_rng(2004)
+    frame = (1000 + rng.integers(0, 400, (16, 64))).astype(np.uint16)
+    model = fresh_model(threshold=0)
+    model.write(pm.DET_TAPS, 0xFF)
+    model.write(pm.DET_BOX, 3)
+    model.push_frame(frame)
+    candidates = model.frame_log[0]["candidates"]
+    assert len(candidates) > 64
+    words = model.records()[0][2]
+    assert words[0] >> 48 & 0xFF == 64
+    assert words[1] & pm.STATUS_ION_OVERFLOW
+    assert bool(words[1] & pm.STATUS_CAND_OVERFLOW) == model.frame_log[0]["cand_overflow"]
+    assert model.counters()["CNT_ION_OVERFLOW"] == 1
+
+
+def test_gate_forbids_pairing():
+    tracker = pm.Tracker()
+    config = pm.TrackConfig(mode=0, ion_count=1, width=64, height=16)
+    gates = (10,) + (0xFFFF,) * 63
+    params = pm.TrackParams(gates=gates)
+    tracker.process(0, config, params, [pm.Ion(x=2560, y=2048)])
+    result = tracker.process(1, config, params, [pm.Ion(x=2560 + 256, y=2048)])
+    assert result.costs == [[pm.COST_FORBIDDEN]] and result.match == [None]
+    assert result.words[5] >> 40 & 0xFF == pm.FLAG_COASTING
+    wide = pm.TrackParams()
+    open_tracker = pm.Tracker()
+    open_tracker.process(0, config, wide, [pm.Ion(x=2560, y=2048)])
+    assert open_tracker.process(1, config, wide, [pm.Ion(x=2816, y=2048)]).match == [0]
+
+
+def test_sites_merge_by_x():
+    tracker = pm.Tracker()
+    config = pm.TrackConfig(mode=0, ion_count=4, width=128, height=16)
+    params = pm.TrackParams()
+    tracker.process(0, config, params, [pm.Ion(x=40 * 256, y=2048), pm.Ion(x=10 * 256, y=2048)])
+    assert [t.x for t in tracker.tracks] == [2560, 10240]
+    result = tracker.process(1, config, params, [pm.Ion(x=25 * 256, y=2048),
+                                                 pm.Ion(x=10 * 256, y=2048),
+                                                 pm.Ion(x=40 * 256, y=2048)])
+    assert result.match == [0, 2]
+    assert [ion.x for ion in result.ions] == [2560, 6400, 10240]
+    assert [t.x for t in tracker.tracks] == [2560, 6400, 10240]
+    sites = [(result.words[5 + 2 * n] >> 32 & 0x3F, result.words[5 + 2 * n] >> 40 & 0xFF)
+             for n in range(4)]
+    assert sites == [(0, 0x9), (1, 0xD), (2, 0x9), (3, pm.FLAG_EMPTY)]
+
+
+def test_every_scene_runs():
+    for name in frames.SCENES:
+        raw_frames, _ = frames.make_scene(name, n_frames=3)
+        height, width = raw_frames[0].shape
+        model = fresh_model(width=width, height=height, ion_count=16)
+        for raw in raw_frames:
+            model.push_frame(raw)
+        counts = model.counters()
+        assert counts["CNT_RECORDS"] == 3
+        print(f"{name}: {len(model.frame_log[-1]['candidates'])} candidates, "
+              f"{counts['CNT_FLAGGED_PIXELS']} flagged pixels")
+    assert counts["CNT_FLAGGED_PIXELS"] > 0

@@ -1,0 +1,12 @@
+// Ingest unit test sources, relative to the repository root
+rtl/common/pxt_pkg.sv
+rtl/common/pxt_reset_sync.sv
+rtl/common/pxt_skid.sv
+rtl/ingest/pxt_ingest_convert.sv
+rtl/ingest/pxt_ingest.sv
+rtl/top/pxt_ion_bypass.sv
+dv/checkers/pxt_skid_chk.sv
+dv/checkers/pxt_axis_chk.sv
+dv/checkers/pxt_ingest_chk.sv
+dv/checkers/pxt_binds.sv
+dv/units/ingest/pxt_ingest_tb.sv

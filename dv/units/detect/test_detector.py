@@ -1,0 +1,152 @@
+"""Detector unit tests: candidate lists against the reference model."""
+
+import cocotb
+import numpy as np
+
+from det_env import DetEnv, Frame
+from det_model import random_spots, spot_frame
+
+
+async def run_frames(dut, seed, frames, ready_prob=1.0, max_cycles=200000, latency=2):
+    env = DetEnv(dut, seed, ready_prob, latency)
+    await env.start()
+    for frame in frames:
+        env.send(frame)
+        dut._log.info("queued frame %s: %dx%d, box %d, %d expected candidates%s", frame.label,
+                      frame.width, frame.height, frame.box_width, len(frame.expected),
+                      ", overflow" if frame.overflow else "")
+    await env.run(max_cycles)
+    bad = env.check()
+    dut._log.info("%s; %d responses in flight at most", env.summary(), env.max_in_flight)
+    assert bad == 0, f"{bad} mismatches"
+    return env
+
+
+@cocotb.test()
+async def test_spots(dut):
+    """Gaussian spots on a Poisson sky, back to back in alternating banks, with backpressure."""
+    rng = np.random.default_rng(101)
+    frames = []
+    for n, (width, height, count) in enumerate([(64, 16, 4), (128, 24, 8), (96, 20, 6),
+                                                (200, 12, 5)]):
+        pix = spot_frame(rng, width, height, random_spots(rng, width, height, count))
+        frames.append(Frame(pix, box_width=7, label=f"spots{n}", ctx_noise=int(rng.integers(1 << 62))))
+    await run_frames(dut, 1, frames, ready_prob=0.7)
+
+
+@cocotb.test()
+async def test_edges_and_pairs(dut):
+    """Ions on the window edges and corners, and two ions within one PSF width."""
+    rng = np.random.default_rng(202)
+    width, height = 80, 20
+    edge = [(0, 7, 1.5, 12000), (79, 12, 1.4, 12000), (30, 0, 1.8, 9000), (50, 19, 1.3, 15000),
+            (0, 0, 1.6, 10000), (79, 19, 1.2, 10000)]
+    pair = [(20.0, 10.0, 1.6, 12000), (22.0, 10.5, 1.6, 11000), (60.0, 8.0, 2.0, 9000),
+            (61.5, 9.5, 2.0, 9000)]
+    frames = [
+        Frame(spot_frame(rng, width, height, edge), box_width=5, label="edges"),
+        Frame(spot_frame(rng, width, height, pair), box_width=9, label="pairs",
+              taps=(80, 60, 30, 10)),
+    ]
+    await run_frames(dut, 2, frames, ready_prob=0.5)
+
+
+@cocotb.test()
+async def test_saturated(dut):
+    """Saturated ions (0x7FFF pixels) and a negative-saturated patch are still handled exactly."""
+    rng = np.random.default_rng(303)
+    width, height = 64, 16
+    pix = spot_frame(rng, width, height, [(15, 8, 1.5, 60000), (40, 5, 1.8, 90000)])
+    pix[12:14, 50:53] = -32768
+    frames = [Frame(pix, box_width=7, label="saturated", threshold=2000)]
+    assert int((pix == 32767).sum()) > 4
+    await run_frames(dut, 3, frames)
+
+
+@cocotb.test()
+async def test_box_widths(dut):
+    """Box widths 3 and 15, and register values outside the odd set."""
+    rng = np.random.default_rng(404)
+    frames = []
+    for n, box in enumerate([3, 15, 0, 4, 14, 1]):
+        width, height = 48 + 16 * n, 12 + n
+        pix = spot_frame(rng, width, height, random_spots(rng, width, height, 4))
+        taps = tuple(int(t) for t in rng.integers(0, 256, size=4))
+        frames.append(Frame(pix, box_width=box, taps=taps, threshold=int(rng.integers(200, 3000)),
+                            label=f"box{box}"))
+    await run_frames(dut, 4, frames, ready_prob=0.8)
+
+
+@cocotb.test()
+async def test_overflow(dut):
+    """A frame with more than 128 candidates, then a normal one."""
+    rng = np.random.default_rng(505)
+    noisy = rng.integers(-3000, 3000, size=(24, 96))
+    frames = [Frame(noisy, box_width=3, taps=(255, 0, 0, 0), threshold=-100000, label="overflow"),
+              Frame(spot_frame(rng, 64, 12, random_spots(rng, 64, 12, 3)), label="after")]
+    assert frames[0].overflow
+    await run_frames(dut, 5, frames, ready_prob=0.6)
+
+
+@cocotb.test()
+async def test_abort(dut):
+    """An abort in mid-frame, followed by normal frames, and an abort after the first row."""
+    rng = np.random.default_rng(606)
+    frames = []
+    for n, abort_row in enumerate([9, None, 0, None]):
+        width, height = 64, 20
+        pix = spot_frame(rng, width, height, random_spots(rng, width, height, 6))
+        frames.append(Frame(pix, abort_row=abort_row, label=f"abort{n}", cal_error=(n == 3)))
+    await run_frames(dut, 6, frames, ready_prob=0.7, latency=4)
+
+
+@cocotb.test()
+async def test_small_windows(dut):
+    """Small and odd windows."""
+    rng = np.random.default_rng(707)
+    frames = []
+    for n, (width, height) in enumerate([(16, 8), (64, 16), (1, 1), (3, 2), (33, 5), (2, 7),
+                                         (5, 1), (31, 3), (65, 4)]):
+        count = max(1, width * height // 100)
+        pix = spot_frame(rng, width, height, random_spots(rng, width, height, count))
+        frames.append(Frame(pix, box_width=int(rng.choice([3, 5, 15])), threshold=300,
+                            label=f"small{n}", row_cycles=int(rng.integers(0, 2 * width + 1))))
+    await run_frames(dut, 7, frames, ready_prob=0.6)
+
+
+@cocotb.test()
+async def test_cycle_count(dut):
+    """512x64 with box width 15 and the frame store's latency of 4: frame present before the
+    start, then written at one pixel a clock."""
+    rng = np.random.default_rng(808)
+    width, height = 512, 64
+    frames = []
+    for n in range(2):
+        pix = spot_frame(rng, width, height, random_spots(rng, width, height, 20, margin=3))
+        frames.append(Frame(pix, box_width=15, threshold=800, label=f"big{n}",
+                            row_cycles=(0 if n == 0 else width), after_idle=(n == 1)))
+    env = await run_frames(dut, 8, frames, max_cycles=400000, latency=4)
+    first, second = frames
+    cycles = first.eof_cycle - first.start_cycle
+    budget = (height + 11) * width // 2
+    dut._log.info("512x64, B=15, rows present: %d cycles from start to EOF (budget %d + constant)",
+                  cycles, budget)
+    tail = second.eof_cycle - second.written_cycle
+    dut._log.info("512x64, B=15, written at 1 px/clk: EOF %d cycles after the last pixel "
+                  "(12 rows = %d)", tail, 12 * width // 2)
+    assert cycles <= budget + 100, f"{cycles} cycles"
+    assert tail <= 12 * width // 2 + 100, f"{tail} cycles after the last pixel"
+    assert env.max_in_flight <= 6
+
+
+@cocotb.test()
+async def test_ties(dut):
+    """Noise-free spots centred between pixels, so that adjacent maxima are equal."""
+    rng = np.random.default_rng(909)
+    width, height = 64, 16
+    spots = [(10.5, 5.0, 1.5, 9000), (30.0, 8.5, 1.3, 9000), (50.5, 11.5, 1.8, 9000)]
+    pix = spot_frame(rng, width, height, spots, sky=0.0)
+    frame = Frame(pix, box_width=5, threshold=500, label="ties")
+    ties = sum(1 for x, y, _, _ in frame.expected if x in (10, 30, 50))
+    assert ties == 3, f"{frame.expected}"
+    await run_frames(dut, 9, [frame], ready_prob=0.9)

@@ -9,6 +9,9 @@ along x, and the assignment keeps the chain order. In 2D mode the assignment
 is an exact Kuhn-Munkres solve, which is not built yet. Until then 2D frames
 are assigned as in linear mode.
 
+Everything in this chapter is bit exact. If you model it as written, your
+model gives the same record words and the same events as the hardware.
+
 Formats
 -------
 
@@ -31,27 +34,38 @@ Formats
    * - ``ALPHA``, ``BETA``
      - unsigned Q0.8
      - Fixed predictor gains
+   * - Coast count
+     - unsigned 8 bits
+     - Saturates at 255
    * - Cost
      - unsigned 16 bits
-     - Squared distance in 1/16 pixel squared, 0xFFFF forbidden
+     - Squared distance in units of 1/16 pixel squared, 0xFFFF forbidden
+   * - Total cost
+     - unsigned 24 bits
+     - Never overflows at 64 sites by 64 ions
+
+``sat20`` and ``sat16`` clamp a value to the signed 20-bit and 16-bit range.
+``>>>`` is an arithmetic shift, which rounds toward minus infinity.
 
 Frame steps
 -----------
 
-The track table takes a frame's ions between the frame's start and end beats.
-A frame marked aborted is discarded with its ions. It keeps at most 64 ions,
-the first 64 to arrive, and sets the ion overflow status of a frame that had
-more. Live parameters (``TRACK_GAIN``, ``TRACK_COAST``, ``ASSIGN_SKIP`` and
-the gate table) are sampled when the frame's start beat arrives.
+The track table takes a frame's ions between the frame's start and end
+beats. It keeps the first 64 ions to arrive and sets the ion overflow status
+of a frame that had more. The live parameters (``TRACK_GAIN``,
+``TRACK_COAST``, ``ASSIGN_SKIP`` and the gate table) are sampled when the
+start beat arrives. A frame whose end beat carries the aborted status is
+discarded with its ions. It changes no track, writes no record and does not
+count as a processed frame for step 1.
 
 1. Clear. If the frame's ``MODE`` or ``ION_COUNT`` differs from that of the
-   previous frame processed, or it is the first frame after reset, every
+   previous processed frame, or it is the first frame after reset, every
    track is removed and the record's tracks-cleared status is set.
 
 2. Predict. Each track's prediction is ``pred = sat20(pos + vel)`` per axis.
 
-3. Sort. The ions are sorted by x, ties kept in arrival order. Ion ``j`` below
-   is the j-th ion in this order.
+3. Sort. The ions are sorted by x, ties kept in arrival order. Ion ``j``
+   below is the j-th ion in this order.
 
 4. Cost. For site ``i`` (the i-th track in chain order) and ion ``j``, with
    ``dx = ion.x - pred.x`` and ``dy = ion.y - pred.y`` in Q.8:
@@ -63,8 +77,8 @@ the gate table) are sampled when the frame's start beat arrives.
 
    The sum is computed exactly (up to 42 bits) before the shift.
 
-5. Assign. The assignment engine finds the order-preserving matching of least
-   total cost (see `Dynamic program`_).
+5. Assign. The assignment engine finds the order-preserving matching of
+   least total cost (see `Dynamic program`_).
 
 6. Update. For a matched site, with ``r = meas - pred`` per axis:
 
@@ -74,38 +88,92 @@ the gate table) are sampled when the frame's start beat arrives.
       vel = sat16(vel + ((BETA * r + 128) >>> 8))
       coast = 0
 
-   An unmatched site coasts: ``pos = pred``, ``vel`` is kept and its coast
-   count rises by one. A site whose coast count then exceeds ``COAST_LIMIT``
-   is lost. It is removed, an ion-lost event with its site index (before
-   removal) is sent and ``CNT_IONS_LOST`` rises.
+   The site takes the species of its ion. An unmatched site coasts: ``pos =
+   pred``, ``vel`` and the species are kept and its coast count rises by one,
+   saturating at 255. A site whose coast count then exceeds ``COAST_LIMIT``
+   is lost, so with a limit of 255 no track is ever lost. A lost site is
+   removed, an ion-lost event with its site index (before removal) is sent
+   and ``CNT_IONS_LOST`` rises. Events leave in site order, one a cycle at
+   most.
 
-7. New tracks. Unmatched ions, in sorted order, start new tracks with
-   ``pos = meas``, ``vel = 0`` and the new flag while fewer than
-   ``ION_COUNT`` tracks are held.
+7. New tracks. Unmatched ions, in sorted order, start new tracks with ``pos
+   = meas``, ``vel = 0``, a coast count of 0, the species of the ion and the
+   new flag, while fewer than ``ION_COUNT`` tracks are held.
 
-8. Reorder sites. The surviving tracks, in their previous site order, and the
-   new tracks, in sorted order, are merged by their updated x position into
-   the new site order, as two sorted lists are merged. The survivors keep
-   their relative order even where coasting has moved them out of x order,
-   and on equal x a surviving track comes first.
+8. Reorder sites. The surviving tracks, in their previous site order, and
+   the new tracks, in sorted order, are merged by their updated x position
+   into the new site order. The merge looks at the first remaining track of
+   each list and takes the new track only when its x is strictly less than
+   that of the surviving track, so a surviving track comes first on equal x.
+   The surviving tracks are not sorted again, so two of them that crossed
+   keep their order.
 
 9. Record. The record holds one entry per site ``0`` to ``ION_COUNT - 1``
    (see :doc:`interface`, Record format). The reported position is the
    updated track position clamped to ``0`` to ``WIDTH * 256 - 1`` in x and
-   ``0`` to ``HEIGHT * 256 - 1`` in y. A matched entry takes species, best
-   score, margin and the unfitted, converged and clipped flags from its ion.
-   The present flag is set for a site that has an ion in this frame (matched
-   or new), the new flag only in the frame in which the track starts, and
-   the coasting flag for a site without an ion. A coasting entry keeps its
-   last species and has zero scores and no unfitted, converged or clipped
-   flag. Ion-lost events are raised in increasing site order with the number
-   of the frame being processed, before that frame's frame-done event. With
-   no tracks held the total cost is ``D(0, N) = N * SKIP_ION``.
+   ``0`` to ``HEIGHT * 256 - 1`` in y.
 
 When a site is removed or inserted, every later site is renumbered. The
 permutation search, once built, receives each removal and insertion so that
 it moves its confirmed species with the sites, and a new site acquires its
 species on its own without a global clear.
+
+Record fields
+~~~~~~~~~~~~~
+
+You find the header and entry layouts in :doc:`interface`. The table below
+gives the values that the track table puts in them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - Tracks held
+     - Tracks after steps 6 to 8
+   * - Ions received
+     - Ions kept, at most 64
+   * - Frame status
+     - Calibration error, candidate overflow and crowded as the end beat
+       carries them. Ion overflow when more than 64 ions arrived or the end
+       beat carries it. Tracks cleared from step 1.
+   * - Tracks matched
+     - Sites matched to an ion in step 5 (new tracks are not counted)
+   * - Total cost
+     - ``D(S, N)`` of the dynamic program
+   * - Present, coasting, new
+     - Present for a site that has an ion in this frame (matched or new),
+       coasting for a site that has none, new for a track started in step 7
+   * - Best score, margin, unfitted, converged, clipped
+     - From the site's ion when it is present, otherwise 0
+   * - Species
+     - The track's species (see steps 6 and 7)
+   * - Coast count
+     - The track's coast count after step 6, 0 for a new track
+   * - Species confirmed
+     - 0 until the permutation search is built
+
+Assignment interface
+--------------------
+
+For each frame the track table sends the assignment engine one job, then one
+cost row per site in site order, and the engine answers with one match beat
+per site in site order. The job carries the number of sites ``S`` (the tracks
+held after step 1), the number of ions ``N``, both skip costs and the linear
+bit. A cost row carries all 64 costs of its site, and the engine ignores the
+entries at ``N`` and above. The track table sets them to 0xFFFF.
+
+A match beat names its site, whether the site is matched and the index of
+its ion in sorted order (0 when unmatched), and sets ``last`` on the final
+beat. A job with ``S = 0`` takes no cost rows and is answered by one beat for
+site 0 with ``matched = 0`` and ``last = 1``, which the track table reads as
+the end of the answer and not as a site.
+
+The total cost does not cross this interface. The track table recomputes it
+from the answer as the sum of the costs of the matched pairs plus ``SKIP_SITE``
+for every unmatched site and ``SKIP_ION`` for every unmatched ion, which is
+``D(S, N)`` of the path that the engine chose.
 
 Dynamic program
 ---------------
@@ -124,14 +192,50 @@ engine evaluates for ``i = 0..S`` and ``j = 0..N``:
    D(i, j) = min(M, A, B)
 
 On equal values the engine prefers M, then A, then B. The traceback starts at
-``(S, N)`` and follows the chosen step back to ``(0, 0)``, matching site
-``i-1`` with ion ``j-1`` on every M step. The result is a partial matching in
-which no site and no ion is used twice, the matched pairs keep the chain
-order, and the total cost ``D(S, N)`` is least among all such matchings. Sums
-are 24 bits wide and never overflow at 64 by 64.
+``(S, N)`` and follows the chosen step back until ``i`` or ``j`` reaches 0,
+matching site ``i-1`` with ion ``j-1`` on every M step. The result is a
+partial matching in which no site and no ion is used twice, the matched pairs
+keep the chain order, and the total cost ``D(S, N)`` is least among all such
+matchings. Sums are 24 bits wide.
 
-The engine takes the costs as one row of 64 per site, computes one DP row per
-step with a parallel prefix over the ions, stores two decision bits per cell
-in its decision RAM and traces back one step per cycle. For ``S`` sites and
-``N`` ions it finishes within ``8 * S + S + N + 16`` cycles of its last cost
-row.
+The engine stores the cost rows in its cost RAM as they arrive and computes
+one DP row at a time over all 65 columns. It first forms ``A'(j) = min(M,
+A)``, M on a tie, then takes ``D(i, j) = min over j' <= j of A'(j') + (j -
+j') * si`` with a parallel prefix of seven levels, in which a column takes
+its partner ``2^k`` columns to the left plus ``2^k * si`` only when that is
+strictly less. A column that keeps its own ``A'`` records M or A, one that
+does not records B, which is the tie rule above. Each level is one cycle, so
+a row takes eight cycles. Row 0 runs through the same levels while the first
+cost row is on its way. The two decision bits of each cell go to the
+decision RAM, one row per site, and the traceback steps one cell a cycle.
+
+.. list-table:: Cycles of one job, match ready held high
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Part
+     - Cycles
+   * - Forward pass
+     - 8 a row for rows 0 to ``S``, each row waiting for its cost row
+   * - Traceback
+     - At most ``S + N + 2``
+   * - Match beats
+     - ``S + 1``
+   * - Last match beat after the last cost row
+     - At most ``9 * S + N + 12`` for ``S >= 1``, 2 for ``S = 0``
+
+Timing
+------
+
+The ions are sorted as they arrive. Each ion is compared with every held ion
+at once and placed behind those whose x is less than or equal, so the sorted
+list is complete one cycle after the last ion. Costs are built eight pairs a
+cycle, one row a time, in lanes with one stage for the differences, one for
+the squares, one for the sum and one for the gate. The update handles one
+site a cycle as the match beats arrive, and the merge writes one site a cycle.
+With 32 sites and 32 ions and the record output always ready, the first
+record word leaves 390 cycles after the end beat is taken and the last of the
+68 words 457 cycles after it.
+
+The track table takes no ion beat from the end beat of a frame until the last
+word of its record has been issued.

@@ -1,0 +1,143 @@
+// Bound checker for pxt_assign
+
+module pxt_assign_chk
+  import pxt_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic            track_assign_job_valid,
+    input logic            track_assign_job_ready,
+    input pxt_assign_job_t track_assign_job,
+    input logic            track_assign_cost_valid,
+    input logic            track_assign_cost_ready,
+    input pxt_cost_row_t   track_assign_cost,
+    input logic            assign_track_match_valid,
+    input logic            assign_track_match_ready,
+    input pxt_match_t      assign_track_match
+);
+
+  logic job_fire;
+  logic cost_fire;
+  logic match_fire;
+  assign job_fire   = track_assign_job_valid && track_assign_job_ready;
+  assign cost_fire  = track_assign_cost_valid && track_assign_cost_ready;
+  assign match_fire = assign_track_match_valid && assign_track_match_ready;
+
+  // Hold every offer until it is taken
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_assign_job_valid && !track_assign_job_ready |=>
+      track_assign_job_valid && $stable(
+      track_assign_job
+  ))
+  else $error("pxt_assign_chk %m: job offer changed before ready");
+
+  a_cost_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_assign_cost_valid && !track_assign_cost_ready |=>
+      track_assign_cost_valid && $stable(
+      track_assign_cost
+  ))
+  else $error("pxt_assign_chk %m: cost row offer changed before ready");
+
+  a_match_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      assign_track_match_valid && !assign_track_match_ready |=>
+      assign_track_match_valid && $stable(
+      assign_track_match
+  ))
+  else $error("pxt_assign_chk %m: match offer changed before ready");
+
+  a_ctrl_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {track_assign_job_ready, track_assign_cost_ready, assign_track_match_valid}
+  ))
+  else $error("pxt_assign_chk %m: X on a control output");
+
+  a_match_known :
+  assert property (@(posedge clk) disable iff (!rst_n) assign_track_match_valid |-> !$isunknown(
+      assign_track_match
+  ))
+  else $error("pxt_assign_chk %m: X on a match beat");
+
+  // Track each job: rows in site order, beats in site order, matching a
+  // partial permutation that keeps the order of the ions
+  logic                      job_open;
+  logic        [IonCntW-1:0] job_sites;
+  logic        [IonCntW-1:0] job_ions;
+  int unsigned               rows_seen;
+  int unsigned               beats_seen;
+  int                        last_ion;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_open   <= 1'b0;
+      job_sites  <= '0;
+      job_ions   <= '0;
+      rows_seen  <= 0;
+      beats_seen <= 0;
+      last_ion   <= -1;
+    end else begin
+      if (job_fire) begin
+        if (job_open) begin
+          $error("pxt_assign_chk %m: job taken while the previous one is open");
+        end
+        if (track_assign_job.sites > MaxIons || track_assign_job.ions > MaxIons) begin
+          $error("pxt_assign_chk %m: job of %0d sites and %0d ions", track_assign_job.sites,
+                 track_assign_job.ions);
+        end
+        job_open   <= 1'b1;
+        job_sites  <= track_assign_job.sites;
+        job_ions   <= track_assign_job.ions;
+        rows_seen  <= 0;
+        beats_seen <= 0;
+        last_ion   <= -1;
+      end
+      if (cost_fire) begin
+        if (!job_open || rows_seen >= job_sites) begin
+          $error("pxt_assign_chk %m: cost row beyond the job's %0d sites", job_sites);
+        end
+        if (track_assign_cost.site != IonIdxW'(rows_seen)) begin
+          $error("pxt_assign_chk %m: cost row of site %0d, expected %0d", track_assign_cost.site,
+                 rows_seen);
+        end
+        rows_seen <= rows_seen + 1;
+      end
+      if (match_fire) begin
+        if (!job_open) begin
+          $error("pxt_assign_chk %m: match beat with no job open");
+        end
+        if (job_sites != 0 && rows_seen != job_sites) begin
+          $error("pxt_assign_chk %m: match beat before all %0d cost rows", job_sites);
+        end
+        if (assign_track_match.site != IonIdxW'(beats_seen)) begin
+          $error("pxt_assign_chk %m: beat for site %0d, expected %0d", assign_track_match.site,
+                 beats_seen);
+        end
+        if (assign_track_match.last != (beats_seen + 1 >= job_sites)) begin
+          $error("pxt_assign_chk %m: last %0b on beat %0d of %0d", assign_track_match.last,
+                 beats_seen, job_sites);
+        end
+        if (assign_track_match.matched) begin
+          if (job_sites == 0) begin
+            $error("pxt_assign_chk %m: match in a job with no sites");
+          end
+          if (int'(assign_track_match.ion) >= int'(job_ions)) begin
+            $error("pxt_assign_chk %m: ion %0d matched, only %0d ions", assign_track_match.ion,
+                   job_ions);
+          end
+          if (int'(assign_track_match.ion) <= last_ion) begin
+            $error("pxt_assign_chk %m: ion %0d matched after ion %0d", assign_track_match.ion,
+                   last_ion);
+          end
+          last_ion <= int'(assign_track_match.ion);
+        end
+        beats_seen <= beats_seen + 1;
+        if (assign_track_match.last) begin
+          job_open <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule

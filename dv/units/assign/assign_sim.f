@@ -1,0 +1,9 @@
+// Unit simulation of pxt_assign with its bound checker
+rtl/common/pxt_pkg.sv
+rtl/common/pxt_ram_1r1w.sv
+-f dv/macros/macros.f
+rtl/assign/pxt_assign_row.sv
+rtl/assign/pxt_assign.sv
+dv/checkers/pxt_ram_1r1w_chk.sv
+dv/checkers/pxt_assign_chk.sv
+dv/units/assign/pxt_assign_binds.sv

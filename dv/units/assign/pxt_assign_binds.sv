@@ -1,0 +1,26 @@
+// Binds of the assignment unit simulation
+
+bind pxt_ram_1r1w pxt_ram_1r1w_chk #(
+    .Depth(Depth),
+    .Width(Width)
+) u_pxt_ram_1r1w_chk (
+    .clk    (clk),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr)
+);
+
+bind pxt_assign pxt_assign_chk u_pxt_assign_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .track_assign_job_valid  (track_assign_job_valid),
+    .track_assign_job_ready  (track_assign_job_ready),
+    .track_assign_job        (track_assign_job),
+    .track_assign_cost_valid (track_assign_cost_valid),
+    .track_assign_cost_ready (track_assign_cost_ready),
+    .track_assign_cost       (track_assign_cost),
+    .assign_track_match_valid(assign_track_match_valid),
+    .assign_track_match_ready(assign_track_match_ready),
+    .assign_track_match      (assign_track_match)
+);

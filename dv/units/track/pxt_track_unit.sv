@@ -1,0 +1,129 @@
+// Track table and assignment engine, unit testbench top
+
+module pxt_track_unit
+  import pxt_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             beat_valid,
+    output logic                             beat_ready,
+    input  logic [           1:0]            beat_kind,
+    input  logic [ FrameNumW-1:0]            beat_frame_num,
+    input  logic                             beat_mode,
+    input  logic [   IonCntW-1:0]            beat_ion_count,
+    input  logic [    WidthW-1:0]            beat_win_width,
+    input  logic [   HeightW-1:0]            beat_win_height,
+    input  logic [           5:0]            beat_status,
+    input  logic [      PosW-1:0]            beat_x,
+    input  logic [      PosW-1:0]            beat_y,
+    input  logic [  SpeciesW-1:0]            beat_species,
+    input  logic [    ScoreW-1:0]            beat_best_score,
+    input  logic [    ScoreW-1:0]            beat_margin,
+    input  logic [           3:0]            beat_flags,
+    input  logic [    GainQW-1:0]            live_alpha,
+    input  logic [    GainQW-1:0]            live_beta,
+    input  logic [    CoastW-1:0]            live_coast_limit,
+    input  logic [     CostW-1:0]            live_skip_site,
+    input  logic [     CostW-1:0]            live_skip_ion,
+    input  logic [   MaxIons-1:0][CostW-1:0] gate,
+    output logic                             rec_valid,
+    input  logic                             rec_ready,
+    output logic [ FrameNumW-1:0]            rec_frame_num,
+    output logic [  AxiDataW-1:0]            rec_data,
+    output logic                             rec_header,
+    output logic                             rec_last,
+    output logic                             event_valid,
+    output logic [           3:0]            event_kind,
+    output logic [  EvMergeW-1:0]            event_merged,
+    output logic [EvPayloadW-1:0]            event_payload,
+    output logic [ FrameNumW-1:0]            event_frame_num,
+    output logic                             count_ion_lost
+);
+
+  pxt_ion_beat_t   beat;
+  pxt_live_t       live;
+  pxt_rec_word_t   rec;
+  pxt_event_t      event_beat;
+  logic            job_valid;
+  logic            job_ready;
+  pxt_assign_job_t job;
+  logic            cost_valid;
+  logic            cost_ready;
+  pxt_cost_row_t   cost;
+  logic            match_valid;
+  logic            match_ready;
+  pxt_match_t      match;
+
+  always_comb begin
+    beat                    = '0;
+    beat.kind               = pxt_beat_e'(beat_kind);
+    beat.ctx.frame_num      = beat_frame_num;
+    beat.ctx.cfg.mode       = pxt_mode_e'(beat_mode);
+    beat.ctx.cfg.ion_count  = beat_ion_count;
+    beat.ctx.cfg.win_width  = beat_win_width;
+    beat.ctx.cfg.win_height = beat_win_height;
+    beat.ctx.status         = beat_status;
+    beat.ion.x              = beat_x;
+    beat.ion.y              = beat_y;
+    beat.ion.species        = beat_species;
+    beat.ion.best_score     = beat_best_score;
+    beat.ion.margin         = beat_margin;
+    beat.ion.flags          = beat_flags;
+    live                    = '0;
+    live.track_alpha        = live_alpha;
+    live.track_beta         = live_beta;
+    live.coast_limit        = live_coast_limit;
+    live.skip_site_cost     = live_skip_site;
+    live.skip_ion_cost      = live_skip_ion;
+  end
+
+  pxt_track u_track (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .fit_track_valid         (beat_valid),
+      .fit_track_ready         (beat_ready),
+      .fit_track_beat          (beat),
+      .regs_track_live         (live),
+      .regs_track_gate         (gate),
+      .track_assign_job_valid  (job_valid),
+      .track_assign_job_ready  (job_ready),
+      .track_assign_job        (job),
+      .track_assign_cost_valid (cost_valid),
+      .track_assign_cost_ready (cost_ready),
+      .track_assign_cost       (cost),
+      .assign_track_match_valid(match_valid),
+      .assign_track_match_ready(match_ready),
+      .assign_track_match      (match),
+      .track_result_rec_valid  (rec_valid),
+      .track_result_rec_ready  (rec_ready),
+      .track_result_rec        (rec),
+      .track_result_event_valid(event_valid),
+      .track_result_event      (event_beat),
+      .track_count_ion_lost    (count_ion_lost),
+      .track_count_ion_overflow()
+  );
+
+  pxt_assign u_assign (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .track_assign_job_valid  (job_valid),
+      .track_assign_job_ready  (job_ready),
+      .track_assign_job        (job),
+      .track_assign_cost_valid (cost_valid),
+      .track_assign_cost_ready (cost_ready),
+      .track_assign_cost       (cost),
+      .assign_track_match_valid(match_valid),
+      .assign_track_match_ready(match_ready),
+      .assign_track_match      (match)
+  );
+
+  assign rec_frame_num   = rec.frame_num;
+  assign rec_data        = rec.data;
+  assign rec_header      = rec.header;
+  assign rec_last        = rec.last;
+  assign event_kind      = event_beat.kind;
+  assign event_merged    = event_beat.merged;
+  assign event_payload   = event_beat.payload;
+  assign event_frame_num = event_beat.frame_num;
+
+endmodule

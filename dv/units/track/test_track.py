@@ -1,0 +1,301 @@
+"""pxt_track with pxt_assign: records and events against the model of the tracking chapter."""
+
+import os
+import random
+import sys
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "assign"))
+
+from track_model import MAX_IONS, Frame, Ion, Live, TrackModel
+
+BEAT_SOF, BEAT_ITEM, BEAT_EOF = 0, 1, 2
+EV_ION_LOST = 3
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = TrackModel()
+        self.records = []
+        self.events = []
+        self.p_ready = 1.0
+        self.p_valid = 1.0
+        self.cycle = 0
+        self.first_word_cycle = None
+        self.last_word_cycle = None
+
+    async def start(self):
+        dut = self.dut
+        for name in ("beat_valid", "beat_kind", "beat_frame_num", "beat_mode", "beat_ion_count",
+                     "beat_win_width", "beat_win_height", "beat_status", "beat_x", "beat_y",
+                     "beat_species", "beat_best_score", "beat_margin", "beat_flags", "rec_ready"):
+            getattr(dut, name).value = 0
+        self.set_live(Live())
+        Clock(dut.clk, 3, unit="ns").start()
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 3)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.monitor())
+        await ClockCycles(dut.clk, 2)
+        await FallingEdge(dut.clk)
+
+    def set_live(self, live):
+        dut = self.dut
+        dut.live_alpha.value = live.alpha
+        dut.live_beta.value = live.beta
+        dut.live_coast_limit.value = live.coast_limit
+        dut.live_skip_site.value = live.skip_site
+        dut.live_skip_ion.value = live.skip_ion
+        gate = 0
+        for i, g in enumerate(live.gate):
+            gate |= g << (16 * i)
+        dut.gate.value = gate
+
+    async def monitor(self):
+        """Take record words with random ready, collect words and events."""
+        dut = self.dut
+        words = []
+        while True:
+            await FallingEdge(dut.clk)
+            dut.rec_ready.value = 1 if self.rng.random() < self.p_ready else 0
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if int(dut.event_valid.value):
+                assert int(dut.count_ion_lost.value) == 1
+                self.events.append(
+                    (int(dut.event_kind.value), int(dut.event_merged.value),
+                     int(dut.event_payload.value), int(dut.event_frame_num.value))
+                )
+            if int(dut.rec_valid.value) and self.first_word_cycle is None:
+                self.first_word_cycle = self.cycle
+            if int(dut.rec_valid.value) and int(dut.rec_ready.value):
+                data = int(dut.rec_data.value)
+                words.append((data, int(dut.rec_header.value), int(dut.rec_last.value),
+                              int(dut.rec_frame_num.value)))
+                if int(dut.rec_last.value):
+                    self.last_word_cycle = self.cycle
+                    self.records.append(words)
+                    words = []
+
+    async def send(self, kind, frame, ion=None):
+        dut = self.dut
+        while self.rng.random() >= self.p_valid:
+            await FallingEdge(dut.clk)
+        dut.beat_kind.value = kind
+        dut.beat_frame_num.value = frame.frame_num
+        dut.beat_mode.value = frame.mode
+        dut.beat_ion_count.value = frame.ion_count
+        dut.beat_win_width.value = frame.width
+        dut.beat_win_height.value = frame.height
+        dut.beat_status.value = frame.status if kind == BEAT_EOF else 0
+        if ion is not None:
+            dut.beat_x.value = ion.x
+            dut.beat_y.value = ion.y
+            dut.beat_species.value = ion.species
+            dut.beat_best_score.value = ion.best
+            dut.beat_margin.value = ion.margin
+            dut.beat_flags.value = ion.flags
+        dut.beat_valid.value = 1
+        while True:
+            await RisingEdge(dut.clk)
+            fired = int(dut.beat_ready.value)
+            await FallingEdge(dut.clk)
+            if fired:
+                break
+        dut.beat_valid.value = 0
+        return self.cycle
+
+    async def frame(self, frame, live, label=""):
+        """Send a frame, wait for its record and check it against the model."""
+        self.set_live(live)
+        expected = self.model.frame(frame, live)
+        n_records = len(self.records)
+        n_events = len(self.events)
+        await self.send(BEAT_SOF, frame)
+        for ion in frame.ions:
+            await self.send(BEAT_ITEM, frame, ion)
+        self.first_word_cycle = None
+        eof_cycle = await self.send(BEAT_EOF, frame)
+        if expected is None:
+            await ClockCycles(self.dut.clk, 200)
+            assert len(self.records) == n_records, f"{label}: aborted frame produced a record"
+            assert len(self.events) == n_events, f"{label}: aborted frame produced events"
+            self.dut._log.info("%s: frame %d aborted, discarded", label, frame.frame_num)
+            return None
+        words, lost = expected
+        waited = 0
+        while len(self.records) == n_records:
+            await FallingEdge(self.dut.clk)
+            waited += 1
+            assert waited < 20000, f"{label}: no record for frame {frame.frame_num}"
+        got = self.records[n_records]
+        assert len(got) == len(words), f"{label}: {len(got)} words, expected {len(words)}"
+        for k, ((data, header, last, frame_num), want) in enumerate(zip(got, words)):
+            assert frame_num == frame.frame_num, f"{label}: word {k} frame {frame_num}"
+            assert header == (1 if k < 4 else 0), f"{label}: header flag on word {k}"
+            assert last == (1 if k == len(words) - 1 else 0), f"{label}: last flag on word {k}"
+            assert data == want, f"{label}: word {k} is {data:#018x}, expected {want:#018x}"
+        events = self.events[n_events:]
+        want_events = [(EV_ION_LOST, 0, site, frame.frame_num) for site in lost]
+        assert events == want_events, f"{label}: events {events}, expected {want_events}"
+        latency = self.first_word_cycle - eof_cycle
+        held = (words[0] >> 40) & 0xFF
+        self.dut._log.info(
+            "%s: frame %d, %d ions, %d tracks held, %d matched, cost %d, %d lost, "
+            "first word %d cycles after EOF",
+            label, frame.frame_num, len(frame.ions), held, (words[1] >> 8) & 0xFF,
+            (words[1] >> 16) & 0xFFFFFF, len(lost), latency,
+        )
+        return latency, self.last_word_cycle - eof_cycle
+
+
+def chain(rng, count, spacing=6.0, x0=10.0, y=32.0, jitter=0.0):
+    """Integer candidate positions of a chain along x, in Q.8."""
+    ions = []
+    for k in range(count):
+        x = x0 + k * spacing + rng.uniform(-jitter, jitter)
+        yy = y + rng.uniform(-jitter, jitter)
+        ions.append(Ion(x=int(round(x)) * 256, y=int(round(yy)) * 256,
+                        species=rng.randint(0, 3), best=rng.randint(0, 0xFFFF),
+                        margin=rng.randint(0, 0xFFFF), flags=rng.choice([0x8, 0x4, 0x2, 0xA])))
+    return ions
+
+
+@cocotb.test()
+async def test_chain_motion(dut):
+    """A chain that drifts: alpha-beta updates, records word for word, record backpressure."""
+    bench = Bench(dut, 21)
+    await bench.start()
+    rng = random.Random(21)
+    live = Live(alpha=0x80, beta=0x40, coast_limit=3, skip_site=0x200, skip_ion=0x200)
+    bench.p_ready = 0.6
+    for n in range(12):
+        ions = chain(rng, 10, x0=10.0 + 0.7 * n, jitter=0.6)
+        rng.shuffle(ions)
+        await bench.frame(Frame(n, ions, ion_count=10, width=96, height=64), live, f"motion {n}")
+
+
+@cocotb.test()
+async def test_dark_ion(dut):
+    """An ion goes dark: it coasts, is lost past the coast limit, and its neighbour stays."""
+    bench = Bench(dut, 22)
+    await bench.start()
+    rng = random.Random(22)
+    live = Live(alpha=0xC0, beta=0x20, coast_limit=2, skip_site=0x100, skip_ion=0x100)
+    base = chain(rng, 6, spacing=8.0)
+    frame_num = 100
+    for n in range(7):
+        ions = [ion for k, ion in enumerate(base) if not (n >= 2 and k == 3)]
+        await bench.frame(Frame(frame_num, ions, ion_count=6), live, f"dark {n}")
+        frame_num += 1
+    assert len(bench.events) == 1 and bench.events[0][2] == 3, f"events {bench.events}"
+    # The ion comes back: a new track in its place
+    await bench.frame(Frame(frame_num, base, ion_count=6), live, "back")
+
+
+@cocotb.test()
+async def test_gates(dut):
+    """Tight gates forbid pairs: tracks coast instead of jumping to far ions."""
+    bench = Bench(dut, 23)
+    await bench.start()
+    rng = random.Random(23)
+    live = Live(coast_limit=4, skip_site=0x4000, skip_ion=0x4000)
+    base = chain(rng, 5, spacing=10.0)
+    await bench.frame(Frame(1, base, ion_count=5), live, "gate seed")
+    gate = [0xFFFF] * MAX_IONS
+    gate[1] = 0
+    gate[3] = 2
+    live.gate = gate
+    moved = [Ion(x=ion.x + 256 * (k % 3), y=ion.y + 256, species=ion.species) for k, ion in enumerate(base)]
+    for n in range(3):
+        await bench.frame(Frame(2 + n, moved, ion_count=5), live, f"gated {n}")
+
+
+@cocotb.test()
+async def test_clear_and_new(dut):
+    """New tracks fill the table; a mode or ion-count change clears it."""
+    bench = Bench(dut, 24)
+    await bench.start()
+    rng = random.Random(24)
+    live = Live()
+    ions = chain(rng, 8)
+    await bench.frame(Frame(1, ions[:3], ion_count=8), live, "three")
+    await bench.frame(Frame(2, ions, ion_count=8), live, "eight")
+    await bench.frame(Frame(3, ions + chain(rng, 3, x0=80.0), ion_count=8), live, "extra ions")
+    await bench.frame(Frame(4, ions, ion_count=8, mode=1), live, "mode 2D")
+    await bench.frame(Frame(5, ions, ion_count=8, mode=1), live, "2D again")
+    await bench.frame(Frame(6, ions, ion_count=7, mode=1), live, "count 7")
+    await bench.frame(Frame(7, [], ion_count=7, mode=1), live, "no ions")
+    await bench.frame(Frame(8, ions, ion_count=7, mode=1), live, "back")
+
+
+@cocotb.test()
+async def test_overflow_and_abort(dut):
+    """More than 64 ions, an aborted frame, and upstream status bits."""
+    bench = Bench(dut, 25)
+    await bench.start()
+    rng = random.Random(25)
+    live = Live()
+    many = [Ion(x=rng.randint(0, 400) * 256, y=rng.randint(0, 100) * 256, species=rng.randint(0, 3))
+            for _ in range(100)]
+    await bench.frame(Frame(1, many, ion_count=64, width=512, height=128), live, "overflow")
+    await bench.frame(Frame(2, many[:40], ion_count=64, width=512, height=128, status=0x1), live,
+                      "aborted")
+    await bench.frame(Frame(3, many[:64], ion_count=64, width=512, height=128, status=0x26), live,
+                      "status bits")
+
+
+@cocotb.test()
+async def test_random_frames(dut):
+    """Random chains, random parameters, ions appearing and vanishing."""
+    bench = Bench(dut, 26)
+    await bench.start()
+    rng = random.Random(26)
+    bench.p_ready = 0.5
+    bench.p_valid = 0.8
+    ion_count = 12
+    base = chain(rng, ion_count, spacing=7.0, jitter=0.0)
+    for n in range(25):
+        if n == 12:
+            ion_count = 20
+            base = chain(rng, ion_count, spacing=5.0)
+        live = Live(alpha=rng.randint(0, 255), beta=rng.randint(0, 255),
+                    coast_limit=rng.randint(0, 3), skip_site=rng.choice([0x40, 0x100, 0x1000]),
+                    skip_ion=rng.choice([0x40, 0x100, 0x1000]),
+                    gate=[rng.choice([0xFFFF, 0xFFFF, 0x400, 0x10]) for _ in range(MAX_IONS)])
+        ions = []
+        for ion in base:
+            if rng.random() < 0.1:
+                continue
+            ions.append(Ion(x=max(0, ion.x + 256 * rng.randint(-2, 2)),
+                            y=max(0, ion.y + 256 * rng.randint(-1, 1)), species=ion.species,
+                            best=rng.randint(0, 0xFFFF), flags=0x8))
+        if rng.random() < 0.3:
+            ions.append(Ion(x=rng.randint(0, 120) * 256, y=rng.randint(0, 60) * 256))
+        rng.shuffle(ions)
+        status = 0x1 if rng.random() < 0.1 else 0
+        await bench.frame(Frame(200 + n, ions, ion_count=ion_count, status=status), live,
+                          f"random {n}")
+
+
+@cocotb.test()
+async def test_latency(dut):
+    """Cycles from the EOF beat to the first record word, 32 sites by 32 ions."""
+    bench = Bench(dut, 27)
+    await bench.start()
+    rng = random.Random(27)
+    live = Live()
+    base = chain(rng, 32, spacing=3.0)
+    result = None
+    for n in range(3):
+        ions = [Ion(x=ion.x + 256 * rng.randint(-1, 1), y=ion.y) for ion in base]
+        result = await bench.frame(Frame(n, ions, ion_count=32, width=128), live, f"latency {n}")
+    first, last = result
+    dut._log.info("32 x 32: first record word %d cycles after EOF, last word %d", first, last)
+    assert first <= 800, f"first record word {first} cycles after EOF"

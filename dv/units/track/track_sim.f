@@ -1,0 +1,21 @@
+// Unit simulation of pxt_track with pxt_assign and their bound checkers
+rtl/common/pxt_pkg.sv
+rtl/common/pxt_ram_1r1w.sv
+rtl/common/pxt_fifo.sv
+-f dv/macros/macros.f
+rtl/track/pxt_track_pkg.sv
+rtl/track/pxt_track_sort.sv
+rtl/track/pxt_track_dist.sv
+rtl/track/pxt_track_cost.sv
+rtl/track/pxt_track_update.sv
+rtl/track/pxt_track_merge.sv
+rtl/track/pxt_track_record.sv
+rtl/track/pxt_track.sv
+rtl/assign/pxt_assign_row.sv
+rtl/assign/pxt_assign.sv
+dv/units/track/pxt_track_unit.sv
+dv/checkers/pxt_fifo_chk.sv
+dv/checkers/pxt_ram_1r1w_chk.sv
+dv/checkers/pxt_assign_chk.sv
+dv/checkers/pxt_track_chk.sv
+dv/units/track/pxt_track_binds.sv

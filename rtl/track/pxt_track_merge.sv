@@ -1,0 +1,160 @@
+// New tracks and site reorder
+
+module pxt_track_merge
+  import pxt_pkg::*;
+  import pxt_track_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           merge_start,
+    input  logic             [IonCntW-1:0] merge_survivors,
+    input  logic             [IonCntW-1:0] merge_room,
+    input  logic             [IonCntW-1:0] merge_ions,
+    input  logic             [MaxIons-1:0] merge_ion_used,
+    input  pxt_track_pos_t   [MaxIons-1:0] merge_track_pos,
+    input  pxt_track_state_t [MaxIons-1:0] merge_track_state,
+    input  pxt_track_ion_t   [MaxIons-1:0] merge_ion,
+    input  pxt_track_attr_t  [MaxIons-1:0] merge_attr,
+    output logic                           merge_write,
+    output logic             [IonIdxW-1:0] merge_write_idx,
+    output pxt_track_pos_t                 merge_write_pos,
+    output pxt_track_state_t               merge_write_state,
+    output logic                           merge_done,
+    output logic             [IonCntW-1:0] merge_held
+);
+
+  typedef enum logic [1:0] {
+    StIdle,
+    StPick,
+    StMerge
+  } pxt_track_merge_state_e;
+
+  pxt_track_merge_state_e                            state_q;
+
+  logic                   [MaxIons-1:0]              free_q;
+  logic                   [MaxIons-1:0]              lowest;
+  logic                   [IonIdxW-1:0]              lowest_idx;
+  logic                   [MaxIons-1:0][IonIdxW-1:0] fresh_q;
+  logic                   [IonCntW-1:0]              fresh_count_q;
+  logic                   [IonCntW-1:0]              survivors_q;
+  logic                   [IonCntW-1:0]              room_q;
+  logic                   [IonCntW-1:0]              old_ptr_q;
+  logic                   [IonCntW-1:0]              new_ptr_q;
+  logic                   [IonCntW-1:0]              out_ptr_q;
+  logic                                              done_q;
+
+  pxt_track_pos_t                                    old_pos;
+  pxt_track_state_t                                  old_state;
+  pxt_track_ion_t                                    new_ion;
+  logic                                              take_new;
+  logic                                              merge_end;
+
+  // Lowest unused ion of the frame
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    lowest = '0;
+    lowest_idx = '0;
+    for (int unsigned j = 0; j < MaxIons; j++) begin
+      if (free_q[j] && !seen) begin
+        lowest[j] = 1'b1;
+        lowest_idx = IonIdxW'(j);
+        seen = 1'b1;
+      end
+    end
+  end
+
+  assign old_pos = merge_track_pos[IonIdxW'(old_ptr_q)];
+  assign old_state = merge_track_state[IonIdxW'(old_ptr_q)];
+  assign new_ion = merge_ion[fresh_q[IonIdxW'(new_ptr_q)]];
+
+  // Take a new track when it lies strictly left of the next survivor
+  assign take_new = (old_ptr_q == survivors_q) ||
+      ((new_ptr_q != fresh_count_q) && (signed'(TrackPosW'(new_ion.x)) < old_pos.x));
+  assign merge_end = (out_ptr_q == survivors_q + fresh_count_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= StIdle;
+      free_q        <= '0;
+      fresh_count_q <= '0;
+      survivors_q   <= '0;
+      room_q        <= '0;
+      old_ptr_q     <= '0;
+      new_ptr_q     <= '0;
+      out_ptr_q     <= '0;
+      done_q        <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      case (state_q)
+        StIdle: begin
+          if (merge_start) begin
+            for (int unsigned j = 0; j < MaxIons; j++) begin
+              free_q[j] <= !merge_ion_used[j] && (IonCntW'(j) < merge_ions);
+            end
+            fresh_count_q <= '0;
+            survivors_q   <= merge_survivors;
+            room_q        <= merge_room;
+            old_ptr_q     <= '0;
+            new_ptr_q     <= '0;
+            out_ptr_q     <= '0;
+            state_q       <= StPick;
+          end
+        end
+
+        StPick: begin
+          if (free_q == '0 || fresh_count_q == room_q) begin
+            state_q <= StMerge;
+          end else begin
+            free_q        <= free_q & ~lowest;
+            fresh_count_q <= fresh_count_q + 1'b1;
+          end
+        end
+
+        StMerge: begin
+          if (merge_end) begin
+            done_q  <= 1'b1;
+            state_q <= StIdle;
+          end else begin
+            out_ptr_q <= out_ptr_q + 1'b1;
+            if (take_new) begin
+              new_ptr_q <= new_ptr_q + 1'b1;
+            end else begin
+              old_ptr_q <= old_ptr_q + 1'b1;
+            end
+          end
+        end
+
+        default: begin
+          state_q <= StIdle;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == StPick && free_q != '0 && fresh_count_q != room_q) begin
+      fresh_q[IonIdxW'(fresh_count_q)] <= lowest_idx;
+    end
+  end
+
+  // Write the merged order into the other bank
+  always_comb begin
+    merge_write       = (state_q == StMerge) && !merge_end;
+    merge_write_idx   = IonIdxW'(out_ptr_q);
+    merge_write_pos   = old_pos;
+    merge_write_state = old_state;
+    if (take_new) begin
+      merge_write_pos.x         = TrackPosW'(new_ion.x);
+      merge_write_pos.y         = TrackPosW'(new_ion.y);
+      merge_write_state         = '0;
+      merge_write_state.species = merge_attr[new_ion.arrival].species;
+      merge_write_state.kind    = KindNew;
+      merge_write_state.ion     = new_ion.arrival;
+    end
+  end
+
+  assign merge_done = done_q;
+  assign merge_held = survivors_q + fresh_count_q;
+
+endmodule

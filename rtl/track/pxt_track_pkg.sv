@@ -1,0 +1,92 @@
+// Track table types
+
+package pxt_track_pkg;
+
+  import pxt_pkg::*;
+
+  localparam int unsigned NumLanes = 8;
+  localparam int unsigned LaneW = 3;
+  localparam int unsigned GroupW = 3;
+  localparam int unsigned DiffW = TrackPosW + 1;
+  localparam int unsigned SquareW = 2 * DiffW;
+  localparam int unsigned GainProdW = DiffW + GainQW + 1;
+  localparam logic [CostW-1:0] CostClip = 16'hfffe;
+
+  typedef enum logic [1:0] {
+    KindCoast = 2'd0,
+    KindMatch = 2'd1,
+    KindNew   = 2'd2
+  } pxt_track_kind_e;
+
+  typedef struct packed {
+    logic signed [TrackPosW-1:0] x;
+    logic signed [TrackPosW-1:0] y;
+  } pxt_track_pos_t;
+
+  typedef struct packed {
+    logic signed [VelW-1:0] vel_x;
+    logic signed [VelW-1:0] vel_y;
+    logic [CoastW-1:0]      coast;
+    logic [SpeciesW-1:0]    species;
+    pxt_track_kind_e        kind;
+    logic [IonIdxW-1:0]     ion;
+  } pxt_track_state_t;
+
+  // Sorted ion: position and arrival index
+  typedef struct packed {
+    logic [PosW-1:0]    x;
+    logic [PosW-1:0]    y;
+    logic [IonIdxW-1:0] arrival;
+  } pxt_track_ion_t;
+
+  // Ion fields that the record takes, by arrival index
+  typedef struct packed {
+    logic [SpeciesW-1:0] species;
+    logic [ScoreW-1:0]   best_score;
+    logic [ScoreW-1:0]   margin;
+    logic                unfitted;
+    logic                converged;
+    logic                clipped;
+  } pxt_track_attr_t;
+
+  // Header fields of a frame's record
+  typedef struct packed {
+    logic [FrameNumW-1:0] frame_num;
+    pxt_mode_e            mode;
+    logic [IonCntW-1:0]   ion_count;
+    logic [IonCntW-1:0]   held;
+    logic [IonCntW-1:0]   kept;
+    pxt_frame_status_t    status;
+    logic [IonCntW-1:0]   matched;
+    logic [DpCostW-1:0]   total;
+    logic [WidthW-1:0]    win_width;
+    logic [HeightW-1:0]   win_height;
+  } pxt_track_head_t;
+
+  function automatic logic signed [TrackPosW-1:0] sat_pos(logic signed [TrackPosW+1:0] value);
+    if (value > (TrackPosW + 2)'(signed'({1'b0, {(TrackPosW - 1) {1'b1}}}))) begin
+      return {1'b0, {(TrackPosW - 1) {1'b1}}};
+    end
+    if (value < (TrackPosW + 2)'(signed'({1'b1, {(TrackPosW - 1) {1'b0}}}))) begin
+      return {1'b1, {(TrackPosW - 1) {1'b0}}};
+    end
+    return value[TrackPosW-1:0];
+  endfunction
+
+  function automatic logic signed [VelW-1:0] sat_vel(logic signed [TrackPosW+1:0] value);
+    if (value > (TrackPosW + 2)'(signed'({1'b0, {(VelW - 1) {1'b1}}}))) begin
+      return {1'b0, {(VelW - 1) {1'b1}}};
+    end
+    if (value < (TrackPosW + 2)'(signed'({1'b1, {(VelW - 1) {1'b0}}}))) begin
+      return {1'b1, {(VelW - 1) {1'b0}}};
+    end
+    return value[VelW-1:0];
+  endfunction
+
+  // Predict one axis: sat20(pos + vel)
+  function automatic logic signed [TrackPosW-1:0] predict(logic signed [TrackPosW-1:0] pos,
+                                                          logic signed [VelW-1:0] vel);
+    return sat_pos((TrackPosW + 2)'(pos) + (TrackPosW + 2)'(vel));
+  endfunction
+
+endpackage

@@ -2,38 +2,160 @@ Result writer
 =============
 
 The result writer copies each frame's record from the track table into the
-host ring over AXI4 writes and sends events on the result stream. The ring
+host ring over AXI4 writes and sends events on the result stream. It has two
+parts. The record writer stages the record words in a RAM of two record
+buffers and writes them out as bursts, and the event queue merges the events
+of ingest, the track table and the record writer into one stream. The ring
 rules, record layout and event layout are given in :doc:`interface`.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Signal
+     - Dir
+     - Description
+   * - ``track_result_rec_valid``, ``_ready``, ``_rec``
+     - in
+     - Record words, header first, ``last`` on the final word
+   * - ``track_result_event_valid``, ``_event``
+     - in
+     - State-changing event from the track table, one-cycle valid
+   * - ``ingest_result_err_valid``, ``_code``, ``_frame``
+     - in
+     - Error event from ingest, one-cycle valid
+   * - ``regs_result_ring_base``, ``_slots``, ``_tail``
+     - in
+     - ``RING_BASE``, ``RING_SLOTS`` and ``RING_TAIL``
+   * - ``regs_result_ring_clear``
+     - in
+     - One-cycle pulse after a ``RING_SLOTS`` write, sets the head to 0
+   * - ``result_regs_ring_head``
+     - out
+     - ``RING_HEAD``
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - out/in
+     - Write channels: address, length, data, last, response
+   * - ``m_axis_res_*``
+     - out/in
+     - Result stream
+   * - ``result_count_*``
+     - out
+     - One-cycle pulses to the counters: ``record_written``,
+       ``record_overflow``, ``write_error``, ``event_dropped``
+
+Every output is driven from a flop. The unit never stalls the event inputs.
 
 Record writes
 -------------
 
-A record arrives as a stream of 64-bit words, header first. When the first
-header word arrives the writer tests the ring against the current
-``RING_TAIL``. If the ring is full, the words of the record are consumed and
-discarded, ``CNT_RECORD_OVERFLOW`` rises and ``IRQ_STATUS.OVERFLOW`` is set.
-Otherwise the record is written to slot ``RING_HEAD`` at address
-``RING_BASE + 2048 * RING_HEAD`` as INCR bursts of at most 16 beats, each
-starting on a 128-byte boundary. A slot is 2 KiB aligned and a record is at
-most 1,056 bytes, so no burst crosses a 4 KiB boundary. Write data may follow
-its address by any number of cycles and is never issued ahead of it.
+The writer accepts one word a cycle into whichever of its two staging buffers
+is free, so the track table can hand over the next record while the previous
+one is written. ``track_result_rec_ready`` is low only while both buffers hold
+records that the writer has not finished. A record is delimited by ``last``
+and holds at most 132 words.
 
-When every response of the record has returned, the writer publishes it: if
-all were OKAY, ``RING_HEAD`` advances (wrapping at ``RING_SLOTS``),
-``CNT_RECORDS`` rises, ``IRQ_STATUS.FRAME_DONE`` is set and a frame-done event
-with the slot index is queued. If any was not OKAY, the head stays,
-``CNT_WRITE_ERRORS`` and ``CNT_RECORD_OVERFLOW`` rise, ``WRITE_ERROR`` and
-``OVERFLOW`` are set in ``IRQ_STATUS`` and an error event with cause 5 is
-queued. The writer handles one record at a time, so records are published in
-frame order.
+The writer handles one record at a time, in frame order. It starts a record
+in the cycle after the record's first word is staged, or in the cycle after
+the previous record is finished if that is later. At the start it tests the
+ring against the values of ``RING_HEAD`` and ``RING_TAIL`` in that cycle. If
+``RING_HEAD + 1`` equals ``RING_TAIL`` modulo ``RING_SLOTS`` the ring is full.
+The record is then consumed and discarded without any write, and
+``result_count_record_overflow`` pulses. Otherwise the record goes to slot
+``RING_HEAD`` at ``RING_BASE + 2048 * RING_HEAD``.
+
+The record is written as INCR bursts of 64-bit beats. Burst ``k`` covers words
+``16k`` to ``16k + 15`` at slot address plus ``128k``, and the last burst is
+shorter when the record ends inside it. A 132-word record takes eight bursts
+of 16 beats and one of four. A slot is 2 KiB aligned and a record is at most
+1,056 bytes, so no burst crosses a 4 KiB boundary. The address of a burst is
+issued once all of its words are staged, so the writes of a record overlap its
+arrival. The data of a burst is issued only in the cycles after its address
+handshake, never in the same cycle and never ahead of it. Any number of
+bursts of one record may be outstanding. ``m_axi_bready`` is high whenever
+the unit is out of reset.
+
+When the last response of the record has returned, the writer finishes it:
+
+* If every response was OKAY, ``RING_HEAD`` advances by one slot (wrapping at
+  ``RING_SLOTS``), ``result_count_record_written`` pulses and a frame-done
+  event carries the slot index and the record's frame number.
+* If any response was SLVERR or DECERR, the head stays, so the next record
+  reuses the slot. ``result_count_write_error`` and
+  ``result_count_record_overflow`` pulse and an error event with cause 5
+  carries the record's frame number.
+
+The head, the count pulses and the event all appear in the cycle after the
+last response. Because the next record starts only after this, a ``RING_TAIL``
+write made while a record is being written is used by the next record's
+fullness test.
+
+``RING_BASE`` and ``RING_SLOTS`` must not change while a record is in flight.
+The register file refuses such writes while ``ENABLE`` is 1, but a record can
+still be in flight after you clear ``ENABLE``. Wait until ``RING_HEAD`` has
+stopped moving before you reprogram the ring. A ``RING_SLOTS`` write sets the
+head to 0, and this wins over a record finished in the same cycle.
 
 Events
 ------
 
-Events come from ingest (errors), the track table (ion lost, and later order
-acquired and reorder) and the writer itself (frame done, write errors). The
-queue holds eight events. A state-changing event that finds the queue full
-merges into the pending register of its kind, and the pending registers enter
-the queue, oldest first, ahead of any newer event as soon as there is room. A
-frame-done event is dropped and counted when the queue is full or a pending
-register is occupied. ``m_axis_res_tlast`` is 1 on every beat.
+The queue holds eight events and sends them on the result stream, one beat per
+event with ``tlast`` set. Events come from three sources:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Source
+     - Kinds
+     - Raised
+   * - Record writer
+     - Frame done, error (cause 5)
+     - In the cycle in which ``result_count_record_written`` or
+       ``result_count_write_error`` pulses
+   * - Track table
+     - Ion lost, later order acquired, reorder and order report
+     - When ``track_result_event_valid`` is high
+   * - Ingest
+     - Error (causes 0 to 4)
+     - When ``ingest_result_err_valid`` is high
+
+The queue registers its inputs, so every event is routed in the cycle after
+it is raised. Events raised in one cycle are taken in the order of this
+table, the record writer first, because its events concern the oldest frame.
+
+Every kind except frame done changes the sequencer's picture of the crystal
+and is never lost. There is one pending register for each such kind. The
+queue counts as full when it holds eight events at the start of the cycle,
+and an entry that leaves in a cycle frees its place for the next cycle. Each
+event is routed as follows, in order:
+
+1. If no pending register is occupied and the queue has room, the event
+   enters the queue.
+2. Otherwise a frame-done event is dropped and ``result_count_event_dropped``
+   pulses in the next cycle.
+3. Otherwise the event goes to the pending register of its kind. An empty
+   register takes the event. An occupied one keeps its place in the order,
+   takes the payload and frame number of the new event and counts one merge.
+
+While any pending register is occupied, new events never enter the queue
+directly, so they cannot overtake the events that are waiting. In every cycle
+that starts with room in the queue and a pending register occupied, the
+pending register that was filled first enters the queue and is emptied. An
+event of the same kind in that cycle fills it again as a new message behind
+it.
+
+The merged count of a message that left through a pending register is the
+number of events it stands for, saturating at 15, so a single event has a
+count of 1 and three events a count of 3. An event that entered the queue
+directly has a count of 0.
+
+Reset
+-----
+
+A reset abandons the record being written and any outstanding bursts, empties
+both staging buffers and the event queue, and sets the head to 0. A record
+word offered in the first cycle after reset is accepted.

@@ -1,0 +1,77 @@
+// Register file checker
+
+module pxt_regs_chk
+  import pxt_pkg::*;
+#(
+    parameter int unsigned StateW = 1,
+    parameter int unsigned ActiveW = 1,
+    parameter int unsigned NumCounters = 18
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               access,
+    input logic                               pslverr,
+    input logic                               pwrite,
+    input logic                               ingest_regs_capture,
+    input logic                               regs_ingest_commit_pending,
+    input logic                               tmpl_set,
+    input logic                               regs_result_ring_clear,
+    input logic [     StateW-1:0]             writable_state,
+    input logic [    ActiveW-1:0]             active_state,
+    input logic [NumCounters-1:0][CountW-1:0] counters_value,
+    input logic [     NumIrq-1:0]             irq_status,
+    input logic [     NumIrq-1:0]             irq_enable,
+    input logic                               irq
+);
+
+  // A refused write changes nothing
+  a_refused_write :
+  assert property (@(posedge clk) disable iff (!rst_n) access && pwrite && pslverr |=> $stable(
+      writable_state
+  ))
+  else $error("pxt_regs_chk %m: refused write changed a register");
+
+  // Commit capture
+  a_active_at_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) !ingest_regs_capture |=> $stable(
+      active_state
+  ))
+  else $error("pxt_regs_chk %m: active set changed without a capture");
+
+  a_tmpl_flip :
+  assert property (@(posedge clk) disable iff (!rst_n) ingest_regs_capture |=> tmpl_set != $past(
+      tmpl_set
+  ))
+  else $error("pxt_regs_chk %m: template set did not flip at a capture");
+
+  a_pending_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_ingest_commit_pending && !ingest_regs_capture |=> regs_ingest_commit_pending)
+  else $error("pxt_regs_chk %m: commit left pending state without a capture");
+
+  a_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_result_ring_clear |=> !regs_result_ring_clear)
+  else $error("pxt_regs_chk %m: ring clear longer than one cycle");
+
+  // Counters step by one and wrap
+  for (genvar c = 0; c < NumCounters; c++) begin : g_count
+    a_count_step :
+    assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> counters_value[c] == $past(
+        counters_value[c]
+    ) || counters_value[c] == $past(
+        counters_value[c]
+    ) + 1'b1)
+    else $error("pxt_regs_chk %m: counter %0d jumped", c);
+  end
+
+  // Interrupt follows status and enable
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable))
+  else $error("pxt_regs_chk %m: irq does not match status and enable");
+
+  a_irq_reset :
+  assert property (@(posedge clk) !rst_n |-> !irq)
+  else $error("pxt_regs_chk %m: irq high in reset");
+
+endmodule

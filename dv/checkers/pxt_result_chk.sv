@@ -1,0 +1,146 @@
+// Result writer checker
+
+module pxt_result_chk
+  import pxt_pkg::*;
+#(
+    parameter int unsigned QueueDepth = 8
+) (
+    input logic                                     clk,
+    // Assertions disable on rst_n and the bookkeeping resets on it
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                                     rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic                                     track_result_rec_valid,
+    input logic                                     track_result_rec_ready,
+    input pxt_rec_word_t                            track_result_rec,
+    input logic                                     track_result_event_valid,
+    input pxt_event_e                               track_result_event_kind,
+    input logic          [            SlotIdxW-1:0] regs_result_ring_slots,
+    input logic                                     regs_result_ring_clear,
+    input logic          [            SlotIdxW-1:0] result_regs_ring_head,
+    input logic                                     m_axi_awvalid,
+    input logic                                     m_axi_awready,
+    input logic                                     m_axi_bvalid,
+    input logic                                     m_axi_bready,
+    input logic          [                     1:0] m_axi_bresp,
+    input logic                                     m_axis_res_tvalid,
+    input logic                                     m_axis_res_tready,
+    input logic          [            ResDataW-1:0] m_axis_res_tdata,
+    input logic                                     m_axis_res_tlast,
+    input logic                                     result_count_record_written,
+    input logic                                     result_count_write_error,
+    input logic          [$clog2(QueueDepth+1)-1:0] event_queue_count
+);
+
+  localparam int unsigned RecWordsMax = RecHeaderWords + RecEntryWords * MaxIons;
+
+  // Result stream
+  a_res_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_res_tvalid && !m_axis_res_tready |=> m_axis_res_tvalid && $stable(
+      m_axis_res_tdata
+  ))
+  else $error("pxt_result_chk %m: result beat changed before tready");
+
+  a_res_last :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_res_tvalid |-> m_axis_res_tlast)
+  else $error("pxt_result_chk %m: result beat without tlast");
+
+  a_res_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_axis_res_tvalid))
+  else $error("pxt_result_chk %m: X on tvalid");
+
+  a_res_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_res_tvalid |-> !$isunknown(
+      m_axis_res_tdata
+  ))
+  else $error("pxt_result_chk %m: X on tdata");
+
+  // Event queue
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(event_queue_count) <= QueueDepth)
+  else $error("pxt_result_chk %m: event queue holds %0d", event_queue_count);
+
+  a_queue_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_res_tvalid == (event_queue_count != 0))
+  else $error("pxt_result_chk %m: tvalid does not match the queue");
+
+  // Record stream from the track table
+  a_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_result_rec_valid && !track_result_rec_ready |=>
+      track_result_rec_valid && $stable(
+      track_result_rec
+  ))
+  else $error("pxt_result_chk %m: record word changed before ready");
+
+  a_event_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_result_event_valid |->
+      track_result_event_kind inside {EvOrderAcquired, EvReorder, EvIonLost, EvError, EvOrderReport})
+  else $error("pxt_result_chk %m: track event of kind %0d", track_result_event_kind);
+
+  int unsigned rec_words;
+  int unsigned outstanding;
+  logic        error_seen;
+  logic        response_seen;
+
+  // Head moves by one slot, only after every response of the record was OKAY
+  a_head_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      regs_result_ring_clear
+  ) && result_regs_ring_head != $past(
+      result_regs_ring_head
+  ) |-> 32'(result_regs_ring_head) == ((32'($past(
+      result_regs_ring_head
+  )) + 1 == 32'(regs_result_ring_slots)) ? 0 : 32'($past(
+      result_regs_ring_head
+  )) + 1))
+  else $error("pxt_result_chk %m: head jumped to %0d", result_regs_ring_head);
+
+  a_head_okay :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      regs_result_ring_clear
+  ) && result_regs_ring_head != $past(
+      result_regs_ring_head
+  ) |-> outstanding == 0 && !error_seen && response_seen)
+  else $error("pxt_result_chk %m: head advanced with responses missing or not OKAY");
+
+  a_head_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      regs_result_ring_clear
+  ) |-> result_count_record_written == (result_regs_ring_head != $past(
+      result_regs_ring_head
+  )))
+  else $error("pxt_result_chk %m: record count pulse without a head step, or the reverse");
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_words     <= 0;
+      outstanding   <= 0;
+      error_seen    <= 1'b0;
+      response_seen <= 1'b0;
+    end else begin
+      if (track_result_rec_valid && track_result_rec_ready) begin
+        if (rec_words == 0 && !track_result_rec.header) begin
+          $error("pxt_result_chk %m: record starts without the header flag");
+        end
+        if (rec_words + 1 > RecWordsMax) begin
+          $error("pxt_result_chk %m: record longer than %0d words", RecWordsMax);
+        end
+        rec_words <= track_result_rec.last ? 0 : rec_words + 1;
+      end
+      outstanding <= outstanding + 32'(m_axi_awvalid && m_axi_awready) -
+                     32'(m_axi_bvalid && m_axi_bready);
+      if (m_axi_bvalid && m_axi_bready) begin
+        response_seen <= 1'b1;
+        error_seen    <= error_seen || (m_axi_bresp != 2'b00);
+      end else if (result_count_record_written || result_count_write_error) begin
+        error_seen    <= 1'b0;
+        response_seen <= 1'b0;
+      end
+    end
+  end
+
+endmodule

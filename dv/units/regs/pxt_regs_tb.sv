@@ -1,0 +1,159 @@
+// Register file unit testbench top
+
+module pxt_regs_tb
+  import pxt_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      psel,
+    input  logic                      penable,
+    input  logic                      pwrite,
+    input  logic [      ApbAddrW-1:0] paddr,
+    input  logic [      ApbDataW-1:0] pwdata,
+    input  logic [               3:0] pstrb,
+    input  logic [               2:0] pprot,
+    output logic [      ApbDataW-1:0] prdata,
+    output logic                      pready,
+    output logic                      pslverr,
+    output logic                      enable,
+    output logic                      commit_pending,
+    input  logic                      capture,
+    output logic                      cfg_mode,
+    output logic [       IonCntW-1:0] cfg_ion_count,
+    output logic [   SpeciesCntW-1:0] cfg_species_count,
+    output logic [              15:0] cfg_tmpl_size,
+    output logic [              31:0] cfg_psf_width,
+    output logic [      FitIterW-1:0] cfg_fit_iters,
+    output logic [       OriginW-1:0] cfg_win_x0,
+    output logic [       OriginW-1:0] cfg_win_y0,
+    output logic [        WidthW-1:0] cfg_win_width,
+    output logic [       HeightW-1:0] cfg_win_height,
+    output logic                      cfg_tmpl_set,
+    output logic                      live_cal_enable,
+    output logic [          PixW-1:0] live_cal_offset,
+    output logic [         GainW-1:0] live_cal_gain,
+    output logic [          BoxW-1:0] live_box_width,
+    output logic [              31:0] live_gauss_tap,
+    output logic [         PeakW-1:0] live_det_threshold,
+    output logic [        ScoreW-1:0] live_match_threshold,
+    output logic [        GainQW-1:0] live_track_alpha,
+    output logic [        GainQW-1:0] live_track_beta,
+    output logic [        CoastW-1:0] live_coast_limit,
+    output logic [         CostW-1:0] live_skip_site_cost,
+    output logic [         CostW-1:0] live_skip_ion_cost,
+    output logic [        ScoreW-1:0] live_acquire_margin,
+    output logic [               3:0] live_acquire_frames,
+    output logic [        ScoreW-1:0] live_reorder_margin,
+    output logic [               3:0] live_reorder_frames,
+    output logic [              15:0] live_converge_threshold,
+    output logic [ MaxIons*CostW-1:0] gate,
+    output logic [      AxiAddrW-1:0] ring_base,
+    output logic [      SlotIdxW-1:0] ring_slots,
+    output logic [      SlotIdxW-1:0] ring_tail,
+    output logic                      ring_clear,
+    input  logic [      SlotIdxW-1:0] ring_head,
+    input  logic                      inc_frame_seen,
+    input  logic                      inc_frame_accepted,
+    input  logic [NumAbortCauses-1:0] inc_abort_cause,
+    input  logic                      inc_flagged_pixel,
+    input  logic                      inc_cal_error,
+    input  logic                      inc_cand_overflow,
+    input  logic                      inc_ion_overflow,
+    input  logic                      inc_record_written,
+    input  logic                      inc_record_overflow,
+    input  logic                      inc_write_error,
+    input  logic                      inc_event_dropped,
+    input  logic                      inc_ion_lost,
+    input  logic                      inc_reorder,
+    input  logic                      inc_order_acquired,
+    output logic                      irq,
+    input  logic                      checks_paused
+);
+
+  // Pause the counter checks while the test forces counters near the wrap
+  always @(posedge checks_paused) $assertkill(0, pxt_regs_tb.u_regs);
+  always @(negedge checks_paused) $asserton(0, pxt_regs_tb.u_regs);
+
+  pxt_cfg_t                                cfg;
+  pxt_live_t                               live;
+  logic           [MaxIons-1:0][CostW-1:0] gate_table;
+  pxt_count_inc_t                          count;
+
+  // Collect the increments
+  always_comb begin
+    count.frame_seen      = inc_frame_seen;
+    count.frame_accepted  = inc_frame_accepted;
+    count.abort_cause     = inc_abort_cause;
+    count.flagged_pixel   = inc_flagged_pixel;
+    count.cal_error       = inc_cal_error;
+    count.cand_overflow   = inc_cand_overflow;
+    count.ion_overflow    = inc_ion_overflow;
+    count.record_written  = inc_record_written;
+    count.record_overflow = inc_record_overflow;
+    count.write_error     = inc_write_error;
+    count.event_dropped   = inc_event_dropped;
+    count.ion_lost        = inc_ion_lost;
+    count.reorder         = inc_reorder;
+    count.order_acquired  = inc_order_acquired;
+  end
+
+  pxt_regs u_regs (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .psel                      (psel),
+      .penable                   (penable),
+      .pwrite                    (pwrite),
+      .paddr                     (paddr),
+      .pwdata                    (pwdata),
+      .pstrb                     (pstrb),
+      .pprot                     (pprot),
+      .prdata                    (prdata),
+      .pready                    (pready),
+      .pslverr                   (pslverr),
+      .regs_all_enable           (enable),
+      .regs_ingest_cfg           (cfg),
+      .regs_ingest_commit_pending(commit_pending),
+      .ingest_regs_capture       (capture),
+      .regs_all_live             (live),
+      .regs_track_gate           (gate_table),
+      .regs_result_ring_base     (ring_base),
+      .regs_result_ring_slots    (ring_slots),
+      .regs_result_ring_tail     (ring_tail),
+      .regs_result_ring_clear    (ring_clear),
+      .result_regs_ring_head     (ring_head),
+      .all_regs_count            (count),
+      .irq                       (irq)
+  );
+
+  // Spread the structures
+  assign cfg_mode                = cfg.mode;
+  assign cfg_ion_count           = cfg.ion_count;
+  assign cfg_species_count       = cfg.species_count;
+  assign cfg_tmpl_size           = cfg.tmpl_size;
+  assign cfg_psf_width           = cfg.psf_width;
+  assign cfg_fit_iters           = cfg.fit_iters;
+  assign cfg_win_x0              = cfg.win_x0;
+  assign cfg_win_y0              = cfg.win_y0;
+  assign cfg_win_width           = cfg.win_width;
+  assign cfg_win_height          = cfg.win_height;
+  assign cfg_tmpl_set            = cfg.tmpl_set;
+  assign live_cal_enable         = live.cal_enable;
+  assign live_cal_offset         = live.cal_offset;
+  assign live_cal_gain           = live.cal_gain;
+  assign live_box_width          = live.box_width;
+  assign live_gauss_tap          = live.gauss_tap;
+  assign live_det_threshold      = live.det_threshold;
+  assign live_match_threshold    = live.match_threshold;
+  assign live_track_alpha        = live.track_alpha;
+  assign live_track_beta         = live.track_beta;
+  assign live_coast_limit        = live.coast_limit;
+  assign live_skip_site_cost     = live.skip_site_cost;
+  assign live_skip_ion_cost      = live.skip_ion_cost;
+  assign live_acquire_margin     = live.acquire_margin;
+  assign live_acquire_frames     = live.acquire_frames;
+  assign live_reorder_margin     = live.reorder_margin;
+  assign live_reorder_frames     = live.reorder_frames;
+  assign live_converge_threshold = live.converge_threshold;
+  assign gate                    = gate_table;
+
+endmodule

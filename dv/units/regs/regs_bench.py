@@ -1,0 +1,385 @@
+"""APB driver and register model for pxt_regs, addresses from include/pxt_regs.h."""
+
+import os
+import random
+import re
+
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+CLK_NS = 3
+HEADER = os.path.join(os.path.dirname(__file__), "..", "..", "..", "include", "pxt_regs.h")
+
+
+def parse_header(path=HEADER):
+    """Every object-like #define of the header whose value is an integer expression."""
+    defs = {}
+    pattern = re.compile(r"^#define\s+(PXT_\w+)\s+(.+?)\s*$")
+    with open(path) as f:
+        for line in f:
+            m = pattern.match(line.split("/*")[0].rstrip())
+            if not m or "(" in m.group(1):
+                continue
+            expr = re.sub(r"\b(0x[0-9A-Fa-f]+|\d+)[uUlL]+\b", r"\1", m.group(2))
+            if re.fullmatch(r"[0-9A-Fa-fx()<>\s|+*-]+", expr):
+                defs[m.group(1)[4:]] = eval(expr)  # noqa: S307 - digits and operators only
+    return defs
+
+
+R = parse_header()
+NUM_GATES = R["GATE_COUNT"]
+COUNTERS = ["CNT_FRAMES_SEEN", "CNT_FRAMES_ACCEPTED", "CNT_ABORT_SHORT_LINE",
+            "CNT_ABORT_LONG_LINE", "CNT_ABORT_MISSING_START", "CNT_ABORT_SOF_MID_LINE",
+            "CNT_ABORT_LINE_COUNT", "CNT_FLAGGED_PIXELS", "CNT_CAL_ERRORS", "CNT_CAND_OVERFLOW",
+            "CNT_ION_OVERFLOW", "CNT_RECORDS", "CNT_RECORD_OVERFLOW", "CNT_WRITE_ERRORS",
+            "CNT_EVENTS_DROPPED", "CNT_IONS_LOST", "CNT_REORDERS", "CNT_TMPL_REFUSED"]
+
+# Increment inputs: counter they step and interrupt bit they set
+INCREMENTS = {
+    "frame_seen": ("CNT_FRAMES_SEEN", None),
+    "frame_accepted": ("CNT_FRAMES_ACCEPTED", None),
+    "flagged_pixel": ("CNT_FLAGGED_PIXELS", None),
+    "cal_error": ("CNT_CAL_ERRORS", "IRQ_CAL_ERROR"),
+    "cand_overflow": ("CNT_CAND_OVERFLOW", "IRQ_CAND_OVERFLOW"),
+    "ion_overflow": ("CNT_ION_OVERFLOW", None),
+    "record_written": ("CNT_RECORDS", "IRQ_FRAME_DONE"),
+    "record_overflow": ("CNT_RECORD_OVERFLOW", "IRQ_OVERFLOW"),
+    "write_error": ("CNT_WRITE_ERRORS", "IRQ_WRITE_ERROR"),
+    "event_dropped": ("CNT_EVENTS_DROPPED", "IRQ_EVENT_DROPPED"),
+    "ion_lost": ("CNT_IONS_LOST", "IRQ_ION_LOST"),
+    "reorder": ("CNT_REORDERS", "IRQ_REORDER"),
+    "order_acquired": (None, "IRQ_ORDER_ACQUIRED"),
+}
+ABORT_COUNTERS = ["CNT_ABORT_SHORT_LINE", "CNT_ABORT_LONG_LINE", "CNT_ABORT_MISSING_START",
+                  "CNT_ABORT_SOF_MID_LINE", "CNT_ABORT_LINE_COUNT"]
+
+
+def field(value, shift, width):
+    return (value >> shift) & ((1 << width) - 1)
+
+
+def refuse_mode(v, m):
+    return not (1 <= field(v, 8, 7) <= 64 and 1 <= field(v, 16, 3) <= 4
+                and 1 <= field(v, 24, 3) <= 4)
+
+
+def refuse_tmpl(v, m):
+    return any(field(v, 4 * n, 4) not in (5, 7, 9) for n in range(4))
+
+
+def refuse_size(v, m):
+    return not (16 <= field(v, 0, 10) <= 512 and 8 <= field(v, 16, 8) <= 128)
+
+
+def refuse_box(v, m):
+    box = field(v, 0, 4)
+    return not (box % 2 == 1 and 3 <= box <= 15)
+
+
+def refuse_base(v, m):
+    return m.enable or field(v, 0, 11) != 0
+
+
+def refuse_slots(v, m):
+    return m.enable or field(v, 0, 16) < 2
+
+
+def refuse_tail(v, m):
+    return field(v, 0, 16) >= m.values["RING_SLOTS"]
+
+
+# Writable registers: reset value, implemented bits, refusal rule
+WRITABLE = {
+    "IRQ_ENABLE": (0, 0x7FF, None),
+    "SH_MODE": (0x01010100, 0x07077F01, refuse_mode),
+    "SH_TMPL": (0x00009999, 0x0000FFFF, refuse_tmpl),
+    "SH_PSF": (0x18181818, 0xFFFFFFFF, None),
+    "SH_WIN_ORIGIN": (0, 0xFFFFFFFF, None),
+    "SH_WIN_SIZE": (0x00400080, 0x00FF03FF, refuse_size),
+    "CAL_CTRL": (0, 0x1, None),
+    "CAL_OFFSET": (0, 0xFFFF, None),
+    "CAL_GAIN": (0x1000, 0xFFFF, None),
+    "DET_BOX": (15, 0xF, refuse_box),
+    "DET_TAPS": (0x060F1B22, 0xFFFFFFFF, None),
+    "DET_THRESHOLD": (0x000400, 0xFFFFFF, None),
+    "MATCH_THRESHOLD": (0x4000, 0xFFFF, None),
+    "TRACK_GAIN": (0x4080, 0xFFFF, None),
+    "TRACK_COAST": (3, 0xFF, None),
+    "ASSIGN_SKIP": (0x01000100, 0xFFFFFFFF, None),
+    "ACQUIRE": (0x00030800, 0xFFFFF, None),
+    "REORDER": (0x00020800, 0xFFFFF, None),
+    "FIT_CONVERGE": (0x0010, 0xFFFF, None),
+    "RING_BASE": (0, 0xFFFFF800, refuse_base),
+    "RING_SLOTS": (2, 0xFFFF, refuse_slots),
+    "RING_TAIL": (0, 0xFFFF, refuse_tail),
+}
+SHADOW = ["SH_MODE", "SH_TMPL", "SH_PSF", "SH_WIN_ORIGIN", "SH_WIN_SIZE"]
+READ_ONLY = ["ID", "VERSION", "STATUS", "RING_HEAD"] + ["ACT_" + n[3:] for n in SHADOW] + COUNTERS
+
+
+def legal_value(rng, name, m):
+    """A random value that the register takes."""
+    v = rng.getrandbits(32)
+    if name == "SH_MODE":
+        v = (v & ~0x07077F00) | (rng.randint(1, 64) << 8) | (rng.randint(1, 4) << 16) \
+            | (rng.randint(1, 4) << 24)
+    elif name == "SH_TMPL":
+        v = (v & 0xFFFF0000) | sum(rng.choice((5, 7, 9)) << (4 * n) for n in range(4))
+    elif name == "SH_WIN_SIZE":
+        v = (v & ~0x00FF03FF) | rng.randint(16, 512) | (rng.randint(8, 128) << 16)
+    elif name == "DET_BOX":
+        v = (v & ~0xF) | rng.choice((3, 5, 7, 9, 11, 13, 15))
+    elif name == "RING_BASE":
+        v &= ~0x7FF
+    elif name == "RING_SLOTS":
+        v = (v & 0xFFFF0000) | rng.randint(2, 65535)
+    elif name == "RING_TAIL":
+        v = (v & 0xFFFF0000) | rng.randrange(m.values["RING_SLOTS"])
+    return v
+
+
+class RegModel:
+    """Register state as the interface specification describes it."""
+
+    def __init__(self):
+        self.values = {name: spec[0] for name, spec in WRITABLE.items()}
+        self.active = {name: self.values[name] for name in SHADOW}
+        self.gates = [0xFFFF] * NUM_GATES
+        self.counters = {name: 0 for name in COUNTERS}
+        self.enable = 0
+        self.pending = 0
+        self.tmpl_set = 0
+        self.irq_status = 0
+        self.head = 0
+
+    def irq(self):
+        return int(self.irq_status & self.values["IRQ_ENABLE"] != 0)
+
+    def read(self, addr):
+        """(pslverr, data) of a read."""
+        name = self.name_of(addr)
+        if name is None:
+            return 1, 0
+        if name == "ID":
+            return 0, R["ID_VALUE"]
+        if name == "VERSION":
+            return 0, R["VERSION_VALUE"]
+        if name == "CTRL":
+            return 0, self.enable | (self.pending << 1)
+        if name == "STATUS":
+            return 0, self.pending | (self.tmpl_set << 2)
+        if name == "IRQ_STATUS":
+            return 0, self.irq_status
+        if name == "RING_HEAD":
+            return 0, self.head
+        if name.startswith("ACT_"):
+            return 0, self.active["SH_" + name[4:]]
+        if name.startswith("GATE"):
+            return 0, self.gates[int(name[4:])]
+        if name in self.counters:
+            return 0, self.counters[name]
+        return 0, self.values[name]
+
+    def write(self, addr, value, strb=0xF, capture=False):
+        """Apply a write in its access cycle, with an optional capture in the same
+        cycle. Returns the expected pslverr."""
+        name = self.name_of(addr)
+        err = name is None or name in READ_ONLY or strb != 0xF
+        if not err and name in WRITABLE and WRITABLE[name][2] is not None:
+            err = WRITABLE[name][2](value, self)
+        new_pending = self.pending
+        if capture:
+            self.active = {n: self.values[n] for n in SHADOW}
+            self.tmpl_set ^= 1
+            new_pending = 0
+        if not err:
+            if name == "CTRL":
+                self.enable = value & 1
+                if value & 2:
+                    new_pending = 1
+            elif name == "IRQ_STATUS":
+                self.irq_status &= ~value
+            elif name.startswith("GATE"):
+                self.gates[int(name[4:])] = value & 0xFFFF
+            else:
+                self.values[name] = value & WRITABLE[name][1]
+                if name == "RING_SLOTS":
+                    self.values["RING_TAIL"] = 0
+        self.pending = new_pending
+        return int(err)
+
+    def capture(self):
+        self.active = {n: self.values[n] for n in SHADOW}
+        self.tmpl_set ^= 1
+        self.pending = 0
+
+    def increment(self, fields):
+        """Counter and interrupt effect of one cycle of increments."""
+        for name, bit in fields.items():
+            if name == "abort_cause":
+                for i in range(5):
+                    if bit >> i & 1:
+                        self.counters[ABORT_COUNTERS[i]] = (self.counters[ABORT_COUNTERS[i]] + 1) \
+                            & 0xFFFFFFFF
+                if bit:
+                    self.irq_status |= R["IRQ_MALFORMED"]
+                continue
+            if not bit:
+                continue
+            counter, irq = INCREMENTS[name]
+            if counter:
+                self.counters[counter] = (self.counters[counter] + 1) & 0xFFFFFFFF
+            if irq:
+                self.irq_status |= R[irq]
+
+    @staticmethod
+    def name_of(addr):
+        for name, value in R.items():
+            if (name in WRITABLE or name in READ_ONLY or name in ("CTRL", "IRQ_STATUS")) \
+                    and value == addr:
+                return name
+        base = R["GATE_BASE"]
+        if base <= addr < base + 4 * NUM_GATES and addr % 4 == 0:
+            return f"GATE{(addr - base) // 4}"
+        return None
+
+
+class RegsBench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.log = dut._log
+        self.model = RegModel()
+        self.inc_fields = ["frame_seen", "frame_accepted", "abort_cause", "flagged_pixel",
+                           "cal_error", "cand_overflow", "ion_overflow", "record_written",
+                           "record_overflow", "write_error", "event_dropped", "ion_lost",
+                           "reorder", "order_acquired"]
+
+    async def start(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        self.idle_inputs()
+        dut.ring_head.value = 0
+        Clock(dut.clk, CLK_NS, unit="ns").start()
+        await FallingEdge(dut.clk)
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    def idle_inputs(self):
+        dut = self.dut
+        for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot",
+                     "capture", "checks_paused"):
+            getattr(dut, name).value = 0
+        self.drive_inc({})
+
+    def drive_inc(self, fields):
+        for name in self.inc_fields:
+            getattr(self.dut, "inc_" + name).value = fields.get(name, 0)
+
+    async def cycle(self, inc=None, capture=False):
+        """One idle bus cycle with optional increments and capture."""
+        inc = inc or {}
+        self.drive_inc(inc)
+        self.dut.capture.value = int(capture)
+        self.model.increment(inc)
+        if capture:
+            self.model.capture()
+        await FallingEdge(self.dut.clk)
+        self.drive_inc({})
+        self.dut.capture.value = 0
+        self.check_outputs()
+
+    async def transfer(self, addr, write, data=0, strb=0xF, inc=None, capture=False):
+        """One APB transfer, setup then access, from a falling edge to a falling edge.
+        inc and capture are driven in the access cycle. Returns (pslverr, prdata)."""
+        dut = self.dut
+        dut.psel.value = 1
+        dut.penable.value = 0
+        dut.pwrite.value = int(write)
+        dut.paddr.value = addr
+        dut.pwdata.value = data if write else 0
+        dut.pstrb.value = strb if write else 0
+        dut.pprot.value = self.rng.randrange(8)
+        await FallingEdge(dut.clk)
+        dut.penable.value = 1
+        inc = inc or {}
+        self.drive_inc(inc)
+        dut.capture.value = int(capture)
+        await Timer(1, unit="ns")
+        ready, err, rdata = int(dut.pready.value), int(dut.pslverr.value), int(dut.prdata.value)
+        assert ready == 1, f"no pready in the access phase at {addr:#x}"
+        if write:
+            exp_err = self.model.write(addr, data, strb, capture)
+            self.model.increment(inc)
+            assert err == exp_err, f"write {data:#x} to {addr:#x}: pslverr {err}, expected {exp_err}"
+        else:
+            exp_err, exp_data = self.model.read(addr)
+            if capture:
+                self.model.capture()
+            self.model.increment(inc)
+            assert err == exp_err, f"read of {addr:#x}: pslverr {err}, expected {exp_err}"
+            if not err:
+                assert rdata == exp_data, f"read of {addr:#x}: {rdata:#x}, expected {exp_data:#x}"
+        await FallingEdge(dut.clk)
+        dut.psel.value = 0
+        dut.penable.value = 0
+        self.drive_inc({})
+        dut.capture.value = 0
+        self.check_outputs()
+        return err, rdata
+
+    async def write(self, name_or_addr, data, **kw):
+        addr = R[name_or_addr] if isinstance(name_or_addr, str) else name_or_addr
+        return (await self.transfer(addr, True, data, **kw))[0]
+
+    async def read(self, name_or_addr, **kw):
+        addr = R[name_or_addr] if isinstance(name_or_addr, str) else name_or_addr
+        return await self.transfer(addr, False, **kw)
+
+    def check_outputs(self):
+        """Every output port against the model, after a falling edge."""
+        dut, m = self.dut, self.model
+        v, a = m.values, m.active
+        assert int(dut.irq.value) == m.irq(), f"irq {int(dut.irq.value)}, model {m.irq()}"
+        assert int(dut.enable.value) == m.enable
+        assert int(dut.commit_pending.value) == m.pending
+        assert int(dut.cfg_tmpl_set.value) == m.tmpl_set
+        cfg = {
+            "cfg_mode": field(a["SH_MODE"], 0, 1),
+            "cfg_ion_count": field(a["SH_MODE"], 8, 7),
+            "cfg_species_count": field(a["SH_MODE"], 16, 3),
+            "cfg_fit_iters": field(a["SH_MODE"], 24, 3),
+            "cfg_tmpl_size": a["SH_TMPL"],
+            "cfg_psf_width": a["SH_PSF"],
+            "cfg_win_x0": field(a["SH_WIN_ORIGIN"], 0, 16),
+            "cfg_win_y0": field(a["SH_WIN_ORIGIN"], 16, 16),
+            "cfg_win_width": field(a["SH_WIN_SIZE"], 0, 10),
+            "cfg_win_height": field(a["SH_WIN_SIZE"], 16, 8),
+            "live_cal_enable": v["CAL_CTRL"],
+            "live_cal_offset": v["CAL_OFFSET"],
+            "live_cal_gain": v["CAL_GAIN"],
+            "live_box_width": v["DET_BOX"],
+            "live_gauss_tap": v["DET_TAPS"],
+            "live_det_threshold": v["DET_THRESHOLD"],
+            "live_match_threshold": v["MATCH_THRESHOLD"],
+            "live_track_alpha": field(v["TRACK_GAIN"], 0, 8),
+            "live_track_beta": field(v["TRACK_GAIN"], 8, 8),
+            "live_coast_limit": v["TRACK_COAST"],
+            "live_skip_site_cost": field(v["ASSIGN_SKIP"], 0, 16),
+            "live_skip_ion_cost": field(v["ASSIGN_SKIP"], 16, 16),
+            "live_acquire_margin": field(v["ACQUIRE"], 0, 16),
+            "live_acquire_frames": field(v["ACQUIRE"], 16, 4),
+            "live_reorder_margin": field(v["REORDER"], 0, 16),
+            "live_reorder_frames": field(v["REORDER"], 16, 4),
+            "live_converge_threshold": v["FIT_CONVERGE"],
+            "ring_base": v["RING_BASE"],
+            "ring_slots": v["RING_SLOTS"],
+            "ring_tail": v["RING_TAIL"],
+        }
+        for name, exp in cfg.items():
+            got = int(getattr(dut, name).value)
+            assert got == exp, f"{name} {got:#x}, expected {exp:#x}"
+        gates = int(dut.gate.value)
+        for n in range(NUM_GATES):
+            assert field(gates, 16 * n, 16) == m.gates[n], f"gate {n}"

@@ -1,0 +1,284 @@
+"""pxt_regs: reset values, read and write, refusals, interrupt, counters, commit, reset."""
+
+import cocotb
+from cocotb.triggers import FallingEdge, Timer
+
+from regs_bench import (COUNTERS, NUM_GATES, READ_ONLY, SHADOW, WRITABLE, R, RegsBench,
+                        legal_value)
+
+ALL_READABLE = ["ID", "VERSION", "CTRL", "STATUS", "IRQ_STATUS", "RING_HEAD"] + READ_ONLY \
+    + list(WRITABLE)
+
+
+@cocotb.test()
+async def test_reset_values(dut):
+    """Every register and output holds its reset value."""
+    bench = RegsBench(dut, 21)
+    await bench.start()
+    bench.check_outputs()
+    for name in dict.fromkeys(ALL_READABLE):
+        await bench.read(name)
+    for n in range(NUM_GATES):
+        await bench.read(R["GATE_BASE"] + 4 * n)
+    dut._log.info("%d registers and %d gates read", len(set(ALL_READABLE)), NUM_GATES)
+
+
+@cocotb.test()
+async def test_read_write(dut):
+    """Random legal values to every writable register, read back, seen at the outputs."""
+    bench = RegsBench(dut, 22)
+    await bench.start()
+    rng = bench.rng
+    names = list(WRITABLE)
+    for round_no in range(4):
+        rng.shuffle(names)
+        for name in names:
+            assert await bench.write(name, legal_value(rng, name, bench.model)) == 0, name
+        for name in names:
+            await bench.read(name)
+        for n in rng.sample(range(NUM_GATES), 16):
+            assert await bench.write(R["GATE_BASE"] + 4 * n, rng.getrandbits(32)) == 0
+            await bench.read(R["GATE_BASE"] + 4 * n)
+        dut._log.info("round %d done", round_no)
+    await bench.write("CTRL", 1)
+    await bench.read("CTRL")
+    await bench.write("CTRL", 0)
+    await bench.read("CTRL")
+
+
+@cocotb.test()
+async def test_refusals(dut):
+    """Unmapped addresses, read-only registers, partial strobes, refused values, ring
+    changes while enabled and the template range: pslverr and no effect."""
+    bench = RegsBench(dut, 23)
+    await bench.start()
+    rng = bench.rng
+    unmapped = [0x0018, 0x003C, 0x0054, 0x005C, 0x0074, 0x00B4, 0x00BC, 0x00D0, 0x0148,
+                0x03FC, 0x0500, 0x0FFC, 0x2000, 0xFFFC, 0x0041, 0x0402, 0x0103]
+    for addr in unmapped:
+        assert (await bench.read(addr))[0] == 1, f"read {addr:#x}"
+        assert await bench.write(addr, rng.getrandbits(32)) == 1, f"write {addr:#x}"
+    for name in READ_ONLY:
+        assert await bench.write(name, rng.getrandbits(32)) == 1, name
+    for name in ("SH_PSF", "CAL_GAIN", "IRQ_ENABLE", "CTRL"):
+        for strb in (0x0, 0x1, 0x7, 0xE):
+            assert await bench.write(name, rng.getrandbits(32), strb=strb) == 1, name
+    dut._log.info("template range")
+    for addr in [R["TMPL_BASE"], R["TMPL_END"] - 3] + \
+            [rng.randrange(R["TMPL_BASE"], R["TMPL_END"] + 1, 4) for _ in range(8)]:
+        assert (await bench.read(addr))[0] == 1
+        assert await bench.write(addr, rng.getrandbits(32)) == 1
+
+    dut._log.info("refused values")
+    bad = {
+        "SH_MODE": [0x01010000, 0x01014100, 0x01000100, 0x01050100, 0x00010100, 0x05010100,
+                    0x01017F00, 0x07070101],
+        "SH_TMPL": [0x00009998, 0x00006999, 0x00000000, 0x00009B99, 0x00003555],
+        "SH_WIN_SIZE": [0x0040000F, 0x00400201, 0x00070080, 0x00810080, 0x00000000],
+        "DET_BOX": [0, 1, 2, 4, 14, 0x10],
+        "RING_BASE": [0x00000400, 0x12345001, 0x80000004],
+        "RING_SLOTS": [0, 1, 0x00010001],
+        "RING_TAIL": [2, 3, 0xFFFF],
+    }
+    for name, values in bad.items():
+        for value in values:
+            assert await bench.write(name, value) == 1, f"{name} {value:#x} taken"
+            await bench.read(name)
+    for value in (0x01014001, 0x04030102, 0x04040100):
+        assert await bench.write("SH_MODE", value) == 0, f"SH_MODE {value:#x} refused"
+    assert await bench.write("SH_WIN_SIZE", 0x00800200) == 0
+    assert await bench.write("SH_WIN_SIZE", 0x00080010) == 0
+
+    dut._log.info("ring registers while enabled")
+    assert await bench.write("RING_BASE", 0x80001800) == 0
+    assert await bench.write("RING_SLOTS", 7) == 0
+    assert await bench.write("RING_TAIL", 6) == 0
+    assert await bench.write("CTRL", 1) == 0
+    assert await bench.write("RING_BASE", 0x00002000) == 1
+    assert await bench.write("RING_SLOTS", 9) == 1
+    assert await bench.write("RING_TAIL", 3) == 0
+    assert await bench.write("RING_TAIL", 7) == 1
+    assert await bench.write("CTRL", 0) == 0
+    assert await bench.write("RING_SLOTS", 65535) == 0
+    assert await bench.write("RING_TAIL", 65534) == 0
+    for name in ("RING_BASE", "RING_SLOTS", "RING_TAIL"):
+        await bench.read(name)
+
+
+@cocotb.test()
+async def test_ring(dut):
+    """A slot count write empties the ring: clear pulse to the writer, tail to 0."""
+    bench = RegsBench(dut, 24)
+    await bench.start()
+    await bench.write("RING_SLOTS", 10)
+    await bench.write("RING_TAIL", 5)
+    for head in (0, 3, 9):
+        dut.ring_head.value = head
+        bench.model.head = head
+        await bench.read("RING_HEAD")
+    # Setup, access, then the pulse in the cycle after the write
+    dut.psel.value, dut.penable.value, dut.pwrite.value = 1, 0, 1
+    dut.paddr.value, dut.pwdata.value, dut.pstrb.value = R["RING_SLOTS"], 12, 0xF
+    await FallingEdge(dut.clk)
+    dut.penable.value = 1
+    await FallingEdge(dut.clk)
+    dut.psel.value = dut.penable.value = 0
+    await Timer(1, unit="ns")
+    assert int(dut.ring_clear.value) == 1, "no clear pulse"
+    assert int(dut.ring_tail.value) == 0 and int(dut.ring_slots.value) == 12
+    await FallingEdge(dut.clk)
+    assert int(dut.ring_clear.value) == 0, "clear pulse longer than a cycle"
+    bench.model.write(R["RING_SLOTS"], 12)
+    await bench.read("RING_TAIL")
+    await bench.read("RING_SLOTS")
+
+
+@cocotb.test()
+async def test_irq(dut):
+    """Each source sets its bit, enables gate irq, W1C, and a set beats a clear."""
+    bench = RegsBench(dut, 25)
+    await bench.start()
+    rng = bench.rng
+    sources = [("record_written", 1), ("abort_cause", 1), ("abort_cause", 16),
+               ("record_overflow", 1), ("write_error", 1), ("ion_lost", 1), ("reorder", 1),
+               ("order_acquired", 1), ("cal_error", 1), ("cand_overflow", 1),
+               ("event_dropped", 1), ("frame_seen", 1), ("frame_accepted", 1),
+               ("flagged_pixel", 1), ("ion_overflow", 1)]
+    for name, value in sources:
+        await bench.cycle({name: value})
+        await bench.read("IRQ_STATUS")
+        await bench.write("IRQ_STATUS", 0x7FF)
+        await bench.read("IRQ_STATUS")
+    dut._log.info("enables")
+    for _ in range(40):
+        await bench.write("IRQ_ENABLE", rng.getrandbits(11))
+        name, value = rng.choice(sources)
+        await bench.cycle({name: value})
+        await bench.read("IRQ_STATUS")
+        await bench.write("IRQ_STATUS", rng.getrandbits(11))
+    dut._log.info("set and clear in one cycle")
+    await bench.write("IRQ_ENABLE", 0x7FF)
+    await bench.cycle({"ion_lost": 1, "write_error": 1})
+    await bench.write("IRQ_STATUS", R["IRQ_ION_LOST"] | R["IRQ_WRITE_ERROR"],
+                      inc={"ion_lost": 1})
+    err, status = await bench.read("IRQ_STATUS")
+    assert status == R["IRQ_ION_LOST"], f"status {status:#x}"
+    assert int(dut.irq.value) == 1
+    await bench.write("IRQ_STATUS", 0x7FF)
+    assert int(dut.irq.value) == 0
+
+
+@cocotb.test()
+async def test_counters(dut):
+    """Random increments on every input, reads in the cycle of an increment, and wrap."""
+    bench = RegsBench(dut, 26)
+    await bench.start()
+    rng = bench.rng
+    names = [n for n in bench.inc_fields if n != "order_acquired"]
+    for step in range(300):
+        inc = {n: int(rng.random() < 0.3) for n in names}
+        inc["abort_cause"] = rng.getrandbits(5)
+        if step % 10 == 0:
+            await bench.read(rng.choice(COUNTERS), inc=inc)
+        else:
+            await bench.cycle(inc)
+    for name in COUNTERS:
+        await bench.read(name)
+    dut._log.info("counts: %s", {n: bench.model.counters[n] for n in COUNTERS[:4]})
+
+    dut._log.info("wrap")
+    counters = dut.u_regs.u_counters.count_q
+    dut.checks_paused.value = 1
+    near = [(0xFFFFFFFF - (i % 3)) << (32 * i) for i in range(len(COUNTERS))]
+    counters.value = sum(near)
+    for i, name in enumerate(COUNTERS):
+        bench.model.counters[name] = 0xFFFFFFFF - (i % 3)
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.checks_paused.value = 0
+    for _ in range(4):
+        inc = {n: 1 for n in names}
+        inc["abort_cause"] = 0x1F
+        await bench.cycle(inc)
+    for name in COUNTERS:
+        await bench.read(name)
+
+
+@cocotb.test()
+async def test_commit(dut):
+    """Commit pending until a capture; same-cycle shadow write and commit write."""
+    bench = RegsBench(dut, 27)
+    await bench.start()
+    rng = bench.rng
+
+    async def write_shadow():
+        for name in SHADOW:
+            await bench.write(name, legal_value(rng, name, bench.model))
+
+    async def read_all():
+        for name in ["STATUS", "CTRL"] + SHADOW + ["ACT_" + n[3:] for n in SHADOW]:
+            await bench.read(name)
+
+    await write_shadow()
+    await read_all()
+    await bench.write("CTRL", 2)
+    await read_all()
+    for _ in range(5):
+        await bench.cycle()
+    await bench.cycle(capture=True)
+    await read_all()
+
+    dut._log.info("capture without a commit still copies")
+    await write_shadow()
+    await bench.cycle(capture=True)
+    await read_all()
+
+    dut._log.info("shadow write in the capture cycle")
+    await write_shadow()
+    await bench.write("CTRL", 3)
+    await bench.write("SH_MODE", legal_value(rng, "SH_MODE", bench.model), capture=True)
+    await read_all()
+
+    dut._log.info("commit write in the capture cycle")
+    await write_shadow()
+    await bench.write("CTRL", 2, capture=True)
+    await read_all()
+    await bench.cycle(capture=True)
+    await read_all()
+    await bench.write("CTRL", 0)
+    await read_all()
+
+    dut._log.info("commit read in the capture cycle")
+    await bench.write("CTRL", 2)
+    await bench.read("STATUS", capture=True)
+    await read_all()
+
+
+@cocotb.test()
+async def test_reset_apb(dut):
+    """A transfer in mid-reset gets no pready and has no effect; a transfer whose setup
+    phase is the first cycle after reset completes."""
+    bench = RegsBench(dut, 28)
+    await bench.start()
+    await bench.write("CAL_OFFSET", 0x1234)
+    await bench.write("IRQ_ENABLE", 0x7FF)
+    await bench.cycle({"ion_lost": 1})
+    assert int(dut.irq.value) == 1
+    dut.rst_n.value = 0
+    dut.psel.value, dut.pwrite.value = 1, 1
+    dut.paddr.value, dut.pwdata.value, dut.pstrb.value = R["CAL_GAIN"], 0x7777, 0xF
+    for cycle in range(4):
+        await Timer(1, unit="ns")
+        assert int(dut.pready.value) == 0, f"pready in reset, cycle {cycle}"
+        assert int(dut.pslverr.value) == 0
+        assert int(dut.irq.value) == 0
+        await FallingEdge(dut.clk)
+        dut.penable.value = 1
+    dut.psel.value = dut.penable.value = 0
+    bench.model = type(bench.model)()
+    dut.rst_n.value = 1
+    await bench.write("CAL_GAIN", 0x2345)
+    await bench.read("CAL_GAIN")
+    await bench.read("CAL_OFFSET")
+    await bench.read("IRQ_ENABLE")
+    dut._log.info("transfer started in the setup phase of the first cycle after reset")

@@ -1,0 +1,14 @@
+// Result unit test file list, paths from the repository root
+rtl/common/pxt_pkg.sv
+rtl/common/pxt_fifo.sv
+rtl/common/pxt_ram_1r1w.sv
+-f dv/macros/macros.f
+rtl/result/pxt_result_writer.sv
+rtl/result/pxt_result_events.sv
+rtl/result/pxt_result.sv
+dv/checkers/pxt_fifo_chk.sv
+dv/checkers/pxt_ram_1r1w_chk.sv
+dv/checkers/pxt_axi_chk.sv
+dv/checkers/pxt_result_chk.sv
+dv/units/result/pxt_result_binds.sv
+dv/units/result/pxt_result_tb.sv

@@ -1,0 +1,513 @@
+// APB register file
+
+module pxt_regs
+  import pxt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                psel,
+    input  logic                penable,
+    input  logic                pwrite,
+    input  logic [ApbAddrW-1:0] paddr,
+    input  logic [ApbDataW-1:0] pwdata,
+    input  logic [         3:0] pstrb,
+    // Protection is ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [         2:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [ApbDataW-1:0] prdata,
+    output logic                pready,
+    output logic                pslverr,
+
+    output logic                                     regs_all_enable,
+    output pxt_cfg_t                                 regs_ingest_cfg,
+    output logic                                     regs_ingest_commit_pending,
+    input  logic                                     ingest_regs_capture,
+    output pxt_live_t                                regs_all_live,
+    output logic           [ MaxIons-1:0][CostW-1:0] regs_track_gate,
+    output logic           [AxiAddrW-1:0]            regs_result_ring_base,
+    output logic           [SlotIdxW-1:0]            regs_result_ring_slots,
+    output logic           [SlotIdxW-1:0]            regs_result_ring_tail,
+    output logic                                     regs_result_ring_clear,
+    input  logic           [SlotIdxW-1:0]            result_regs_ring_head,
+    input  pxt_count_inc_t                           all_regs_count,
+    output logic                                     irq
+);
+
+  // Register offsets
+  localparam logic [ApbAddrW-1:0] AddrId = 16'h0000;
+  localparam logic [ApbAddrW-1:0] AddrVersion = 16'h0004;
+  localparam logic [ApbAddrW-1:0] AddrCtrl = 16'h0008;
+  localparam logic [ApbAddrW-1:0] AddrStatus = 16'h000C;
+  localparam logic [ApbAddrW-1:0] AddrIrqStatus = 16'h0010;
+  localparam logic [ApbAddrW-1:0] AddrIrqEnable = 16'h0014;
+  localparam logic [ApbAddrW-1:0] AddrShMode = 16'h0040;
+  localparam logic [ApbAddrW-1:0] AddrShTmpl = 16'h0044;
+  localparam logic [ApbAddrW-1:0] AddrShPsf = 16'h0048;
+  localparam logic [ApbAddrW-1:0] AddrShWinOrigin = 16'h004C;
+  localparam logic [ApbAddrW-1:0] AddrShWinSize = 16'h0050;
+  localparam logic [ApbAddrW-1:0] AddrActMode = 16'h0060;
+  localparam logic [ApbAddrW-1:0] AddrActTmpl = 16'h0064;
+  localparam logic [ApbAddrW-1:0] AddrActPsf = 16'h0068;
+  localparam logic [ApbAddrW-1:0] AddrActWinOrigin = 16'h006C;
+  localparam logic [ApbAddrW-1:0] AddrActWinSize = 16'h0070;
+  localparam logic [ApbAddrW-1:0] AddrCalCtrl = 16'h0080;
+  localparam logic [ApbAddrW-1:0] AddrCalOffset = 16'h0084;
+  localparam logic [ApbAddrW-1:0] AddrCalGain = 16'h0088;
+  localparam logic [ApbAddrW-1:0] AddrDetBox = 16'h008C;
+  localparam logic [ApbAddrW-1:0] AddrDetTaps = 16'h0090;
+  localparam logic [ApbAddrW-1:0] AddrDetThreshold = 16'h0094;
+  localparam logic [ApbAddrW-1:0] AddrMatchThreshold = 16'h0098;
+  localparam logic [ApbAddrW-1:0] AddrTrackGain = 16'h009C;
+  localparam logic [ApbAddrW-1:0] AddrTrackCoast = 16'h00A0;
+  localparam logic [ApbAddrW-1:0] AddrAssignSkip = 16'h00A4;
+  localparam logic [ApbAddrW-1:0] AddrAcquire = 16'h00A8;
+  localparam logic [ApbAddrW-1:0] AddrReorder = 16'h00AC;
+  localparam logic [ApbAddrW-1:0] AddrFitConverge = 16'h00B0;
+  localparam logic [ApbAddrW-1:0] AddrRingBase = 16'h00C0;
+  localparam logic [ApbAddrW-1:0] AddrRingSlots = 16'h00C4;
+  localparam logic [ApbAddrW-1:0] AddrRingHead = 16'h00C8;
+  localparam logic [ApbAddrW-1:0] AddrRingTail = 16'h00CC;
+  localparam logic [ApbAddrW-1:0] AddrCountFirst = 16'h0100;
+  localparam logic [ApbAddrW-1:0] AddrGateFirst = 16'h0400;
+
+  localparam logic [ApbDataW-1:0] IdValue = 32'h5058_5431;
+  localparam logic [ApbDataW-1:0] VersionValue = 32'h0001_0000;
+  localparam int unsigned NumCounters = 18;
+  localparam int unsigned CountIdxW = $clog2(NumCounters);
+  localparam int unsigned GateIdxW = $clog2(MaxIons);
+  localparam int unsigned SlotBytesW = $clog2(SlotStrideBytes);
+  localparam logic [3:0] StrbAll = 4'hF;
+
+  // Shadow and active sets, without the template set bit
+  typedef struct packed {
+    pxt_mode_e                            mode;
+    logic [IonCntW-1:0]                   ion_count;
+    logic [SpeciesCntW-1:0]               species_count;
+    logic [MaxSpecies-1:0][TmplSizeW-1:0] tmpl_size;
+    logic [MaxSpecies-1:0][PsfWidthW-1:0] psf_width;
+    logic [FitIterW-1:0]                  fit_iters;
+    logic [OriginW-1:0]                   win_x0;
+    logic [OriginW-1:0]                   win_y0;
+    logic [WidthW-1:0]                    win_width;
+    logic [HeightW-1:0]                   win_height;
+  } cfg_set_t;
+
+  localparam cfg_set_t CfgReset = '{
+      mode: ModeLinear,
+      ion_count: IonCntW'(1),
+      species_count: SpeciesCntW'(1),
+      tmpl_size: 16'h9999,
+      psf_width: 32'h1818_1818,
+      fit_iters: FitIterW'(1),
+      win_x0: '0,
+      win_y0: '0,
+      win_width: WidthW'(128),
+      win_height: HeightW'(64)
+  };
+
+  localparam pxt_live_t LiveReset = '{
+      cal_enable: 1'b0,
+      cal_offset: '0,
+      cal_gain: 16'h1000,
+      box_width: 4'd15,
+      gauss_tap: 32'h060F_1B22,
+      det_threshold: 24'h00_0400,
+      match_threshold: 16'h4000,
+      track_alpha: 8'h80,
+      track_beta: 8'h40,
+      coast_limit: 8'd3,
+      skip_site_cost: 16'h0100,
+      skip_ion_cost: 16'h0100,
+      acquire_margin: 16'h0800,
+      acquire_frames: 4'd3,
+      reorder_margin: 16'h0800,
+      reorder_frames: 4'd2,
+      converge_threshold: 16'h0010
+  };
+
+  // Transfer state, decoded in the setup phase
+  logic                                            setup;
+  logic                                            access;
+  logic                                            setup_q;
+  logic      [           ApbAddrW-1:0]             addr_q;
+  logic                                            write_q;
+  logic                                            error_q;
+  logic                                            wr_fire;
+  logic                                            addr_mapped;
+  logic                                            addr_read_only;
+  logic                                            value_refused;
+
+  // Register state
+  logic                                            enable_q;
+  logic                                            pending_q;
+  logic                                            tmpl_set_q;
+  cfg_set_t                                        shadow_q;
+  cfg_set_t                                        active_q;
+  pxt_live_t                                       live_q;
+  logic      [            MaxIons-1:0][ CostW-1:0] gate_q;
+  logic      [AxiAddrW-SlotBytesW-1:0]             ring_base_q;
+  logic      [           SlotIdxW-1:0]             ring_slots_q;
+  logic      [           SlotIdxW-1:0]             ring_tail_q;
+  logic                                            ring_clear_q;
+
+  // Counters and interrupt
+  logic      [        NumCounters-1:0][CountW-1:0] counters_value;
+  logic      [             NumIrq-1:0]             irq_status;
+  logic      [             NumIrq-1:0]             irq_enable;
+  logic                                            irq_clear_valid;
+  logic                                            irq_enable_valid;
+  logic      [           ApbDataW-1:0]             rd_data;
+
+  function automatic logic [ApbDataW-1:0] mode_word(pxt_mode_e mode, logic [IonCntW-1:0] ions,
+                                                    logic [SpeciesCntW-1:0] species,
+                                                    logic [FitIterW-1:0] iters);
+    logic [ApbDataW-1:0] word;
+    word        = '0;
+    word[0]     = mode;
+    word[14:8]  = ions;
+    word[18:16] = species;
+    word[26:24] = iters;
+    return word;
+  endfunction
+
+  function automatic logic [ApbDataW-1:0] size_word(logic [WidthW-1:0] width,
+                                                    logic [HeightW-1:0] height);
+    logic [ApbDataW-1:0] word;
+    word        = '0;
+    word[9:0]   = width;
+    word[23:16] = height;
+    return word;
+  endfunction
+
+  function automatic logic in_range(logic [ApbDataW-1:0] value, int unsigned low,
+                                    int unsigned high);
+    return (32'(value) >= low) && (32'(value) <= high);
+  endfunction
+
+  function automatic logic tmpl_size_ok(logic [TmplSizeW-1:0] size);
+    return (size == 4'd5) || (size == 4'd7) || (size == 4'd9);
+  endfunction
+
+  assign setup  = psel && !penable;
+  assign access = psel && penable && setup_q;
+
+  // Decode the address
+  always_comb begin
+    addr_mapped    = 1'b0;
+    addr_read_only = 1'b0;
+    unique case (paddr)
+      AddrId, AddrVersion, AddrStatus, AddrActMode, AddrActTmpl, AddrActPsf, AddrActWinOrigin,
+      AddrActWinSize, AddrRingHead: begin
+        addr_mapped    = 1'b1;
+        addr_read_only = 1'b1;
+      end
+      AddrCtrl, AddrIrqStatus, AddrIrqEnable, AddrShMode, AddrShTmpl, AddrShPsf, AddrShWinOrigin,
+      AddrShWinSize, AddrCalCtrl, AddrCalOffset, AddrCalGain, AddrDetBox, AddrDetTaps,
+      AddrDetThreshold, AddrMatchThreshold, AddrTrackGain, AddrTrackCoast, AddrAssignSkip,
+      AddrAcquire, AddrReorder, AddrFitConverge, AddrRingBase, AddrRingSlots, AddrRingTail: begin
+        addr_mapped = 1'b1;
+      end
+      default: begin
+        if (paddr[1:0] == 2'b00 && paddr >= AddrCountFirst &&
+            paddr < AddrCountFirst + ApbAddrW'(4 * NumCounters)) begin
+          addr_mapped    = 1'b1;
+          addr_read_only = 1'b1;
+        end
+        if (paddr[1:0] == 2'b00 && paddr >= AddrGateFirst &&
+            paddr < AddrGateFirst + ApbAddrW'(4 * MaxIons)) begin
+          addr_mapped = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  // Refuse values out of range, and ring changes while enabled
+  always_comb begin
+    value_refused = 1'b0;
+    unique case (paddr)
+      AddrShMode: begin
+        value_refused = !in_range(ApbDataW'(pwdata[14:8]), 1, MaxIons) || !in_range(
+            ApbDataW'(pwdata[18:16]), 1, MaxSpecies) || !in_range(ApbDataW'(pwdata[26:24]), 1, 4);
+      end
+      AddrShTmpl: begin
+        for (int unsigned s = 0; s < MaxSpecies; s++) begin
+          if (!tmpl_size_ok(pwdata[TmplSizeW*s+:TmplSizeW])) begin
+            value_refused = 1'b1;
+          end
+        end
+      end
+      AddrShWinSize: begin
+        value_refused = !in_range(ApbDataW'(pwdata[9:0]), 16, MaxWidth) ||
+            !in_range(ApbDataW'(pwdata[23:16]), 8, MaxHeight);
+      end
+      AddrDetBox: begin
+        value_refused = !pwdata[0] || !in_range(ApbDataW'(pwdata[3:0]), 3, 15);
+      end
+      AddrRingBase: begin
+        value_refused = enable_q || (pwdata[SlotBytesW-1:0] != '0);
+      end
+      AddrRingSlots: begin
+        value_refused = enable_q || !in_range(ApbDataW'(pwdata[15:0]), 2, 65535);
+      end
+      AddrRingTail: begin
+        value_refused = (pwdata[SlotIdxW-1:0] >= ring_slots_q);
+      end
+      default: begin
+        value_refused = 1'b0;
+      end
+    endcase
+  end
+
+  // Capture the transfer in the setup phase
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_q <= 1'b0;
+      addr_q  <= '0;
+      write_q <= 1'b0;
+      error_q <= 1'b0;
+    end else if (setup) begin
+      setup_q <= 1'b1;
+      addr_q  <= paddr;
+      write_q <= pwrite;
+      error_q <= !addr_mapped || (pwrite && (addr_read_only || pstrb != StrbAll || value_refused));
+    end else if (access) begin
+      setup_q <= 1'b0;
+    end
+  end
+
+  assign wr_fire = access && write_q && !error_q;
+  assign pready  = access;
+  assign pslverr = access && error_q;
+  assign prdata  = (access && !write_q && !error_q) ? rd_data : '0;
+
+  // Control and commit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q   <= 1'b0;
+      pending_q  <= 1'b0;
+      tmpl_set_q <= 1'b0;
+      active_q   <= CfgReset;
+    end else begin
+      if (wr_fire && addr_q == AddrCtrl) begin
+        enable_q <= pwdata[0];
+      end
+      if (ingest_regs_capture) begin
+        active_q   <= shadow_q;
+        tmpl_set_q <= !tmpl_set_q;
+      end
+      if (wr_fire && addr_q == AddrCtrl && pwdata[1]) begin
+        pending_q <= 1'b1;
+      end else if (ingest_regs_capture) begin
+        pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // Shadow set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q <= CfgReset;
+    end else if (wr_fire) begin
+      unique case (addr_q)
+        AddrShMode: begin
+          shadow_q.mode          <= pxt_mode_e'(pwdata[0]);
+          shadow_q.ion_count     <= pwdata[14:8];
+          shadow_q.species_count <= pwdata[18:16];
+          shadow_q.fit_iters     <= pwdata[26:24];
+        end
+        AddrShTmpl: begin
+          shadow_q.tmpl_size <= pwdata[15:0];
+        end
+        AddrShPsf: begin
+          shadow_q.psf_width <= pwdata;
+        end
+        AddrShWinOrigin: begin
+          shadow_q.win_x0 <= pwdata[15:0];
+          shadow_q.win_y0 <= pwdata[31:16];
+        end
+        AddrShWinSize: begin
+          shadow_q.win_width  <= pwdata[9:0];
+          shadow_q.win_height <= pwdata[23:16];
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Live parameters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= LiveReset;
+    end else if (wr_fire) begin
+      unique case (addr_q)
+        AddrCalCtrl:        live_q.cal_enable <= pwdata[0];
+        AddrCalOffset:      live_q.cal_offset <= pwdata[15:0];
+        AddrCalGain:        live_q.cal_gain <= pwdata[15:0];
+        AddrDetBox:         live_q.box_width <= pwdata[3:0];
+        AddrDetTaps:        live_q.gauss_tap <= pwdata;
+        AddrDetThreshold:   live_q.det_threshold <= pwdata[23:0];
+        AddrMatchThreshold: live_q.match_threshold <= pwdata[15:0];
+        AddrTrackGain: begin
+          live_q.track_alpha <= pwdata[7:0];
+          live_q.track_beta  <= pwdata[15:8];
+        end
+        AddrTrackCoast:     live_q.coast_limit <= pwdata[7:0];
+        AddrAssignSkip: begin
+          live_q.skip_site_cost <= pwdata[15:0];
+          live_q.skip_ion_cost  <= pwdata[31:16];
+        end
+        AddrAcquire: begin
+          live_q.acquire_margin <= pwdata[15:0];
+          live_q.acquire_frames <= pwdata[19:16];
+        end
+        AddrReorder: begin
+          live_q.reorder_margin <= pwdata[15:0];
+          live_q.reorder_frames <= pwdata[19:16];
+        end
+        AddrFitConverge:    live_q.converge_threshold <= pwdata[15:0];
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Gate table
+  for (genvar g = 0; g < MaxIons; g++) begin : g_gate
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        gate_q[g] <= '1;
+      end else if (wr_fire && addr_q == AddrGateFirst + ApbAddrW'(4 * g)) begin
+        gate_q[g] <= pwdata[CostW-1:0];
+      end
+    end
+  end
+
+  // Ring registers; a slot count write also empties the ring
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_base_q  <= '0;
+      ring_slots_q <= SlotIdxW'(2);
+      ring_tail_q  <= '0;
+      ring_clear_q <= 1'b0;
+    end else begin
+      ring_clear_q <= wr_fire && addr_q == AddrRingSlots;
+      if (wr_fire && addr_q == AddrRingBase) begin
+        ring_base_q <= pwdata[AxiAddrW-1:SlotBytesW];
+      end
+      if (wr_fire && addr_q == AddrRingSlots) begin
+        ring_slots_q <= pwdata[SlotIdxW-1:0];
+        ring_tail_q  <= '0;
+      end
+      if (wr_fire && addr_q == AddrRingTail) begin
+        ring_tail_q <= pwdata[SlotIdxW-1:0];
+      end
+    end
+  end
+
+  assign irq_clear_valid  = wr_fire && addr_q == AddrIrqStatus;
+  assign irq_enable_valid = wr_fire && addr_q == AddrIrqEnable;
+
+  pxt_regs_counters #(
+      .NumCounters(NumCounters)
+  ) u_counters (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .all_regs_count  (all_regs_count),
+      .irq_clear_valid (irq_clear_valid),
+      .irq_clear_mask  (pwdata[NumIrq-1:0]),
+      .irq_enable_valid(irq_enable_valid),
+      .irq_enable_value(pwdata[NumIrq-1:0]),
+      .counters_value  (counters_value),
+      .irq_status      (irq_status),
+      .irq_enable      (irq_enable),
+      .irq             (irq)
+  );
+
+  // Read mux, from flops and the captured address
+  always_comb begin
+    logic [CountIdxW-1:0] count_idx;
+    logic [ GateIdxW-1:0] gate_idx;
+    count_idx = CountIdxW'((addr_q - AddrCountFirst) >> 2);
+    gate_idx  = GateIdxW'((addr_q - AddrGateFirst) >> 2);
+    rd_data   = '0;
+    unique case (addr_q)
+      AddrId: rd_data = IdValue;
+      AddrVersion: rd_data = VersionValue;
+      AddrCtrl: rd_data = {30'b0, pending_q, enable_q};
+      AddrStatus: rd_data = {29'b0, tmpl_set_q, 1'b0, pending_q};
+      AddrIrqStatus: rd_data = ApbDataW'(irq_status);
+      AddrIrqEnable: rd_data = ApbDataW'(irq_enable);
+      AddrShMode:
+      rd_data =
+          mode_word(shadow_q.mode, shadow_q.ion_count, shadow_q.species_count, shadow_q.fit_iters);
+      AddrShTmpl: rd_data = ApbDataW'(shadow_q.tmpl_size);
+      AddrShPsf: rd_data = shadow_q.psf_width;
+      AddrShWinOrigin: rd_data = {shadow_q.win_y0, shadow_q.win_x0};
+      AddrShWinSize: rd_data = size_word(shadow_q.win_width, shadow_q.win_height);
+      AddrActMode:
+      rd_data =
+          mode_word(active_q.mode, active_q.ion_count, active_q.species_count, active_q.fit_iters);
+      AddrActTmpl: rd_data = ApbDataW'(active_q.tmpl_size);
+      AddrActPsf: rd_data = active_q.psf_width;
+      AddrActWinOrigin: rd_data = {active_q.win_y0, active_q.win_x0};
+      AddrActWinSize: rd_data = size_word(active_q.win_width, active_q.win_height);
+      AddrCalCtrl: rd_data = ApbDataW'(live_q.cal_enable);
+      AddrCalOffset: rd_data = ApbDataW'(live_q.cal_offset);
+      AddrCalGain: rd_data = ApbDataW'(live_q.cal_gain);
+      AddrDetBox: rd_data = ApbDataW'(live_q.box_width);
+      AddrDetTaps: rd_data = live_q.gauss_tap;
+      AddrDetThreshold: rd_data = ApbDataW'(unsigned'(live_q.det_threshold));
+      AddrMatchThreshold: rd_data = ApbDataW'(live_q.match_threshold);
+      AddrTrackGain: rd_data = {16'b0, live_q.track_beta, live_q.track_alpha};
+      AddrTrackCoast: rd_data = ApbDataW'(live_q.coast_limit);
+      AddrAssignSkip: rd_data = {live_q.skip_ion_cost, live_q.skip_site_cost};
+      AddrAcquire: rd_data = {12'b0, live_q.acquire_frames, live_q.acquire_margin};
+      AddrReorder: rd_data = {12'b0, live_q.reorder_frames, live_q.reorder_margin};
+      AddrFitConverge: rd_data = ApbDataW'(live_q.converge_threshold);
+      AddrRingBase: rd_data = {ring_base_q, SlotBytesW'(0)};
+      AddrRingSlots: rd_data = ApbDataW'(ring_slots_q);
+      AddrRingHead: rd_data = ApbDataW'(result_regs_ring_head);
+      AddrRingTail: rd_data = ApbDataW'(ring_tail_q);
+      default: begin
+        if (addr_q < AddrGateFirst) begin
+          for (int unsigned c = 0; c < NumCounters; c++) begin
+            if (32'(count_idx) == c) begin
+              rd_data = counters_value[c];
+            end
+          end
+        end else begin
+          rd_data = ApbDataW'(gate_q[gate_idx]);
+        end
+      end
+    endcase
+  end
+
+  // Outputs
+  assign regs_all_enable            = enable_q;
+  assign regs_ingest_commit_pending = pending_q;
+  assign regs_all_live              = live_q;
+  assign regs_track_gate            = gate_q;
+  assign regs_result_ring_base      = {ring_base_q, SlotBytesW'(0)};
+  assign regs_result_ring_slots     = ring_slots_q;
+  assign regs_result_ring_tail      = ring_tail_q;
+  assign regs_result_ring_clear     = ring_clear_q;
+
+  always_comb begin
+    regs_ingest_cfg               = '0;
+    regs_ingest_cfg.mode          = active_q.mode;
+    regs_ingest_cfg.ion_count     = active_q.ion_count;
+    regs_ingest_cfg.species_count = active_q.species_count;
+    regs_ingest_cfg.tmpl_size     = active_q.tmpl_size;
+    regs_ingest_cfg.psf_width     = active_q.psf_width;
+    regs_ingest_cfg.fit_iters     = active_q.fit_iters;
+    regs_ingest_cfg.win_x0        = active_q.win_x0;
+    regs_ingest_cfg.win_y0        = active_q.win_y0;
+    regs_ingest_cfg.win_width     = active_q.win_width;
+    regs_ingest_cfg.win_height    = active_q.win_height;
+    regs_ingest_cfg.tmpl_set      = tmpl_set_q;
+  end
+
+endmodule

@@ -140,9 +140,11 @@ Pixel stream
 A frame is ``HEIGHT`` lines of ``WIDTH`` pixels taken from the active
 configuration (see `Configuration and commit`_). The first pixel has
 ``tuser`` set and the last pixel of every line has ``tlast`` set. The block
-holds ``tready`` low while it is in reset, for one cycle when it captures a
-commit, and at a start of frame while no frame bank is free. Otherwise it
-takes one pixel per clock, back to back across lines and frames.
+takes one pixel per clock, back to back across lines and frames. It holds
+``tready`` low while it is in reset and in the first cycle after. When a
+start of frame cannot begin at once (no frame bank is free, or a commit is
+being captured), the block takes that pixel into a holding register and holds
+``tready`` low until the frame begins (see :doc:`ingest`).
 
 A frame that breaks these rules is malformed. It is aborted, nothing of it is
 reported except its counter and an error event, and pixels are dropped until

@@ -8,8 +8,15 @@ dv/checkers/pxt_fifo_chk.sv
 dv/checkers/pxt_skid_chk.sv
 dv/checkers/pxt_ram_1r1w_chk.sv
 dv/checkers/pxt_ram_sp_chk.sv
+dv/checkers/pxt_axi_chk.sv
+dv/checkers/pxt_result_chk.sv
+dv/checkers/pxt_apb_chk.sv
+dv/checkers/pxt_regs_chk.sv
+dv/checkers/pxt_frame_store_chk.sv
 dv/checkers/pxt_track_chk.sv
 dv/checkers/pxt_assign_chk.sv
 dv/checkers/pxt_axis_chk.sv
 dv/checkers/pxt_ingest_chk.sv
+dv/checkers/pxt_detector_chk.sv
+dv/checkers/pxt_top_chk.sv
 dv/checkers/pxt_binds.sv

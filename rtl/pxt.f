@@ -18,13 +18,35 @@ rtl/common/pxt_fifo.sv
 // ingest:
 rtl/ingest/pxt_ingest_convert.sv
 // store:
+rtl/store/pxt_frame_store_writer.sv
+rtl/store/pxt_frame_store_port.sv
 // detect:
+rtl/detect/pxt_det_pkg.sv
+rtl/detect/pxt_det_hwin.sv
+rtl/detect/pxt_det_read_seq.sv
+rtl/detect/pxt_det_colsum.sv
+rtl/detect/pxt_det_box.sv
+rtl/detect/pxt_det_hgauss.sv
+rtl/detect/pxt_det_vgauss.sv
+rtl/detect/pxt_det_nms.sv
+rtl/detect/pxt_det_cand_buf.sv
+rtl/detect/pxt_det_frame_ctrl.sv
 // ion bypass:
 // track:
+rtl/track/pxt_track_pkg.sv
+rtl/track/pxt_track_sort.sv
+rtl/track/pxt_track_dist.sv
+rtl/track/pxt_track_cost.sv
+rtl/track/pxt_track_update.sv
+rtl/track/pxt_track_merge.sv
+rtl/track/pxt_track_record.sv
 // assign:
 rtl/assign/pxt_assign_row.sv
 // result:
+rtl/result/pxt_result_writer.sv
+rtl/result/pxt_result_events.sv
 // regs:
+rtl/regs/pxt_regs_counters.sv
 
 // Unit tops
 rtl/ingest/pxt_ingest.sv

@@ -32,10 +32,15 @@ module pxt_top
     output logic                m_axi_wlast,
     input  logic                m_axi_bvalid,
     output logic                m_axi_bready,
+    // verilator lint_off UNUSEDSIGNAL
+    // Responses return in order on one ID, so the ID is not needed
     input  logic [AxiIdW-1:0]   m_axi_bid,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [1:0]          m_axi_bresp,
 
     // AXI4 manager, read
+    // verilator lint_off UNUSEDSIGNAL
+    // The read channel serves the calibration fetch, which is not built yet
     output logic                m_axi_arvalid,
     input  logic                m_axi_arready,
     output logic [AxiIdW-1:0]   m_axi_arid,
@@ -53,6 +58,7 @@ module pxt_top
     input  logic [AxiDataW-1:0] m_axi_rdata,
     input  logic [1:0]          m_axi_rresp,
     input  logic                m_axi_rlast,
+    // verilator lint_on UNUSEDSIGNAL
 
     // APB
     input  logic                psel,
@@ -119,10 +125,13 @@ module pxt_top
   logic            det_store_release;
   logic [BankW-1:0] det_store_release_bank;
   logic            match_store_req_valid;
-  logic            match_store_req_ready;
   pxt_seg_req_t    match_store_req;
+  // verilator lint_off UNUSEDSIGNAL
+  // The matcher read port is idle until the template matcher is built
+  logic            match_store_req_ready;
   logic            store_match_resp_valid;
   pxt_seg_resp_t   store_match_resp;
+  // verilator lint_on UNUSEDSIGNAL
   logic            match_store_release;
   logic [BankW-1:0] match_store_release_bank;
   pxt_bank_state_t [NumBanks-1:0] store_all_bank_state;
@@ -147,6 +156,7 @@ module pxt_top
   logic            assign_track_match_ready;
   pxt_match_t      assign_track_match;
   logic            track_count_ion_lost;
+  logic            track_count_ion_overflow;
 
   // Results
   logic            track_result_rec_valid;
@@ -175,6 +185,7 @@ module pxt_top
     all_regs_count.flagged_pixel   = ingest_count_flagged_pixel;
     all_regs_count.cand_overflow   = det_count_cand_overflow;
     all_regs_count.ion_lost        = track_count_ion_lost;
+    all_regs_count.ion_overflow    = track_count_ion_overflow;
     all_regs_count.record_written  = result_count_record_written;
     all_regs_count.record_overflow = result_count_record_overflow;
     all_regs_count.write_error     = result_count_write_error;
@@ -328,7 +339,8 @@ module pxt_top
       .track_result_rec        (track_result_rec),
       .track_result_event_valid(track_result_event_valid),
       .track_result_event      (track_result_event),
-      .track_count_ion_lost    (track_count_ion_lost)
+      .track_count_ion_lost    (track_count_ion_lost),
+      .track_count_ion_overflow(track_count_ion_overflow)
   );
 
   pxt_assign u_assign (

@@ -443,8 +443,9 @@ Host ring
 The ring has ``RING_SLOTS`` slots of 2 KiB at ``RING_BASE``. The block owns
 ``RING_HEAD`` and you own ``RING_TAIL``. The ring is empty when the two are
 equal and full when ``RING_HEAD + 1`` equals ``RING_TAIL`` modulo
-``RING_SLOTS``, so one slot is never used. When a record is due, the block
-compares against the value of ``RING_TAIL`` at that moment. If the ring is
+``RING_SLOTS``, so one slot is never used. The result writer handles one
+record at a time. When it starts a record, after the previous record is
+complete, it tests fullness with the value of ``RING_TAIL`` at that moment. If the ring is
 full the record is not written and ``CNT_RECORD_OVERFLOW`` rises. Otherwise
 it writes the record into slot ``RING_HEAD`` and advances ``RING_HEAD`` only
 after every write response of the record has returned OKAY. A tail write
@@ -720,8 +721,8 @@ Where requests meet
    * - ``COMMIT`` write and a capture in one cycle
      - The capture completes and a new commit is pending
    * - ``RING_TAIL`` write while a record is being written
-     - The record already written proceeds; the new tail is used for the next
-       fullness test
+     - The record being written proceeds, and the new tail is used for the
+       next fullness test
    * - ``IRQ_STATUS`` clear and the same event in one cycle
      - The bit stays set
    * - Counter read and increment in one cycle

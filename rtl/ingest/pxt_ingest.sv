@@ -14,6 +14,7 @@ module pxt_ingest
     input  pxt_cfg_t                            regs_ingest_cfg,
     input  logic                                regs_ingest_commit_pending,
     output logic                                ingest_regs_capture,
+    output logic                                ingest_regs_frame_active,
     // Only the calibration fields of the live set are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  pxt_live_t                           regs_ingest_live,
@@ -393,6 +394,7 @@ module pxt_ingest
   end
 
   assign ingest_regs_capture         = capture_q;
+  assign ingest_regs_frame_active    = state_q == StFrame;
   assign ingest_store_wr_valid       = code_valid;
   assign ingest_store_wr.sof         = code_side.sof;
   assign ingest_store_wr.eol         = code_side.eol;

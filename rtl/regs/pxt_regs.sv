@@ -24,6 +24,7 @@ module pxt_regs
     output pxt_cfg_t                                 regs_ingest_cfg,
     output logic                                     regs_ingest_commit_pending,
     input  logic                                     ingest_regs_capture,
+    input  logic                                     ingest_regs_frame_active,
     output pxt_live_t                                regs_all_live,
     output logic           [ MaxIons-1:0][CostW-1:0] regs_track_gate,
     output logic           [AxiAddrW-1:0]            regs_result_ring_base,
@@ -437,7 +438,7 @@ module pxt_regs
       AddrId: rd_data = IdValue;
       AddrVersion: rd_data = VersionValue;
       AddrCtrl: rd_data = {30'b0, pending_q, enable_q};
-      AddrStatus: rd_data = {29'b0, tmpl_set_q, 1'b0, pending_q};
+      AddrStatus: rd_data = {29'b0, tmpl_set_q, ingest_regs_frame_active, pending_q};
       AddrIrqStatus: rd_data = ApbDataW'(irq_status);
       AddrIrqEnable: rd_data = ApbDataW'(irq_enable);
       AddrShMode:

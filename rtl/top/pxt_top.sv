@@ -88,6 +88,7 @@ module pxt_top
   pxt_cfg_t        regs_ingest_cfg;
   logic            regs_ingest_commit_pending;
   logic            ingest_regs_capture;
+  logic            ingest_regs_frame_active;
   pxt_live_t       regs_all_live;
   logic [MaxIons-1:0][CostW-1:0] regs_track_gate;
   logic [AxiAddrW-1:0] regs_result_ring_base;
@@ -209,6 +210,7 @@ module pxt_top
       .regs_ingest_cfg           (regs_ingest_cfg),
       .regs_ingest_commit_pending(regs_ingest_commit_pending),
       .ingest_regs_capture       (ingest_regs_capture),
+      .ingest_regs_frame_active  (ingest_regs_frame_active),
       .regs_all_live             (regs_all_live),
       .regs_track_gate           (regs_track_gate),
       .regs_result_ring_base     (regs_result_ring_base),
@@ -232,6 +234,7 @@ module pxt_top
       .regs_ingest_cfg            (regs_ingest_cfg),
       .regs_ingest_commit_pending (regs_ingest_commit_pending),
       .ingest_regs_capture        (ingest_regs_capture),
+      .ingest_regs_frame_active   (ingest_regs_frame_active),
       .regs_ingest_live           (regs_all_live),
       .store_ingest_bank_free     (store_ingest_bank_free),
       .store_ingest_bank          (store_ingest_bank),

@@ -83,6 +83,7 @@ module pxt_ingest_tb
       .regs_ingest_cfg            (pxt_cfg_t'(regs_ingest_cfg)),
       .regs_ingest_commit_pending (regs_ingest_commit_pending),
       .ingest_regs_capture        (ingest_regs_capture),
+      .ingest_regs_frame_active   (),
       .regs_ingest_live           (live),
       .store_ingest_bank_free     (store_ingest_bank_free),
       .store_ingest_bank          (store_ingest_bank),

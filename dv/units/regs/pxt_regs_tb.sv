@@ -114,6 +114,7 @@ module pxt_regs_tb
       .regs_ingest_cfg           (cfg),
       .regs_ingest_commit_pending(commit_pending),
       .ingest_regs_capture       (capture),
+      .ingest_regs_frame_active  (1'b0),
       .regs_all_live             (live),
       .regs_track_gate           (gate_table),
       .regs_result_ring_base     (ring_base),

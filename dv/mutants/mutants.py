@@ -1,51 +1,81 @@
 #!/usr/bin/env python3
-"""Mutation testing of the main-path unit RTL.
+"""Mutation testing of the unit RTL.
 
-  mutants.py draw [--force]     draw the mutants once, write mutants.tsv
+  mutants.py draw [NAME]        draw the mutants of DRAWS[NAME] (default main)
+                                once and add them to mutants.tsv
   mutants.py list               print mutants.tsv
-  mutants.py run [ID..]         run each mutant (default: all), update status
+  mutants.py run [-j N] [ID..]  run each mutant (default: all), update status;
+                                exits 1 unless every row is killed or waived
+  mutants.py drop ID..          take out rows that do not build or are stale
 
-draw: every line of the main-path unit files (rtl/ingest, rtl/store,
-rtl/detect, rtl/track, rtl/assign, rtl/result, rtl/regs) where an operator
-of OPERATORS applies is a candidate, once per operator; candidates are
-split into control logic (conditions, handshakes, state, counters) and
-data path. `shuf` with a fixed --random-source (a byte stream made from a
-fixed seed) orders each group once; the first distinct lines give
-NUM_CONTROL control and NUM_DATA data mutants. The catching test is the
-first row of dv/units/tests.list whose folder is dv/units/<unit>/, else the
-first row of dv/top/tests.list; edit the column by hand where another test
-fits better.
+draw: a candidate is a line of logic in the draw's files (not a comment, a
+declaration, a loop header or an assertion) and one operator of OPERATORS
+that applies to it. Each candidate is control (an if or case condition, a
+ternary select, or a statement that drives a handshake, state, flag,
+enable or counter) or data (everything else). `shuf` with a fixed
+--random-source (a byte stream made from SEED) orders the lines of each
+kind once, and a second shuf picks the operator of each drawn line, until
+the draw has its count of control and of data lines. Rows are only ever
+added: a draw whose files already have rows is refused. The catching test
+is the unit's row of dv/units/tests.list (TESTS).
 
-mutants.tsv columns: id, file, line, old text, new text, catching test,
-status (pending, killed, survived, build_error, timeout, baseline_fail,
-stale: the line no longer holds the old text).
+mutants.tsv: a comment line, then the columns id, kind, file, line, op,
+old, new, test, status, note. status is pending, killed, survived,
+waived (note gives the reason), build_error, timeout, baseline_fail or
+stale (the line no longer holds the old text).
 
-run: the catching test first runs once on an unmutated copy (baseline; a
-failing baseline marks its mutants baseline_fail). Each mutant is applied
-to its own copy of the tree in build/mutants/<id>/ (never to the product),
-its test runs there (tools/run_test.py), and the results decide: any failing
-cocotb testcase, or a checker's failed assertion while cocotb testcases ran,
-is killed; a compile error (no cocotb testcase ran) is build_error; a run
-over the time limit (MUTANT_TIMEOUT, default 1200 s) is timeout; else
-survived. Neither a build error nor a time-out is a kill.
+run: each distinct catching test first runs on an unmutated copy (the
+baseline). Each mutant is applied to its own copy of the tree in
+build/mutants/<id>/ (never to the product) and its test runs there through
+tools/run_test.py, with the time limit MUTANT_TIMEOUT seconds (default four
+times the baseline, at least 120 s). Any failing cocotb testcase, a failed
+checker assertion among them, is a kill. A compile error (no cocotb
+testcase ran) is build_error and a run over the limit is timeout; neither
+is a kill. A waived row that still survives stays waived.
 """
 
+import concurrent.futures
 import csv
 import os
+import random
 import re
 import shutil
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ET
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 TSV = os.path.join(HERE, "mutants.tsv")
-UNITS = ["ingest", "store", "detect", "track", "assign", "result", "regs"]
-NUM_CONTROL = 8
-NUM_DATA = 7
+BUILD = os.path.join(ROOT, "build", "mutants")
 SEED = 20261220
-COLUMNS = ["id", "file", "line", "old", "new", "test", "status"]
+COLUMNS = ["id", "kind", "file", "line", "op", "old", "new", "test", "status", "note"]
+HEADER = ("# Deliberate test bugs for mutation testing: each row is a fault that "
+          "mutants.py applies to a copy of the RTL, never to the product.")
+
+# Draws: the files (folders or single files) and how many control and data lines
+DRAWS = {
+    "main": {
+        "files": ["rtl/ingest", "rtl/store", "rtl/detect", "rtl/track", "rtl/assign",
+                  "rtl/result", "rtl/regs", "rtl/top/pxt_ion_bypass.sv"],
+        "control": 8,
+        "data": 7,
+    },
+}
+
+# Catching test of each folder or file (a file entry wins over its folder)
+TESTS = {
+    "rtl/ingest": "ingest.ingest",
+    "rtl/top/pxt_ion_bypass.sv": "ingest.bypass",
+    "rtl/store": "store",
+    "rtl/detect": "detect.unit",
+    "rtl/track": "track.table",
+    "rtl/assign": "assign.dp",
+    "rtl/result": "result",
+    "rtl/regs": "regs",
+}
+UNIT_LIST = "dv/units/tests.list"
 
 # name, pattern (first match on the line is replaced), replacement
 OPERATORS = [
@@ -60,54 +90,131 @@ OPERATORS = [
     ("cond_invert", r"\bif \((.*)\) begin", r"if (!(\1)) begin"),
 ]
 
-CONTROL_WORDS = re.compile(
-    r"\b(if|case|else)\b|valid|ready|state|_st\b|cnt|count|last|sof|eof|eol|"
-    r"full|empty|busy|done|start|abort|\ben\b|_en\b|we\b|req|ack|grant|sel\b")
 SKIP = re.compile(
-    r"^\s*(//|/\*|\*|`|import\b|module\b|endmodule|input\b|output\b|"
-    r"localparam\b|parameter\b|typedef\b|assert\b|assume\b|cover\b|a_\w+\s*:)|"
+    r"^\s*(//|/\*|\*|`|import\b|module\b|endmodule|package\b|endpackage|input\b|"
+    r"output\b|inout\b|localparam\b|parameter\b|typedef\b|function\b|for\b|"
+    r"assert\b|assume\b|cover\b|property\b|sequence\b|a_\w+\s*:)|"
     r"\$(error|display|fatal|warning|info)")
+CONDITION = re.compile(r"^\s*(end\s+)?(else\s+)?(if|case|unique\s+case|priority\s+case)\b")
+CONTROL_WORDS = set("""
+    valid ready tvalid tready tlast awvalid wvalid arvalid bready rready state st phase
+    mode linear cnt count rows coast ptr idx first last end final start sof eof eol header
+    sub done busy active issue issuing pending pend take fire accept load write read
+    reading release released alloc kill abort aborted err error pslverr access full empty
+    en enable we req ack grant sel run hold held guard open setup mapped refused irq
+    status used free lost drop dropped retire limit wrap complete alive overflow ovf kept
+    blocked raise decide ok clear capture accepted shift init inc hit seen flagged push
+    pop drain drained fill here written needs window room short lowest mask bursts
+    """.split())
+DATA_WORDS = {"cost", "sum", "value", "acc", "total", "prod", "pos", "vel", "step", "data",
+              "flags"}
+CONTINUES = re.compile(r"(&&|\|\||[(?:=+\-&|^,{])\s*$")
 
 
-def repo_files(root):
+def unit_files(entries, root):
     files = []
-    for unit in UNITS:
-        d = os.path.join(root, "rtl", unit)
-        if os.path.isdir(d):
-            for name in sorted(os.listdir(d)):
-                if name.endswith(".sv") and not name.endswith("_pkg.sv"):
-                    files.append(os.path.relpath(os.path.join(d, name), root))
+    for entry in entries:
+        path = os.path.join(root, entry)
+        if os.path.isdir(path):
+            files += [f"{entry}/{n}" for n in sorted(os.listdir(path)) if n.endswith(".sv")]
+        elif os.path.isfile(path):
+            files.append(entry)
     return files
 
 
-def candidates(root):
-    """(group, file, line, old, new) for every line and operator."""
+def target(statement):
+    """Assignment target of a statement, or '' for none."""
+    text = re.sub(r"^\s*(assign\s+|default\s*:\s*|[\w']+\s*:\s*(?!=))", "", statement)
+    m = re.match(r"\s*\.(\w+)\s*\(", text)
+    if m:
+        return m.group(1)
+    m = re.match(r"\s*([\w.\[\]()+\-*' ]+?)\s*(<=|=)(?!=)", text)
+    return m.group(1).strip() if m else ""
+
+
+def name_words(lhs):
+    """Words of a target, its last word (the meaning) first."""
+    path = re.sub(r"\[[^\]]*\]", "", lhs)
+    segments = [re.sub(r"_(q|d|s\d+|next)$", "", seg) for seg in path.split(".")]
+    words = [w for seg in segments for w in seg.split("_") if w]
+    return words[-1:] + words[:-1]
+
+
+def kind(statement, offset, op):
+    """control or data, for an operator at offset in the statement."""
+    if op == "cond_invert" or CONDITION.match(statement):
+        return "control"
+    lhs = target(statement)
+    lhs_end = statement.find(lhs) + len(lhs) if lhs else 0
+    rhs_start = max(statement.find("=", lhs_end), lhs_end)
+    question = statement.find("?", rhs_start)
+    if question >= 0 and offset < question:
+        return "control"
+
+    # Name of the target: its last word, then any data word, then any control word
+    words = name_words(lhs)
+    if words and words[0] in CONTROL_WORDS:
+        return "control"
+    if any(w in DATA_WORDS for w in words):
+        return "data"
+    if any(w in CONTROL_WORDS for w in words):
+        return "control"
+
+    # Counter: the target updated from itself
+    base = re.sub(r"(_q|_d|_s\d+|_next)?(\[.*)?$", "", lhs.split(".")[0])
+    rhs = statement[rhs_start + 1:]
+    if base and re.search(rf"\b{re.escape(base)}\w*(\[[^\]]*\])*\s*[+-]", rhs):
+        return "control"
+    return "data"
+
+
+def candidates(files, root):
+    """(kind, file, line, op, old, new) for every line of logic and operator."""
     out = []
-    for rel in repo_files(root):
+    for rel in files:
         with open(os.path.join(root, rel), encoding="utf-8") as fh:
             lines = fh.read().split("\n")
         in_block_comment = False
+        statement = ""
+        depth = 0
         for n, text in enumerate(lines, 1):
             code = text.split("//", 1)[0]
-            if "/*" in code:
-                in_block_comment = "*/" not in code.split("/*", 1)[1]
-                continue
             if in_block_comment:
                 in_block_comment = "*/" not in code
                 continue
-            if not code.strip() or SKIP.search(text):
+            if "/*" in code:
+                in_block_comment = "*/" not in code.split("/*", 1)[1]
                 continue
-            for _name, pat, rep in OPERATORS:
-                new_code, k = re.subn(pat, rep, code, count=1)
-                if k:
-                    group = "control" if CONTROL_WORDS.search(code) else "data"
-                    out.append((group, rel, n, text, new_code + text[len(code):]))
+            if not code.strip():
+                continue
+
+            # Join a statement that runs over several lines
+            if depth > 0 or CONTINUES.search(statement):
+                prefix = statement + " "
+            else:
+                prefix = ""
+            statement = prefix + code.strip()
+            depth = sum(statement.count(c) for c in "([{") - sum(statement.count(c) for c in ")]}")
+
+            if SKIP.search(text) or (prefix and SKIP.search(prefix)):
+                continue
+            for name, pat, rep in OPERATORS:
+                m = re.search(pat, code)
+                if not m:
+                    continue
+                new_code = code[:m.start()] + m.expand(rep) + code[m.end():]
+                indent = len(code) - len(code.lstrip())
+                if code.lstrip().startswith("."):
+                    group = kind(code.strip(), m.start() - indent, name)
+                else:
+                    group = kind(statement, len(prefix) + m.start() - indent, name)
+                out.append((group, rel, n, name, text,
+                            new_code + text[len(code):]))
     return out
 
 
 def random_source(path):
     """A fixed byte stream for shuf, made from SEED (same on every machine)."""
-    import random
     rng = random.Random(SEED)
     with open(path, "wb") as fh:
         fh.write(bytes(rng.getrandbits(8) for _ in range(1 << 16)))
@@ -120,82 +227,119 @@ def shuf_order(items, src):
     return [items[int(x)] for x in res.stdout.split()]
 
 
-def test_rows(root):
-    sys.path.insert(0, os.path.join(root, "tools"))
-    import run_test
-    return run_test.read_rows()
+def unit_test_ids(root):
+    ids = set()
+    with open(os.path.join(root, UNIT_LIST), encoding="utf-8") as fh:
+        for line in fh:
+            cols = line.split("#", 1)[0].split()
+            if cols:
+                ids.add(cols[0])
+    return ids
 
 
-def catching_test(rows, rel):
-    unit = rel.split("/")[1]
-    for r in rows:
-        if r["dir"].rstrip("/") == f"dv/units/{unit}":
-            return r["id"]
-    for r in rows:
-        if r["dir"].startswith("dv/top"):
-            return r["id"]
-    return "-"
-
-
-def draw(force):
-    if os.path.exists(TSV) and not force:
-        raise SystemExit(f"{TSV} exists: the draw is made once (--force to redo)")
-    cands = candidates(ROOT)
-    if not cands:
-        raise SystemExit("no candidate line: are the unit files in place?")
-    tmp = os.path.join(ROOT, "build", "mutants")
-    os.makedirs(tmp, exist_ok=True)
-    src = os.path.join(tmp, "random_source.bin")
-    random_source(src)
-    rows = test_rows(ROOT)
-    picked = []
-    used = set()
-    for group, count in (("control", NUM_CONTROL), ("data", NUM_DATA)):
-        n = 0
-        for c in shuf_order([c for c in cands if c[0] == group], src):
-            if n == count:
-                break
-            if (c[1], c[2]) in used:
-                continue
-            used.add((c[1], c[2]))
-            picked.append(c)
-            n += 1
-        if n < count:
-            print(f"only {n} {group} candidates", file=sys.stderr)
-    with open(TSV, "w", newline="", encoding="utf-8") as fh:
-        w = csv.writer(fh, delimiter="\t", lineterminator="\n")
-        w.writerow(COLUMNS)
-        for i, (group, rel, n, old, new) in enumerate(picked, 1):
-            w.writerow([f"m{i:02d}", rel, n, old.strip(), new.strip(),
-                        catching_test(rows, rel), "pending"])
-    print(f"wrote {os.path.relpath(TSV, ROOT)}: {len(picked)} mutants "
-          f"from {len(cands)} candidates")
+def catching_test(rel):
+    if rel in TESTS:
+        return TESTS[rel]
+    return TESTS[os.path.dirname(rel)]
 
 
 def read_tsv():
+    if not os.path.exists(TSV):
+        return []
     with open(TSV, newline="", encoding="utf-8") as fh:
-        return list(csv.DictReader(fh, delimiter="\t"))
+        body = [line for line in fh if not line.startswith("#")]
+    return list(csv.DictReader(body, delimiter="\t"))
 
 
 def write_tsv(rows):
     with open(TSV, "w", newline="", encoding="utf-8") as fh:
+        fh.write(HEADER + "\n")
         w = csv.DictWriter(fh, fieldnames=COLUMNS, delimiter="\t", lineterminator="\n")
         w.writeheader()
         w.writerows(rows)
+
+
+def draw(name):
+    if name not in DRAWS:
+        raise SystemExit(f"no draw {name}: one of {' '.join(DRAWS)}")
+    spec = DRAWS[name]
+    files = unit_files(spec["files"], ROOT)
+    rows = read_tsv()
+    drawn = sorted({r["file"] for r in rows} & set(files))
+    if drawn:
+        raise SystemExit(f"draw {name} was made already (rows for {drawn[0]}): "
+                         "rows are only added, never drawn again")
+
+    # Check the catching tests before drawing
+    ids = unit_test_ids(ROOT)
+    for rel in files:
+        if catching_test(rel) not in ids:
+            raise SystemExit(f"{rel}: test {catching_test(rel)} is not in {UNIT_LIST}")
+
+    cands = candidates(files, ROOT)
+    if not cands:
+        raise SystemExit("no candidate line: are the unit files in place?")
+    os.makedirs(BUILD, exist_ok=True)
+    src = os.path.join(BUILD, "random_source.bin")
+    random_source(src)
+
+    # Draw the lines of each kind, then one operator a line
+    picked = []
+    for group in ("control", "data"):
+        by_line = {}
+        for c in cands:
+            if c[0] == group:
+                by_line.setdefault((c[1], c[2]), []).append(c)
+        taken = 0
+        for key in shuf_order(sorted(by_line), src):
+            if taken == spec[group]:
+                break
+            if any((p[1], p[2]) == key for p in picked):
+                continue
+            picked.append(shuf_order(by_line[key], src)[0])
+            taken += 1
+        print(f"{group}: {taken} of {len(by_line)} lines", flush=True)
+        if taken < spec[group]:
+            print(f"only {taken} {group} lines", file=sys.stderr)
+
+    first = 1 + max((int(r["id"][1:]) for r in rows), default=0)
+    for i, (group, rel, n, op, old, new) in enumerate(picked, first):
+        rows.append({"id": f"m{i:02d}", "kind": group, "file": rel, "line": n, "op": op,
+                     "old": old.strip(), "new": new.strip(), "test": catching_test(rel),
+                     "status": "pending", "note": ""})
+    write_tsv(rows)
+    print(f"wrote {os.path.relpath(TSV, ROOT)}: {len(picked)} mutants added "
+          f"from {len(cands)} candidates", flush=True)
 
 
 def copy_tree(dst):
     if os.path.exists(dst):
         shutil.rmtree(dst)
     shutil.copytree(ROOT, dst, ignore=shutil.ignore_patterns(
-        ".git", "build", "__pycache__", "work"))
+        ".git", "build", "__pycache__", ".pytest_cache", "sim_build"))
 
 
-def judge(copy, test, timeout):
+def set_time_limit(copy, test, seconds):
+    """Give the test's row in the copy a time limit of its own."""
+    for lst in ("dv/units/tests.list", "dv/top/tests.list"):
+        path = os.path.join(copy, lst)
+        if not os.path.isfile(path):
+            continue
+        with open(path, encoding="utf-8") as fh:
+            lines = fh.read().split("\n")
+        for i, line in enumerate(lines):
+            cols = line.split("#", 1)[0].split()
+            if cols and cols[0] == test:
+                cols = [c for c in cols if not c.startswith("timeout=")]
+                lines[i] = " ".join(cols + [f"timeout={seconds}"])
+        with open(path, "w", encoding="utf-8") as fh:
+            fh.write("\n".join(lines))
+
+
+def judge(copy, test):
     """Run test in copy; return killed/survived/build_error/timeout."""
-    env = dict(os.environ, PXT_TEST_TIMEOUT=str(timeout))
-    subprocess.run([sys.executable, "tools/run_test.py", test], cwd=copy, env=env,
-                   check=False, stdout=subprocess.DEVNULL)
+    subprocess.run([sys.executable, "tools/run_test.py", test], cwd=copy, check=False,
+                   stdout=subprocess.DEVNULL, stdin=subprocess.DEVNULL)
     path = os.path.join(copy, "build", "tests", test, "results.xml")
     try:
         cases = list(ET.parse(path).getroot().iter("testcase"))
@@ -211,58 +355,119 @@ def judge(copy, test, timeout):
     return "killed" if failed else "survived"
 
 
-def run(ids):
-    rows = read_tsv()
-    timeout = int(os.environ.get("MUTANT_TIMEOUT", "1200"))
-    base = os.path.join(ROOT, "build", "mutants")
-    baseline = {}
-    for row in rows:
-        if ids and row["id"] not in ids:
-            continue
-        test = row["test"]
-        if test not in baseline:
-            copy = os.path.join(base, "baseline")
-            copy_tree(copy)
-            baseline[test] = judge(copy, test, timeout)
-            verdict = "pass" if baseline[test] == "survived" else f"fail ({baseline[test]})"
-            print(f"baseline {test}: {verdict}", flush=True)
-        if baseline[test] != "survived":
-            row["status"] = "baseline_fail"
-        else:
-            copy = os.path.join(base, row["id"])
-            copy_tree(copy)
-            path = os.path.join(copy, row["file"])
-            with open(path, encoding="utf-8") as fh:
-                lines = fh.read().split("\n")
-            n = int(row["line"]) - 1
-            if lines[n].strip() != row["old"]:
-                row["status"] = "stale"  # the file changed since the draw
-            else:
-                lines[n] = lines[n].replace(row["old"], row["new"], 1)
-                with open(path, "w", encoding="utf-8") as fh:
-                    fh.write("\n".join(lines))
-                row["status"] = judge(copy, test, timeout)
-        print(f"{row['id']} {row['file']}:{row['line']} {row['test']}: {row['status']}",
-              flush=True)
-        write_tsv(rows)
+def run_baseline(test):
+    copy = os.path.join(BUILD, f"baseline-{test}")
+    copy_tree(copy)
+    start = time.time()
+    verdict = judge(copy, test)
+    return verdict, time.time() - start
+
+
+def run_mutant(row, limit):
+    copy = os.path.join(BUILD, row["id"])
+    copy_tree(copy)
+    path = os.path.join(copy, row["file"])
+    if not os.path.isfile(path):
+        return "stale"
+    with open(path, encoding="utf-8") as fh:
+        lines = fh.read().split("\n")
+    n = int(row["line"]) - 1
+    if n >= len(lines) or lines[n].strip() != row["old"]:
+        return "stale"
+    lines[n] = lines[n].replace(row["old"], row["new"], 1)
+    with open(path, "w", encoding="utf-8") as fh:
+        fh.write("\n".join(lines))
+    set_time_limit(copy, row["test"], limit)
+    return judge(copy, row["test"])
+
+
+def summary(rows):
     counts = {}
     for row in rows:
         counts[row["status"]] = counts.get(row["status"], 0) + 1
-    print(", ".join(f"{v} {k}" for k, v in sorted(counts.items())))
+    print("status: " + ", ".join(f"{v} {k}" for k, v in sorted(counts.items())))
+    good = sum(1 for r in rows if r["status"] in ("killed", "waived"))
+    print(f"mutants: {good} passed, {len(rows) - good} failed", flush=True)
+    return 0 if rows and good == len(rows) else 1
+
+
+def run(args):
+    jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2))
+    ids = []
+    while args:
+        word = args.pop(0)
+        if word in ("-j", "--jobs"):
+            jobs = int(args.pop(0))
+        else:
+            ids.append(word)
+    rows = read_tsv()
+    if not rows:
+        raise SystemExit(f"{os.path.relpath(TSV, ROOT)} has no rows: draw first")
+    chosen = [r for r in rows if not ids or r["id"] in ids]
+    os.makedirs(BUILD, exist_ok=True)
+
+    # Baselines: every catching test once on an unmutated copy
+    tests = sorted({r["test"] for r in chosen})
+    baseline = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for test, (verdict, took) in zip(tests, pool.map(run_baseline, tests)):
+            baseline[test] = (verdict, took)
+            state = "pass" if verdict == "survived" else f"fail ({verdict})"
+            print(f"baseline {test}: {state} in {took:.0f} s", flush=True)
+
+    # Mutants, each in its own copy
+    limit_env = os.environ.get("MUTANT_TIMEOUT")
+    futures = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row in chosen:
+            verdict, took = baseline[row["test"]]
+            if verdict != "survived":
+                row["status"] = "baseline_fail"
+                print(f"{row['id']} {row['test']}: baseline_fail", flush=True)
+                continue
+            limit = int(limit_env) if limit_env else max(120, int(4 * took))
+            futures[pool.submit(run_mutant, row, limit)] = row
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            verdict = future.result()
+            if not (row["status"] == "waived" and verdict == "survived"):
+                row["status"] = verdict
+            print(f"{row['id']} {row['file']}:{row['line']} {row['test']}: {row['status']}",
+                  flush=True)
+            write_tsv(rows)
+    write_tsv(rows)
+    return summary(rows)
+
+
+def drop(ids):
+    rows = read_tsv()
+    keep = []
+    for row in rows:
+        if row["id"] in ids:
+            if row["status"] not in ("build_error", "stale"):
+                raise SystemExit(f"{row['id']} is {row['status']}: only a row that does "
+                                 "not build or whose line is gone leaves the table")
+            print(f"dropped {row['id']} ({row['status']})")
+        else:
+            keep.append(row)
+    write_tsv(keep)
+    return 0
 
 
 def main(argv):
-    if len(argv) >= 2 and argv[1] == "draw":
-        draw("--force" in argv[2:])
-    elif len(argv) == 2 and argv[1] == "list":
+    if len(argv) in (2, 3) and argv[1] == "draw":
+        draw(argv[2] if len(argv) == 3 else "main")
+        return 0
+    if len(argv) == 2 and argv[1] == "list":
         with open(TSV, encoding="utf-8") as fh:
             sys.stdout.write(fh.read())
-    elif len(argv) >= 2 and argv[1] == "run":
-        run(argv[2:])
-    else:
-        print(__doc__)
-        return 2
-    return 0
+        return 0
+    if len(argv) >= 2 and argv[1] == "run":
+        return run(argv[2:])
+    if len(argv) >= 3 and argv[1] == "drop":
+        return drop(argv[2:])
+    print(__doc__)
+    return 2
 
 
 if __name__ == "__main__":

@@ -6,8 +6,9 @@
 
 The row's columns: id, directory, toplevel, file list, test module, then any
 extra words. An extra word timeout=S sets the wall-clock limit in seconds
-(default PXT_TEST_TIMEOUT or 1800); every other extra word goes to poppy
-(+define+NAME=V, -GName=V, plusargs).
+(default PXT_TEST_TIMEOUT or 1800); random_start=N starts every flop of the
+top from a random two-state value drawn with seed N; every other extra word
+goes to poppy (+define+NAME=V, -GName=V, plusargs).
 
 Outputs in build/tests/ID/: files.f (the flat file list), sim.log,
 results.xml. When the simulator exits non-zero (a failed assertion or
@@ -103,6 +104,8 @@ def run(row):
     for w in row["extra"]:
         if w.startswith("timeout="):
             timeout = float(w.split("=", 1)[1])
+        elif w.startswith("random_start="):
+            extra += [f"--two-state=random:{w.split('=', 1)[1]}", "--two-state-module", row["top"]]
         else:
             extra.append(w)
     seed = os.environ.get("PXT_SEED", "1")

@@ -180,27 +180,46 @@ Every accepted frame yields exactly one record in the ring or one counted
 record overflow, in frame order.
 
 While ``CTRL.ENABLE`` is 0 the block keeps ``tready`` high and discards every
-pixel that is not part of a frame in progress, without counting it and
-without changing the framing state. Enable is sampled at each start of
+pixel that is not part of a frame in progress, without counting it. A
+discarded pixel puts the framing in the dropping state, so when software sets
+``ENABLE`` in the middle of a camera frame, the block waits for the next
+``tuser`` and counts no missing start. Enable is sampled at each start of
 frame, so a frame in progress when software clears it is still completed or
 aborted by the usual rules. A ``tuser`` that aborts such a frame is counted
-as usual but starts no frame, and dropping after an abort lasts until a
-``tuser`` arrives while the block is enabled.
+as usual but starts no frame.
 
 Reset
 -----
 
-While ``rst_n`` is low and for two clock cycles after it rises, every ready
-and valid output is low (``s_axis_pix_tready``, ``m_axi_awvalid``,
-``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``,
-``pready``, ``m_axis_res_tvalid``) and ``irq`` is low. A reset discards all
-work in flight: the frame being received, frames being processed, a record
-being written (its bursts are abandoned, so the host must not rely on a slot
-that was not published), queued events and an APB transfer in progress (it
-ends without ``pready``, and the bus master must restart it). Every register
-returns to its reset value, which clears the track table, the head and tail
-pointers and all counters. The first transfer offered in the third cycle after
-``rst_n`` rises is accepted normally.
+While ``rst_n`` is low every ready and valid output is low (``s_axis_pix_tready``,
+``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``,
+``m_axi_rready``, ``pready``, ``m_axis_res_tvalid``) and ``irq`` is low. A
+reset discards all work in flight: the frame being received, frames being
+processed, a record being written (its bursts are abandoned, so the host must
+not rely on a slot that was not published), queued events and an APB
+transfer in progress (it ends without ``pready``, and the bus master must
+restart it). Every register returns to its reset value, which clears the
+track table, the head and tail pointers and all counters.
+
+Inside the block the reset is released on the second rising clock edge after
+``rst_n`` rises. Counting cycle ``k`` as the cycle that ends at the k-th
+rising edge after the rise, the ports open as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - First transfer after reset
+   * - APB
+     - A transfer whose setup phase is in cycle 3 or later runs normally. A
+       transfer already under way in cycles 1 and 2 is taken as if its setup
+       phase were in cycle 3 and ends in cycle 4 with one wait state.
+   * - Pixel stream
+     - ``tready`` rises in cycle 4, so the first pixel is taken at the end of
+       cycle 4 at the earliest.
+   * - AXI4 manager and result stream
+     - Quiet until the first record or event.
 
 Registers
 ---------

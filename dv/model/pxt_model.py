@@ -852,11 +852,16 @@ class PxtModel:
             if tuser:
                 cause = ERR_SOF_MID_LINE if self.column else ERR_LINE_COUNT
                 self._abort(cause)
+                if not self.enable:
+                    self.state = DROPPING
+                    return
                 self._start_frame(tdata, tlast)
                 return
             self._pixel(tdata, tlast)
             return
+        # A pixel discarded while disabled leaves the framing dropping
         if not self.enable:
+            self.state = DROPPING
             return
         if tuser:
             self._start_frame(tdata, tlast)

@@ -191,7 +191,9 @@ module pxt_regs
     return (size == 4'd5) || (size == 4'd7) || (size == 4'd9);
   endfunction
 
-  assign setup  = psel && !penable;
+  // Take an access phase whose setup fell in reset as a late setup, so the
+  // transfer ends one wait state later instead of hanging the bus
+  assign setup  = psel && !setup_q;
   assign access = psel && penable && setup_q;
 
   // Decode the address

@@ -1,0 +1,220 @@
+"""AXI4 subordinate memory for the block's manager port"""
+
+import random
+from collections import deque
+
+from .signals import Port
+
+OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
+BURST_INCR = 1
+
+AW_FIELDS = ("awaddr", "awlen", "awsize", "awburst", "awid", "awlock", "awcache", "awprot", "awqos")
+AR_FIELDS = ("araddr", "arlen", "arsize", "arburst", "arid", "arlock", "arcache", "arprot", "arqos")
+
+
+class Burst:
+    def __init__(self, index, fields, cycle):
+        self.index = index
+        self.addr = fields["awaddr"]
+        self.len = fields["awlen"]
+        self.fields = fields
+        self.cycle = cycle
+        self.beats = 0
+        self.resp = OKAY
+
+
+class AxiMemory:
+    """Byte-addressed sparse memory with random channel timing.
+
+    Write responses come back in order after a random latency. A response
+    other than OKAY can be set per address range or per burst index; such a
+    burst leaves memory untouched. Reads are answered from memory, but every
+    read is logged as unexpected while reads_expected is False."""
+
+    def __init__(self, dut, seed, checker, awready_probability=1.0, wready_probability=1.0,
+                 b_latency=(0, 0)):
+        self.rng = random.Random(seed)
+        self.checker = checker
+        self.awready_probability = awready_probability
+        self.wready_probability = wready_probability
+        self.b_latency = b_latency
+        self.error_ranges = []
+        self.error_bursts = {}
+        self.fail_next = deque()
+        self.reads_expected = False
+        self.write_guard = None
+        self.bytes = {}
+        self.bursts = []
+        self.unexpected_reads = []
+        self.writes = []
+
+        names = ["awvalid", "awready", "wvalid", "wready", "wdata", "wstrb", "wlast",
+                 "bvalid", "bready", "bid", "bresp", "arvalid", "arready", "rvalid", "rready",
+                 "rid", "rdata", "rresp", "rlast"]
+        self.port = {name: Port(dut, f"m_axi_{name}") for name in names + list(AW_FIELDS + AR_FIELDS)}
+        self.reset_state()
+
+    def reset_state(self):
+        self.pending_data = deque()
+        self.responses = deque()
+        self.reads = deque()
+        self.aw_held = None
+        self.w_held = None
+        self.awready = 0
+        self.wready = 0
+        self.bvalid = 0
+        self.rvalid = 0
+        self.arready = 0
+
+    def idle(self):
+        for name in ("awready", "wready", "bvalid", "arready", "rvalid"):
+            self.port[name].force_set(0)
+        for name in ("bid", "bresp", "rid", "rdata", "rresp", "rlast"):
+            self.port[name].force_set(0)
+        self.reset_state()
+
+    # Memory access
+    def write_word(self, addr, data, strobe=0xFF):
+        for lane in range(8):
+            if strobe >> lane & 1:
+                self.bytes[addr + lane] = (data >> (8 * lane)) & 0xFF
+
+    def read_word(self, addr):
+        value = 0
+        for lane in range(8):
+            value |= self.bytes.get(addr + lane, 0) << (8 * lane)
+        return value
+
+    def read_words(self, addr, count):
+        return [self.read_word(addr + 8 * k) for k in range(count)]
+
+    def fill(self, addr, count, pattern):
+        for k in range(count):
+            self.write_word(addr + 8 * k, pattern)
+
+    def response_for(self, burst):
+        if self.fail_next:
+            return self.fail_next.popleft()
+        if burst.index in self.error_bursts:
+            return self.error_bursts[burst.index]
+        for low, high, resp in self.error_ranges:
+            if low <= burst.addr < high:
+                return resp
+        return OKAY
+
+    # One clock edge
+    def sample(self, cycle, in_reset):
+        port = self.port
+        if in_reset:
+            return
+        check = self.checker
+
+        awvalid = port["awvalid"].get()
+        if awvalid:
+            fields = {name: port[name].get() for name in AW_FIELDS}
+            if self.aw_held is not None:
+                check.expect(fields == self.aw_held, cycle, f"AW changed while waiting: {self.aw_held} -> {fields}")
+            self.check_aw(cycle, fields)
+            if self.awready:
+                burst = Burst(len(self.bursts), fields, cycle)
+                burst.resp = self.response_for(burst)
+                self.bursts.append(burst)
+                self.pending_data.append(burst)
+                self.aw_held = None
+            else:
+                self.aw_held = fields
+        else:
+            check.expect(self.aw_held is None, cycle, "awvalid dropped before awready")
+            self.aw_held = None
+
+        wvalid = port["wvalid"].get()
+        if wvalid:
+            beat = (port["wdata"].get(), port["wstrb"].get(), port["wlast"].get())
+            if self.w_held is not None:
+                check.expect(beat == self.w_held, cycle, f"W changed while waiting: {self.w_held} -> {beat}")
+            if not self.pending_data and not awvalid:
+                check.error(cycle, "wvalid ahead of its write address")
+            if self.pending_data and self.wready:
+                self.take_beat(cycle, beat)
+                self.w_held = None
+            else:
+                self.w_held = beat
+        else:
+            check.expect(self.w_held is None, cycle, "wvalid dropped before wready")
+            self.w_held = None
+
+        if self.bvalid:
+            if port["bready"].get() == 1:
+                self.responses.popleft()
+                self.bvalid = 0
+
+        arvalid = port["arvalid"].get()
+        rready = port["rready"].get()
+        if (arvalid or rready) and not self.reads_expected:
+            if len(self.unexpected_reads) < 10:
+                check.error(cycle, f"read channel active: arvalid={arvalid} rready={rready}")
+            self.unexpected_reads.append(cycle)
+        if arvalid and self.arready:
+            fields = {name: port[name].get() for name in AR_FIELDS}
+            self.reads.append([fields, 0])
+        if self.rvalid and rready == 1:
+            request = self.reads[0]
+            request[1] += 1
+            if request[1] > request[0]["arlen"]:
+                self.reads.popleft()
+            self.rvalid = 0
+
+    def check_aw(self, cycle, fields):
+        check = self.checker
+        addr = fields["awaddr"]
+        expect = {"awid": 0, "awsize": 3, "awburst": BURST_INCR, "awlock": 0, "awcache": 3, "awprot": 0, "awqos": 0}
+        for name, value in expect.items():
+            check.expect(fields[name] == value, cycle, f"{name}={fields[name]}, expected {value}")
+        check.expect(fields["awlen"] <= 15, cycle, f"awlen {fields['awlen']} over 16 beats")
+        check.expect(addr % 128 == 0, cycle, f"awaddr {addr:#x} not on a 128-byte boundary")
+        end = addr + 8 * (fields["awlen"] + 1) - 1
+        check.expect(addr >> 12 == end >> 12, cycle, f"burst at {addr:#x} crosses 4 KiB")
+
+    def take_beat(self, cycle, beat):
+        burst = self.pending_data[0]
+        data, strobe, last = beat
+        addr = burst.addr + 8 * burst.beats
+        self.checker.expect(strobe == 0xFF, cycle, f"wstrb {strobe:#x} at {addr:#x}")
+        final = burst.beats == burst.len
+        self.checker.expect(bool(last) == final, cycle,
+                            f"wlast={last} on beat {burst.beats} of burst len {burst.len + 1} at {burst.addr:#x}")
+        if self.write_guard is not None:
+            self.write_guard(cycle, addr)
+        if burst.resp == OKAY:
+            self.write_word(addr, data, strobe)
+        self.writes.append((cycle, addr, burst.index))
+        burst.beats += 1
+        if final or burst.beats > burst.len:
+            self.pending_data.popleft()
+            latency = self.rng.randint(*self.b_latency)
+            self.responses.append((cycle + 1 + latency, burst.fields["awid"], burst.resp))
+
+    def drive(self, cycle):
+        port = self.port
+        self.awready = int(self.rng.random() < self.awready_probability)
+        # Take write data only behind an accepted address
+        self.wready = int(bool(self.pending_data) and self.rng.random() < self.wready_probability)
+        port["awready"].set(self.awready)
+        port["wready"].set(self.wready)
+        if not self.bvalid and self.responses and self.responses[0][0] <= cycle:
+            _, bid, bresp = self.responses[0]
+            self.bvalid = 1
+            port["bid"].set(bid)
+            port["bresp"].set(bresp)
+        port["bvalid"].set(self.bvalid)
+
+        self.arready = int(self.rng.random() < self.awready_probability)
+        port["arready"].set(self.arready)
+        if not self.rvalid and self.reads:
+            fields, beat = self.reads[0]
+            self.rvalid = 1
+            port["rid"].set(fields["arid"])
+            port["rdata"].set(self.read_word(fields["araddr"] + 8 * beat))
+            port["rresp"].set(OKAY)
+            port["rlast"].set(int(beat == fields["arlen"]))
+        port["rvalid"].set(self.rvalid)

@@ -1,0 +1,295 @@
+"""Scoreboards: host ring, records, events, counters and interrupt"""
+
+import cocotb
+
+from .regs import REGS
+
+HEADER_WORDS = 4
+ENTRY_WORDS = 2
+MAX_RECORD_WORDS = 4 + 2 * 64
+EVENT_QUEUE_DEPTH = 8
+KIND_FRAME_DONE, KIND_ION_LOST, KIND_ERROR = 0, 3, 4
+ERROR_MISSING_START, ERROR_WRITE = 2, 5
+KIND_NAMES = {0: "frame done", 1: "order acquired", 2: "reorder", 3: "ion lost", 4: "error", 5: "order report"}
+
+
+def record_length(word0):
+    return HEADER_WORDS + ENTRY_WORDS * ((word0 >> 32) & 0xFF)
+
+
+def describe_word(index, word):
+    """Name the fields of one record word, for failure messages."""
+    if index == 0:
+        return (f"frame {word & 0xFFFFFFFF} ions {(word >> 32) & 0xFF} tracks {(word >> 40) & 0xFF} "
+                f"received {(word >> 48) & 0xFF} mode {(word >> 56) & 1}")
+    if index == 1:
+        return f"status {word & 0xFF:#04x} matched {(word >> 8) & 0xFF} cost {(word >> 16) & 0xFFFFFF}"
+    if index < HEADER_WORDS:
+        return f"{word:#018x}"
+    entry = (index - HEADER_WORDS) // 2
+    if (index - HEADER_WORDS) % 2 == 0:
+        return f"entry {entry}: x {(word & 0x3FFFF) / 256:.3f} y {((word >> 32) & 0x3FFFF) / 256:.3f}"
+    return (f"entry {entry}: score {word & 0xFFFF:#x} margin {(word >> 16) & 0xFFFF:#x} "
+            f"track {(word >> 32) & 0x3F} species {(word >> 38) & 3} flags {(word >> 40) & 0xFF:#04x} "
+            f"coast {(word >> 48) & 0xFF}")
+
+
+def describe_event(event):
+    kind = event >> 60
+    return (f"{KIND_NAMES.get(kind, kind)} merged {(event >> 56) & 0xF} payload {(event >> 32) & 0xFFFFFF:#x} "
+            f"frame {event & 0xFFFFFFFF}")
+
+
+class RingHost:
+    """Host software: polls RING_HEAD, copies each published slot, frees it.
+
+    While the host owns a slot (published, tail not yet past it) any write
+    into it is an error."""
+
+    def __init__(self, tb, poll_cycles=64, auto_free=True):
+        self.tb = tb
+        self.poll_cycles = poll_cycles
+        self.auto_free = auto_free
+        self.records = []
+        self.head = 0
+        self.tail = 0
+        self.generation = 0
+        tb.memory.write_guard = self.guard
+
+    def start(self):
+        self.head = 0
+        self.tail = 0
+        self.generation += 1
+        cocotb.start_soon(self.poll(self.generation))
+
+    def stop(self):
+        self.generation += 1
+
+    def after_reset(self):
+        """The block cleared RING_HEAD and RING_TAIL."""
+        self.head = 0
+        self.tail = 0
+
+    def owned(self, slot):
+        slots = self.tb.ring_slots
+        return (slot - self.tail) % slots < (self.head - self.tail) % slots
+
+    def guard(self, cycle, addr):
+        tb = self.tb
+        offset = addr - tb.ring_base
+        slot = offset // REGS.RING_SLOT_BYTES
+        if offset < 0 or slot >= tb.ring_slots:
+            tb.checker.error(cycle, f"write at {addr:#x} outside the ring")
+        elif self.owned(slot):
+            tb.checker.error(cycle, f"write at {addr:#x} into slot {slot}, published and not freed")
+
+    async def poll(self, generation):
+        while generation == self.generation:
+            await self.collect()
+            await self.tb.wait_cycles(self.poll_cycles)
+
+    async def collect(self):
+        """Copy every newly published slot; free them if auto_free."""
+        tb = self.tb
+        head = await tb.read_ok(REGS.RING_HEAD)
+        if head is None:
+            return
+        head &= 0xFFFF
+        while self.head != head:
+            slot = self.head
+            base = tb.ring_base + slot * REGS.RING_SLOT_BYTES
+            word0 = tb.memory.read_word(base)
+            words = tb.memory.read_words(base, min(record_length(word0), MAX_RECORD_WORDS))
+            self.records.append((slot, word0 & 0xFFFFFFFF, words))
+            tb.log.info("cycle %d: record in slot %d, %s", tb.cycle, slot, describe_word(0, word0))
+            self.head = (self.head + 1) % tb.ring_slots
+        if self.auto_free and self.tail != self.head:
+            await self.free(self.head)
+
+    async def free(self, tail):
+        transfer = await self.tb.write(REGS.RING_TAIL, tail, expect_error=False)
+        if not transfer.aborted:
+            self.tail = tail
+
+
+def compare_records(tb, seen, expected, label="records"):
+    """Word-for-word comparison in order; returns the number compared."""
+    check = tb.checker
+    check.expect(len(seen) == len(expected), tb.cycle,
+                 f"{label}: {len(seen)} published, model has {len(expected)}")
+    for number, (got, want) in enumerate(zip(seen, expected)):
+        slot, frame, words = got
+        want_slot, want_frame, want_words = want
+        want_words = list(want_words)
+        if slot != want_slot or frame != want_frame:
+            check.error(tb.cycle, f"{label} {number}: slot {slot} frame {frame}, model slot {want_slot} frame {want_frame}")
+        if len(words) != len(want_words):
+            check.error(tb.cycle, f"{label} {number} (frame {frame}): {len(words)} words, model {len(want_words)}")
+        for index, (word, want_word) in enumerate(zip(words, want_words)):
+            if word != want_word:
+                check.error(tb.cycle, f"{label} {number} (frame {frame}) word {index}: "
+                                      f"{describe_word(index, word)} | model {describe_word(index, want_word)}")
+                break
+    return min(len(seen), len(expected))
+
+
+def check_record_order(tb, records, accepted, overflows):
+    """Frame numbers rise, and every accepted frame gave a record or an overflow."""
+    frames = [frame for _, frame, _ in records]
+    for earlier, later in zip(frames, frames[1:]):
+        tb.checker.expect(later > earlier, tb.cycle, f"record frame {later} after frame {earlier}")
+    tb.checker.expect(len(records) + overflows == accepted, tb.cycle,
+                      f"{len(records)} records + {overflows} overflows for {accepted} accepted frames")
+
+
+def compare_events_exact(tb, seen, expected):
+    check = tb.checker
+    check.expect(len(seen) == len(expected), tb.cycle, f"{len(seen)} events, model has {len(expected)}")
+    for number, (got, want) in enumerate(zip(seen, expected)):
+        if got != want:
+            check.error(tb.cycle, f"event {number}: {describe_event(got)} | model {describe_event(want)}")
+            break
+
+
+def event_source(event):
+    """Unit that raises an event: ingest (framing errors), writer or track table."""
+    kind = event >> 60
+    cause = (event >> 32) & 0xF
+    if kind == KIND_ERROR:
+        return "writer" if cause == ERROR_WRITE else "ingest"
+    if kind == KIND_FRAME_DONE:
+        return "writer"
+    return "track"
+
+
+def compare_events_sourced(tb, seen, expected):
+    """Events of a pipelined run, where units raise events in their own time.
+
+    The model raises a frame's events before it takes the next pixel, while
+    the block may report a framing error of a later frame before an earlier
+    frame's record is published. So each unit's events must match the model
+    in order, the events as a whole must match once each, and an event of a
+    frame can never come before a framing error of an earlier frame."""
+    check = tb.checker
+    for source in ("ingest", "track", "writer"):
+        mine = [event for event in seen if event_source(event) == source]
+        model = [event for event in expected if event_source(event) == source]
+        check.expect(len(mine) == len(model), tb.cycle, f"{len(mine)} {source} events, model has {len(model)}")
+        for number, (got, want) in enumerate(zip(mine, model)):
+            if got != want:
+                check.error(tb.cycle, f"{source} event {number}: {describe_event(got)} | model {describe_event(want)}")
+                break
+    for position, event in enumerate(seen):
+        if event_source(event) != "ingest":
+            continue
+        frame = event & 0xFFFFFFFF
+        missing_start = (event >> 32) & 0xF == ERROR_MISSING_START
+        for earlier in seen[:position]:
+            if event_source(earlier) == "ingest":
+                continue
+            other = earlier & 0xFFFFFFFF
+            if other > frame or (missing_start and other == frame):
+                check.error(tb.cycle, f"{describe_event(earlier)} came before {describe_event(event)}")
+                return
+
+
+def check_events_held(tb, seen, raised, dropped_counter):
+    """Merge and drop rules for a result stream that was held.
+
+    raised is the model's event list for a stream never held. The first
+    eight raised events always fit the queue. A merged message stands for
+    the next 'merged' events of its kind, leaves at the place of the first
+    of them and carries the last one's frame and payload. Frame-done events
+    may be missing, and the missing ones are what CNT_EVENTS_DROPPED counts.
+    Nothing else may be lost."""
+    check = tb.checker
+    for number, (got, want) in enumerate(zip(seen[:EVENT_QUEUE_DEPTH], raised[:EVENT_QUEUE_DEPTH])):
+        check.expect(got == want, tb.cycle,
+                     f"queued event {number}: {describe_event(got)} | raised {describe_event(want)}")
+    used = [False] * len(raised)
+    by_kind = {}
+    for index, event in enumerate(raised):
+        by_kind.setdefault(event >> 60, []).append(index)
+    cursor = {kind: 0 for kind in by_kind}
+    last_position = -1
+    for number, event in enumerate(seen):
+        kind = event >> 60
+        merged = (event >> 56) & 0xF
+        indices = by_kind.get(kind, [])
+        if kind == KIND_FRAME_DONE:
+            while cursor[kind] < len(indices) and raised[indices[cursor[kind]]] != event:
+                cursor[kind] += 1
+            if cursor.get(kind, 0) >= len(indices):
+                check.error(tb.cycle, f"event {number}: {describe_event(event)} never raised or out of order")
+                return
+            position = indices[cursor[kind]]
+            used[position] = True
+            cursor[kind] += 1
+        else:
+            count = max(merged, 1)
+            start = cursor.get(kind, 0)
+            group = indices[start : start + count]
+            if len(group) < count:
+                check.error(tb.cycle, f"event {number}: {describe_event(event)} stands for more events than were raised")
+                return
+            last = raised[group[-1]]
+            if merged:
+                check.expect(event & ~(0xF << 56) == last & ~(0xF << 56), tb.cycle,
+                             f"merged event {number}: {describe_event(event)}, latest raised {describe_event(last)}")
+            else:
+                check.expect(event == last, tb.cycle, f"event {number}: {describe_event(event)} | raised {describe_event(last)}")
+            for index in group:
+                used[index] = True
+            cursor[kind] = start + count
+            position = group[0]
+        check.expect(position > last_position, tb.cycle, f"event {number}: {describe_event(event)} out of order")
+        last_position = position
+    lost = [raised[index] for index, flag in enumerate(used) if not flag]
+    state_lost = [event for event in lost if event >> 60 != KIND_FRAME_DONE]
+    for event in state_lost[:5]:
+        check.error(tb.cycle, f"state-changing event lost: {describe_event(event)}")
+    frame_done_lost = len(lost) - len(state_lost)
+    check.expect(frame_done_lost == dropped_counter, tb.cycle,
+                 f"{frame_done_lost} frame-done events missing, CNT_EVENTS_DROPPED {dropped_counter}")
+    return frame_done_lost
+
+
+async def read_counters(tb):
+    values = {}
+    for name, addr in REGS.counters():
+        values[name] = await tb.read_ok(addr)
+    return values
+
+
+async def compare_registers(tb, names=None, masks=None):
+    """Read counters, IRQ_STATUS, ring pointers and STATUS from the block and the model.
+
+    masks limits the comparison of a register to some of its bits."""
+    masks = masks or {}
+    tb.require_model()
+    tb.sync_model()
+    if names is None:
+        names = [name for name, _ in REGS.counters()] + ["IRQ_STATUS", "RING_HEAD", "RING_TAIL", "STATUS"]
+    seen = {}
+    for name in names:
+        addr = getattr(REGS, name)
+        value = await tb.read_ok(addr)
+        want, error = tb.model.read(addr)
+        seen[name] = value
+        tb.checker.expect(not error, tb.cycle, f"model refuses a read of {name}")
+        mask = masks.get(name, 0xFFFFFFFF)
+        tb.checker.expect(value is not None and value & mask == want & mask, tb.cycle,
+                          f"{name} = {value}, model {want} (bits {mask:#x})")
+    tb.log.info("registers: %s", ", ".join(f"{name}={value}" for name, value in seen.items()))
+    return seen
+
+
+async def check_irq_pin(tb):
+    """irq equals IRQ_STATUS & IRQ_ENABLE being non-zero."""
+    status = await tb.read_ok(REGS.IRQ_STATUS)
+    enable = await tb.read_ok(REGS.IRQ_ENABLE)
+    await tb.wait_cycles(2)
+    pin = tb.irq.get()
+    tb.checker.expect(pin == int(bool(status & enable)), tb.cycle,
+                      f"irq {pin} with IRQ_STATUS {status:#x} and IRQ_ENABLE {enable:#x}")
+    return status

@@ -1,0 +1,98 @@
+"""Register map: reset values, refusals, W1C and the interrupt"""
+
+import random
+
+import cocotb
+
+from env.camera import malformed_beats
+from env.regs import REGS
+from env.scene import chain_frames
+from env.tb import PxtTb, seed_from_env
+
+REGISTERS = (
+    "ID", "VERSION", "CTRL", "STATUS", "IRQ_STATUS", "IRQ_ENABLE",
+    "SH_MODE", "SH_TMPL", "SH_PSF", "SH_WIN_ORIGIN", "SH_WIN_SIZE",
+    "ACT_MODE", "ACT_TMPL", "ACT_PSF", "ACT_WIN_ORIGIN", "ACT_WIN_SIZE",
+    "CAL_CTRL", "CAL_OFFSET", "CAL_GAIN", "DET_BOX", "DET_TAPS", "DET_THRESHOLD", "MATCH_THRESHOLD",
+    "TRACK_GAIN", "TRACK_COAST", "ASSIGN_SKIP", "ACQUIRE", "REORDER", "FIT_CONVERGE",
+    "RING_BASE", "RING_SLOTS", "RING_HEAD", "RING_TAIL",
+)
+
+
+def all_addresses():
+    addresses = {name: getattr(REGS, name) for name in REGISTERS}
+    addresses.update(REGS.counters())
+    for site in (0, 1, 31, 63):
+        addresses[f"GATE{site}"] = REGS.GATE(site)
+    for offset, name in ((0x018, "HOLE_A"), (0x0D0, "HOLE_B"), (0x148, "HOLE_C"), (0x500, "HOLE_D")):
+        addresses[name] = offset
+    addresses["TMPL_FIRST"] = REGS.TMPL_BASE
+    addresses["TMPL_LAST"] = REGS.TMPL_END & ~3
+    addresses["ABOVE_TMPL"] = REGS.TMPL_END + 1
+    return addresses
+
+
+async def compare_all(tb, label):
+    tb.sync_model()
+    for name, addr in all_addresses().items():
+        value, error = await tb.read(addr)
+        want, want_error = tb.model.read(addr)
+        tb.checker.expect(int(bool(want_error)) == error, tb.cycle, f"{label}: read {name}: pslverr {error}, model {want_error}")
+        if not want_error:
+            tb.checker.expect(value == want, tb.cycle, f"{label}: {name} = {value}, model {want}")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def register_access(dut):
+    """Reset values, random writes with refusals and partial strobes, W1C and irq"""
+    seed = seed_from_env(1001)
+    rng = random.Random(seed)
+    tb = PxtTb(dut, seed)
+    tb.require_model()
+    await tb.start()
+    await compare_all(tb, "reset")
+
+    # Random writes everywhere, many of them refused
+    addresses = list(all_addresses().items())
+    for _ in range(300):
+        name, addr = rng.choice(addresses)
+        if name == "CTRL":
+            continue
+        value = rng.choice([rng.getrandbits(32), rng.getrandbits(8), rng.getrandbits(16) << 8, 0, 0xFFFFFFFF])
+        strobe = 0xF if rng.random() < 0.85 else rng.randrange(0, 15)
+        await tb.write(addr, value, strobe=strobe)
+    await compare_all(tb, "after random writes")
+
+    # Ring registers are refused while enabled
+    await tb.write(REGS.RING_SLOTS, 4, expect_error=False)
+    await tb.write(REGS.CTRL, REGS.CTRL_ENABLE, expect_error=False)
+    await tb.write(REGS.RING_SLOTS, 8, expect_error=True)
+    await tb.write(REGS.RING_BASE, 0x2000_0000, expect_error=True)
+    await tb.write(REGS.RING_TAIL, 4, expect_error=True)
+    await tb.write(REGS.RING_TAIL, 3, expect_error=False)
+    await tb.write(REGS.CTRL, 0, expect_error=False)
+
+    # A missing start sets MALFORMED: irq follows the enable, W1C clears it
+    await tb.write(REGS.SH_WIN_SIZE, (16 << REGS.WIN_HEIGHT_SHIFT) | 64, expect_error=False)
+    await tb.write(REGS.CTRL, REGS.CTRL_COMMIT | REGS.CTRL_ENABLE, expect_error=False)
+    await tb.write(REGS.IRQ_STATUS, REGS.IRQ_ALL, expect_error=False)
+    await tb.write(REGS.IRQ_ENABLE, 0, expect_error=False)
+    image = chain_frames(2, 1, 64, 16, seed)[0]
+    tb.camera.send(malformed_beats(image, "missing_start", rng)[0])
+    while tb.camera.pending():
+        await tb.wait_cycles(16)
+    await tb.wait_cycles(20)
+    status = await tb.read_ok(REGS.IRQ_STATUS)
+    tb.checker.expect(status & REGS.IRQ_MALFORMED, tb.cycle, f"IRQ_STATUS {status:#x} after a missing start")
+    tb.checker.expect(tb.irq.get() == 0, tb.cycle, "irq high with IRQ_ENABLE clear")
+    await tb.write(REGS.IRQ_ENABLE, REGS.IRQ_MALFORMED, expect_error=False)
+    await tb.wait_cycles(2)
+    tb.checker.expect(tb.irq.get() == 1, tb.cycle, "irq low with MALFORMED set and enabled")
+    await tb.write(REGS.IRQ_STATUS, REGS.IRQ_ALL & ~REGS.IRQ_MALFORMED, expect_error=False)
+    await tb.wait_cycles(2)
+    tb.checker.expect(tb.irq.get() == 1, tb.cycle, "W1C of other bits cleared MALFORMED")
+    await tb.write(REGS.IRQ_STATUS, REGS.IRQ_MALFORMED, expect_error=False)
+    await tb.wait_cycles(2)
+    tb.checker.expect(tb.irq.get() == 0, tb.cycle, "irq still high after W1C")
+    await compare_all(tb, "end")
+    tb.report_errors()

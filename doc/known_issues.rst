@@ -1,27 +1,73 @@
 Known issues
 ============
 
-Tests that fail for a known reason. ``make test`` (``dv/check_results.py``)
-counts a failure listed here as skipped (printed ``XFAIL``) instead of
-failed, and prints ``XPASS`` when a listed test passes, as a hint to remove
-its row.
+This list holds every failing test, missed target, unbuilt feature and known
+weakness of the block. ``make test`` counts a failure of a test listed in the
+first table as skipped (printed ``XFAIL``) and prints ``XPASS`` when such a
+test passes, so that its row can be removed. The first column of that table
+is the test id as the results checker prints it: a row id of a tests list,
+or ``ID::testcase`` for one testcase.
 
-Row format: one row of the table below per known failure. The first column
-is the test id, exactly as the results checker prints it, either
-
-* a row id of ``dv/units/tests.list`` or ``dv/top/tests.list``
-  (for example ``common.fifo_ram``): every testcase of that run, or
-* ``<id>::<testcase>`` (for example ``common.fifo_ram::test_latency``): one
-  cocotb testcase, or ``<id>::simulator`` / ``<id>::timeout`` /
-  ``<id>::results`` for the runner's own checks.
-
-The other columns are free text: the owner and the reason, with an issue
-reference where there is one. Keep the table valid reStructuredText: every
-row starts with ``   * -`` and has as many items as the header.
-
-.. list-table:: Known failures
+.. list-table:: Failing tests
    :header-rows: 1
+   :widths: 35 65
 
    * - Test id
-     - Owner
      - Reason
+   * - (none)
+     - No test is known to fail.
+
+.. list-table:: Features not built
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - Effect until it is built
+   * - Template matcher
+     - Candidates reach the track table as unfitted ions at integer
+       positions with species 0 and zero scores. ``MATCH_THRESHOLD`` has no
+       effect and the template table range answers every access with
+       ``pslverr``.
+   * - Fitter
+     - Positions are integer pixels. ``SH_PSF``, ``FIT_ITERS`` and
+       ``FIT_CONVERGE`` have no effect, and the converged, clipped and
+       crowded flags stay 0.
+   * - Kuhn-Munkres assignment for 2D mode
+     - 2D frames are assigned by the linear-mode dynamic program along x.
+   * - Permutation search and order acquisition
+     - No order-acquired, reorder or order-report event is sent, header word
+       2 is zero, and ``ACQUIRE``, ``REORDER`` and ``CNT_REORDERS`` have no
+       effect.
+   * - Calibration map fetch and bad-pixel list
+     - The AXI4 read channel stays idle, ``CAL_CTRL.MAP_ENABLE`` and
+       ``SH_WIN_ORIGIN`` have no effect, and no calibration error can occur.
+   * - Line and branch coverage, formal proofs, place and route, gate-level
+       simulation
+     - Not run. Synthesis of each unit is documented in :doc:`synthesis`.
+
+.. list-table:: Missed targets and weaknesses
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Detector tail after the last pixel
+     - The plan allows 11 rows of ``WIDTH / 2`` cycles. The detector needs
+       12 rows plus 47 cycles (3,119 cycles at 512 pixels wide, measured by
+       ``make test-detect.unit``), because the watermark counts whole rows
+       and the Gaussian and suppression flush passes run at the row rate.
+   * - Position accuracy, 32-ion latency with the matcher and fitter, 2D
+       throughput with 64 ions, reorder detection
+     - Not measurable until the matcher, fitter, Kuhn-Munkres solver and
+       permutation search are built.
+   * - Mutation testing
+     - Only the 15 main-path mutants are drawn. Four of the eight control
+       mutants invert a reset branch, which every test catches, so they
+       exercise the tests less than the other rows.
+   * - Reference model addresses
+     - The model keeps its own copy of the register addresses instead of
+       reading ``include/pxt_regs.h``, which the testbench reads.
+   * - Ring reprogramming
+     - ``RING_BASE`` and ``RING_SLOTS`` are refused only while ``ENABLE`` is
+       1. Records of frames still in flight after ``ENABLE`` is cleared are
+       not tracked, so software must wait for them before it moves the ring.

@@ -68,6 +68,9 @@ Unit tests
      - Predictor update, coasting and loss, gates, new tracks, clears on mode
        and ion-count changes, ion overflow, aborted frames, random record
        streams with backpressure, and the 32 by 32 latency
+   * - ``track.mutants``
+     - One track driven past both ends of the position range in x and y,
+       with saturated velocity
    * - ``assign.dp``
      - The dynamic program against a reference recurrence and a brute-force
        search, corner sizes 0 to 64, forbidden entries, and the cycle bound
@@ -131,11 +134,121 @@ compared word for word with the model. Windows are 64x16 to 128x32 with 2 to
 Mutation testing
 ----------------
 
-``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults drawn
-once over the unit RTL with ``shuf`` and a fixed random source, each with the
-test that must catch it. ``dv/mutants/mutants.py run`` applies each fault to a
-copy of the tree under ``build/mutants`` and runs its test there. A build
-error or a wall-clock time-out never counts as a kill.
+``dv/mutants/mutants.tsv`` lists deliberate test bugs. Each row is a one-line
+fault in the unit RTL together with the test that must catch it, and it
+exists only as a row: ``dv/mutants/mutants.py`` applies it to a copy of the
+tree under ``build/mutants/<id>/``, never to the product, and no define or
+switch turns one on. The first line of the table says so too.
+
+The faults are drawn by ``mutants.py draw``. A candidate is a line of logic
+in the drawn files (comments, declarations, loop headers and assertions are
+left out) with one operator of a fixed list that applies to it:
+
+* ``==`` and ``!=`` swapped
+* ``<`` to ``<=`` and ``>`` to ``>=``
+* ``+`` to ``-``
+* ``&&`` to ``||`` and ``&`` to ``|``
+* ``1'b1`` to ``1'b0``
+* an ``if`` condition inverted
+
+A line counts as control when the operator sits in an ``if`` or ``case``
+condition or a ternary select, or when the statement drives a handshake,
+state, flag, enable or counter. Every other line is data path. ``shuf``, with
+a random source made from a fixed seed, orders the lines of each kind once
+and then picks the operator of each drawn line. The main-path draw took 8
+control and 7 data lines out of 820 candidate lines. The matcher, fitter,
+Kuhn-Munkres, permutation-search and calibration units will add the other 15
+rows in a draw of their own. Rows are only ever added, and a row leaves the
+table only when it does not build or its line is gone
+(``mutants.py drop ID``).
+
+.. list-table:: Columns of the mutant table
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Column
+     - Meaning
+   * - ``id``
+     - Row name, also the name of the copy under ``build/mutants``
+   * - ``kind``
+     - ``control`` or ``data``
+   * - ``file``, ``line``
+     - Place of the fault
+   * - ``op``
+     - Operator of the list above
+   * - ``old``, ``new``
+     - The line before and after the fault
+   * - ``test``
+     - Row id of the catching test in ``dv/units/tests.list``
+   * - ``status``
+     - Result of the last run (see below)
+   * - ``note``
+     - Reason of a waiver
+
+.. list-table:: Status of a row
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Status
+     - Meaning
+   * - ``killed``
+     - The catching test failed: a testcase failed, a checker assertion
+       fired or the testbench's cycle watchdog ended a testcase
+   * - ``survived``
+     - The catching test passed with the fault in place
+   * - ``waived``
+     - The fault cannot change any output, shown by an equivalence proof,
+       and the note gives the reason (at most two of the 30 rows)
+   * - ``build_error``
+     - The copy did not compile, which is not a kill
+   * - ``timeout``
+     - The run went past its time limit, which is not a kill
+   * - ``baseline_fail``
+     - The catching test already fails without the fault
+   * - ``stale``
+     - The line no longer holds the old text
+
+Run every row with::
+
+   make mutants
+
+Each catching test first runs once on an unmutated copy, and then every
+mutant runs in its own copy, ``JOBS`` at a time. A run may take four times
+as long as its baseline, and at least 120 s, before it counts as a time-out
+(``MUTANT_TIMEOUT`` sets another limit in seconds). The target writes each
+status back into the table, prints a closing
+``mutants: N passed, N failed`` line and fails unless every row is killed
+or waived. To run some rows only, name them::
+
+   python3 dv/mutants/mutants.py run m03 m14
+
+A mutant that survives gets a new directed test in its unit's folder, with
+expected values from that unit's model, and its row then names that test.
+When the fault cannot change any output, you prove the equivalence instead
+and mark the row waived with the reason in the note column.
+
+.. list-table:: Main-path rows, measured by ``make mutants``
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Result
+     - Rows
+   * - Drawn (8 control, 7 data)
+     - 15
+   * - Killed by the unit tests at the first run
+     - 14
+   * - Survived the first run
+     - 1
+   * - Killed after the new test ``track.mutants``
+     - 15
+   * - Waived
+     - 0
+
+The row that survived (``m14``) set the high saturation value of a track
+position to zero, because no unit test drove a track past the 20-bit range.
+``track.mutants`` now drives one track to both ends of the range in x and y.
+``make mutants`` takes about 70 s with ``JOBS=8`` and about 2 minutes with
+``JOBS=2``.
 
 Not run yet
 -----------

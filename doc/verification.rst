@@ -250,6 +250,52 @@ position to zero, because no unit test drove a track past the 20-bit range.
 ``make mutants`` takes about 70 s with ``JOBS=8`` and about 2 minutes with
 ``JOBS=2``.
 
+Planned tests
+-------------
+
+These cases belong to units that are not built yet. Each will become a test
+when its unit lands. The rules they check are in :doc:`planned_units`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Case
+   * - Template matcher
+     - Two equal ions of width 1.2 at (20, 20) and (23, 23) with 5x5
+       templates: each candidate keeps its own peak, both ions are fitted,
+       and with two species both get their own scores.
+   * - Template matcher
+     - Edge and saturated windows: masked sums give the same scores as a
+       float model, and every candidate costs species x 7 x rows cycles.
+   * - Fitter
+     - 1, 2 and 32 ions in a chain at two-width spacing against the float64
+       model, and 5,000 photons at width 1.2 on the window edge.
+   * - Permutation search
+     - Five sites confirmed A B A B A, ion 2 dark and ion 1 lost, with the
+       survivors settled at -1.44, -0.45, 0.45 and 1.44: no reorder is
+       declared in any frame.
+   * - Permutation search
+     - Swap (1, 2) then swap (2, 3) while the result stream is held: the
+       sequencer receives both in order, or a merged reorder followed by the
+       full confirmed order.
+   * - Permutation search
+     - A 2D track lost past its coast limit and a new ion of another species
+       in its place: the new track acquires its species alone, and no
+       reorder is declared. In linear mode, a site removed and one inserted
+       leave an unchanged chain unreordered.
+   * - Permutation search
+     - 2D planted exchanges among isolated misreads: only the exchanges are
+       declared, and species counts never change.
+   * - Calibration fetch
+     - A new window origin committed in the last row of a frame: row 0 of the
+       next frame is calibrated with the maps at the new origin, also when
+       the commit is captured at an abort.
+   * - Bad-pixel list
+     - Bad pixels at x = 100 and 101, runs longer than the look-ahead, and
+       bad pixels at the row ends.
+
 Not run yet
 -----------
 

@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could
 show. A second set of cases was found later by reading the plan against the
 requirements. The table keeps each failing case, its severity, the fix and
-the test or run that covers it. "Not yet covered" means that no test exists
-for it in this tree.
+the test or run that covers it, named by its row in the tests lists and
+its testcase. "Not yet covered" means that no test exists for it in this
+tree, and :doc:`verification` lists the planned test.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +25,7 @@ for it in this tree.
      - high
      - The detector reads at two pixels per clock behind the watermark and
        ingest takes the next frame as soon as a bank is free.
-     - Not yet covered
+     - ``top.review::back_to_back_no_blanking``, ``top.perf::throughput_512x64``
    * - 2
      - An abort at row 47 while the matcher waits on the watermark for that
        row: the watermark freezes and the early release lets a later frame
@@ -33,20 +34,20 @@ for it in this tree.
      - An abort also goes straight to the frame store, which marks the bank
        complete and answers pending reads at once as invalid. A bank is freed
        only when both readers have released it.
-     - Not yet covered
+     - ``top.review::abort_mid_frame_then_two_frames``, ``store::test_abort_with_waiting_matcher``, frame store checker
    * - 3
      - The result stream is held, the event queue is full and a reorder
        event is dropped, so the sequencer never learns of it.
      - high
      - State-changing events merge into pending registers of their kind.
        Only frame-done events are dropped and counted.
-     - Not yet covered
+     - ``top.review::result_stream_held_across_events``, ``top.events``, ``result::test_event_hold``
    * - 4
      - A write error on one burst of a record leaves the frame with neither
        a record nor a counted overflow.
      - high
      - A failed record also counts as a record overflow.
-     - Not yet covered
+     - ``top.review::write_error_on_one_burst``, ``top.ring::write_error_slot_reused``, ``result::test_write_error``
    * - 5
      - A new window origin committed late in frame N after row 0 of frame
        N+1 was prefetched with the old origin.
@@ -101,7 +102,7 @@ for it in this tree.
      - medium
      - The detector reads three rows per output row, and the port budget
        counts six detector reads per 32 cycles.
-     - Not yet covered
+     - ``top.perf::throughput_512x64`` (the matcher's reads are not built)
    * - 13
      - The camera switches to 64-line frames while the active height is 128.
        The next start aborts the frame in progress, and if only completed
@@ -110,7 +111,7 @@ for it in this tree.
      - high
      - Every abort is a frame boundary. A pending commit is captured before
        the aborting start of frame begins its own frame.
-     - Not yet covered
+     - ``top.review::height_change_taken_at_abort``, ``ingest.ingest::test_commit_capture``
    * - 14
      - A dark ion beside a lost ion: empty sites make a swap with the dark
        ion's site win every frame, which is declared as a reorder.
@@ -133,7 +134,7 @@ for it in this tree.
      - Pending registers enter the queue after the older entries and ahead
        of newer events. A merged reorder is followed by the full confirmed
        order (:doc:`planned_units`).
-     - Not yet covered
+     - ``top.review::result_stream_held_across_events``, ``result::test_event_hold`` (the order report after a merged reorder is not built)
    * - 17
      - A track lost or started renumbers the later sites, but the confirmed
        order is not moved with them, so an unchanged chain looks reordered.

@@ -19,4 +19,13 @@ dv/checkers/pxt_axis_chk.sv
 dv/checkers/pxt_ingest_chk.sv
 dv/checkers/pxt_detector_chk.sv
 dv/checkers/pxt_top_chk.sv
-dv/checkers/pxt_binds.sv
+dv/checkers/binds/pxt_common_binds.sv
+dv/checkers/binds/pxt_ingest_binds.sv
+dv/checkers/binds/pxt_frame_store_binds.sv
+dv/checkers/binds/pxt_detector_binds.sv
+dv/checkers/binds/pxt_ion_bypass_binds.sv
+dv/checkers/binds/pxt_track_binds.sv
+dv/checkers/binds/pxt_assign_binds.sv
+dv/checkers/binds/pxt_result_binds.sv
+dv/checkers/binds/pxt_regs_binds.sv
+dv/checkers/binds/pxt_top_binds.sv

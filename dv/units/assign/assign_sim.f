@@ -4,6 +4,10 @@ rtl/common/pxt_ram_1r1w.sv
 -f dv/macros/macros.f
 rtl/assign/pxt_assign_row.sv
 rtl/assign/pxt_assign.sv
-dv/checkers/pxt_ram_1r1w_chk.sv
 dv/checkers/pxt_assign_chk.sv
-dv/units/assign/pxt_assign_binds.sv
+dv/checkers/pxt_fifo_chk.sv
+dv/checkers/pxt_skid_chk.sv
+dv/checkers/pxt_ram_1r1w_chk.sv
+dv/checkers/pxt_ram_sp_chk.sv
+dv/checkers/binds/pxt_common_binds.sv
+dv/checkers/binds/pxt_assign_binds.sv

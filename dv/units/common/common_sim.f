@@ -12,4 +12,4 @@ dv/checkers/pxt_fifo_chk.sv
 dv/checkers/pxt_skid_chk.sv
 dv/checkers/pxt_ram_1r1w_chk.sv
 dv/checkers/pxt_ram_sp_chk.sv
-dv/checkers/pxt_binds.sv
+dv/checkers/binds/pxt_common_binds.sv

@@ -5,8 +5,13 @@ rtl/common/pxt_skid.sv
 rtl/ingest/pxt_ingest_convert.sv
 rtl/ingest/pxt_ingest.sv
 rtl/top/pxt_ion_bypass.sv
-dv/checkers/pxt_skid_chk.sv
 dv/checkers/pxt_axis_chk.sv
 dv/checkers/pxt_ingest_chk.sv
-dv/checkers/pxt_binds.sv
+dv/checkers/pxt_fifo_chk.sv
+dv/checkers/pxt_skid_chk.sv
+dv/checkers/pxt_ram_1r1w_chk.sv
+dv/checkers/pxt_ram_sp_chk.sv
+dv/checkers/binds/pxt_common_binds.sv
+dv/checkers/binds/pxt_ingest_binds.sv
+dv/checkers/binds/pxt_ion_bypass_binds.sv
 dv/units/ingest/pxt_ingest_tb.sv

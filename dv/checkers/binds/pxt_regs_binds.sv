@@ -1,4 +1,4 @@
-// Register unit test binds
+// Register checker binds
 
 bind pxt_regs pxt_apb_chk u_pxt_apb_chk (
     .clk    (clk),

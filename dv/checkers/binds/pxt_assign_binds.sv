@@ -1,15 +1,4 @@
-// Binds of the assignment unit simulation
-
-bind pxt_ram_1r1w pxt_ram_1r1w_chk #(
-    .Depth(Depth),
-    .Width(Width)
-) u_pxt_ram_1r1w_chk (
-    .clk    (clk),
-    .wr_en  (wr_en),
-    .wr_addr(wr_addr),
-    .rd_en  (rd_en),
-    .rd_addr(rd_addr)
-);
+// Assignment checker binds
 
 bind pxt_assign pxt_assign_chk u_pxt_assign_chk (
     .clk                     (clk),

@@ -1,4 +1,4 @@
-// Result unit test binds
+// Result writer checker binds
 
 bind pxt_result pxt_result_chk u_pxt_result_chk (
     .clk                        (clk),
@@ -39,30 +39,4 @@ bind pxt_result pxt_axi_chk u_pxt_axi_chk (
     .bvalid (m_axi_bvalid),
     .bready (m_axi_bready),
     .bresp  (m_axi_bresp)
-);
-
-bind pxt_fifo pxt_fifo_chk #(
-    .Width(Width),
-    .Depth(Depth)
-) u_pxt_fifo_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .in_data  (in_data),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_data),
-    .count    (count)
-);
-
-bind pxt_ram_1r1w pxt_ram_1r1w_chk #(
-    .Depth(Depth),
-    .Width(Width)
-) u_pxt_ram_1r1w_chk (
-    .clk    (clk),
-    .wr_en  (wr_en),
-    .wr_addr(wr_addr),
-    .rd_en  (rd_en),
-    .rd_addr(rd_addr)
 );

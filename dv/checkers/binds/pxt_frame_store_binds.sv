@@ -1,14 +1,4 @@
-// Frame store unit test binds
-
-bind pxt_ram_sp pxt_ram_sp_chk #(
-    .Depth(Depth),
-    .Width(Width)
-) u_pxt_ram_sp_chk (
-    .clk (clk),
-    .en  (en),
-    .we  (we),
-    .addr(addr)
-);
+// Frame store checker binds
 
 bind pxt_frame_store pxt_frame_store_chk u_pxt_frame_store_chk (
     .clk                     (clk),

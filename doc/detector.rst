@@ -88,18 +88,22 @@ row. The passes of a frame with box radius ``r`` are:
        row ``y`` and ``f`` of row ``y-3``
    * - Gaussian flush
      - 3
-     - Computes ``f`` of the last three rows from the stored ``h`` rows
-   * - NMS flush
-     - 1
-     - Decides the last row
+     - Computes ``f`` of the last three rows from the stored ``h`` rows, and
+       in the last of them decides the last row as well
 
-A frame therefore takes ``(H + r + 4) * ceil(W/2)`` cycles once its rows are
+The last pass decides row ``H-2`` with ``f`` of row ``H-1`` as the row below,
+and row ``H-1`` from the same window. The candidates of row ``H-1`` wait in a
+queue until the pass is over and then follow at one a cycle, so the output
+stays in raster order.
+
+A frame therefore takes ``(H + r + 3) * ceil(W/2)`` cycles once its rows are
 present, plus a pipeline latency of about 50 cycles. With ``B = 15`` that is
-``(H + 11) * W/2``. When the frame is written while it is read, the last
-``r + 5`` passes depend on the last row, so the EOF beat follows the last
-pixel by ``(r + 5) * ceil(W/2)`` cycles plus the latency. Passes of a row
-shorter than 12 pixels are spread to at least 6 cycles each, so that a line
-buffer address is never read before its previous write has landed.
+``(H + 10) * W/2``. When the frame is written while it is read, the last
+``r + 4`` passes depend on the last row, so the EOF beat follows the last
+pixel by ``(r + 4) * ceil(W/2)`` cycles plus the latency. Candidates on the
+last row add 4 cycles plus one cycle each. Passes of a row shorter than 12
+pixels are spread to at least 6 cycles each, so that a line buffer address is
+never read before its previous write has landed.
 
 Storage
 -------
@@ -123,6 +127,9 @@ Storage
    * - NMS line buffers (``pxt_ram_1r1w``)
      - 2 x 256 x 80 bits
      - ``f`` (24 bits) and ``bg`` of the last two rows
+   * - Last-row queue (``pxt_ram_1r1w``)
+     - 128 x 56 bits
+     - Candidates of row ``H-1`` while row ``H-2`` is decided
    * - Candidate buffer (``pxt_ram_1r1w``)
      - 256 x 56 bits
      - Two frames of 128 ``pxt_cand_t``
@@ -251,6 +258,62 @@ the tap products are taken after the symmetric taps have been added. Adder
 trees take at most two levels a stage, and the neighbour compares of the
 suppression are registered before they are combined.
 
+The figures below were measured with ``make test-detect.unit`` (test
+``test_cycle_count``), with a frame store read latency of 4 cycles and the
+output always ready. The delay runs from the cycle the last row of the frame
+is complete to the EOF beat, with the frame written at one pixel a clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 25 25 20
+
+   * - Window
+     - ``B``
+     - EOF delay (cycles)
+     - As ``(r + 4) * W/2 +``
+     - Last-row candidates
+   * - 64 x 16
+     - 3
+     - 209
+     - 49
+     - 0
+   * - 64 x 16
+     - 15
+     - 401
+     - 49
+     - 0
+   * - 128 x 16
+     - 3
+     - 369
+     - 49
+     - 0
+   * - 128 x 16
+     - 15
+     - 758
+     - 54
+     - 1
+   * - 128 x 16
+     - 15
+     - 779
+     - 75
+     - 22
+   * - 512 x 16
+     - 3
+     - 1,329
+     - 49
+     - 0
+   * - 512 x 16
+     - 15
+     - 2,870
+     - 54
+     - 1
+
+With ``B = 15`` the delay is therefore ``11 * W/2`` plus 49 cycles when the
+last row has no candidates. The test fails
+above ``(r + 4) * ceil(W/2) + 64`` plus the last-row candidates. A 512 x 64
+frame with ``B = 15`` whose rows are all present takes 18,996 cycles from its
+start to the EOF beat, which is ``(H + 10) * W/2 + 52``.
+
 Verification
 ------------
 
@@ -259,7 +322,8 @@ Python model written from the arithmetic above gives the expected candidates,
 and a frame-store stand-in answers reads with the watermark rule and can
 abort a bank. The candidate lists must match bit for bit on spots of width
 1.2 to 2.0 pixels on a Poisson sky, ions on the window edges, saturated ions,
-close pairs and exact ties, box widths 3 to 15 and out-of-range register
+close pairs and exact ties, candidates on the last row (with vertical ties
+and more than 128 of them), box widths 3 to 15 and out-of-range register
 values, a frame with more than 128 candidates, aborts followed by normal
 frames, back-to-back frames in alternating banks, random output backpressure
 and windows from 1x1 to 512x64.

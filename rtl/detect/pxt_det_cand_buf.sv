@@ -131,11 +131,12 @@ module pxt_det_cand_buf
       .rd_data(ram_rd_data)
   );
 
-  // Read ahead into a two-entry queue
+  // Read ahead into a two-entry queue. The beat leaving this cycle frees its entry
+  // already, so that a frame streams out at one beat a cycle.
   assign out_aborted = slot_aborted_q[out_slot_q];
   assign rd_en = (out_state_q == OutItems) && !out_aborted &&
       (rd_idx_q != slot_count_q[out_slot_q]) &&
-      ((fifo_count_q + 2'(inflight_q)) < 2'(FifoDepth));
+      ((fifo_count_q + 2'(inflight_q) - 2'(fifo_pop)) < 2'(FifoDepth));
   assign fifo_push = inflight_q && !out_aborted;
   assign fifo_pop = (out_state_q == OutItems) && (fifo_count_q != '0) && !out_aborted &&
       skid_in_ready;

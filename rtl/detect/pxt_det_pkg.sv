@@ -38,12 +38,11 @@ package pxt_det_pkg;
   localparam int unsigned GaussPairs = 5;
   localparam int unsigned NmsPairs = 3;
 
-  typedef enum logic [2:0] {
-    PassPrologue = 3'd0,
-    PassMain     = 3'd1,
-    PassGauss    = 3'd2,
-    PassNms      = 3'd3,
-    PassPad      = 3'd4
+  typedef enum logic [1:0] {
+    PassPrologue = 2'd0,
+    PassMain     = 2'd1,
+    PassGauss    = 2'd2,
+    PassPad      = 2'd3
   } pxt_det_pass_e;
 
   // Tag carried by every pair through the datapath

@@ -256,7 +256,7 @@ module pxt_det_read_seq
     end else if (eg_y_next <= last_row_q + RowTagW'(3)) begin
       eg_kind_next = PassGauss;
     end else begin
-      eg_kind_next = PassNms;
+      eg_kind_next = PassPad;
     end
   end
 
@@ -294,11 +294,7 @@ module pxt_det_read_seq
         end else if (eg_pass_end) begin
           eg_m_q <= '0;
           eg_y_q <= eg_y_next;
-          if (eg_kind_q == PassNms) begin
-            eg_kind_q <= PassPad;
-          end else begin
-            eg_kind_q <= eg_kind_next;
-          end
+          eg_kind_q <= eg_kind_next;
           if ((eg_y_next == '0) || (eg_slot_q == HSlotW'(HSlots - 1))) begin
             eg_slot_q <= '0;
           end else begin
@@ -328,7 +324,7 @@ module pxt_det_read_seq
       seq_colsum_tag.y    <= eg_y_q;
       seq_colsum_tag.slot <= eg_slot_q;
       seq_colsum_tag.m    <= eg_m_q;
-      seq_colsum_tag.last <= (eg_kind_q == PassNms) && eg_pass_end;
+      seq_colsum_tag.last <= (eg_kind_q == PassGauss) && (eg_kind_next == PassPad) && eg_pass_end;
       for (int lane = 0; lane < 2; lane++) begin
         seq_colsum_enter[lane]  <= buf_q[buf_rd_slot_q][0][{eg_lane, lane[0]}];
         seq_colsum_centre[lane] <= buf_q[buf_rd_slot_q][1][{eg_lane, lane[0]}];

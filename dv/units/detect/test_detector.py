@@ -114,29 +114,87 @@ async def test_small_windows(dut):
     await run_frames(dut, 7, frames, ready_prob=0.6)
 
 
+TAIL_CONSTANT = 64
+
+
 @cocotb.test()
 async def test_cycle_count(dut):
-    """512x64 with box width 15 and the frame store's latency of 4: frame present before the
-    start, then written at one pixel a clock."""
+    """Frame cost with the rows present, then the EOF delay after the last pixel of frames
+    written at one pixel a clock, at widths 64 to 512 and box widths 3 and 15, and with a
+    crowded last row. The frame store's latency is 4."""
     rng = np.random.default_rng(808)
     width, height = 512, 64
-    frames = []
-    for n in range(2):
-        pix = spot_frame(rng, width, height, random_spots(rng, width, height, 20, margin=3))
-        frames.append(Frame(pix, box_width=15, threshold=800, label=f"big{n}",
-                            row_cycles=(0 if n == 0 else width), after_idle=(n == 1)))
+    pix = spot_frame(rng, width, height, random_spots(rng, width, height, 20, margin=3))
+    frames = [Frame(pix, box_width=15, threshold=800, label="present", row_cycles=0)]
+    for width, height, box, crowded in [(64, 16, 3, False), (64, 16, 15, False),
+                                        (128, 16, 3, False), (128, 16, 15, False),
+                                        (512, 16, 3, False), (512, 16, 15, False),
+                                        (128, 16, 15, True)]:
+        spots = random_spots(rng, width, height, 4, margin=3)
+        spots.append((rng.uniform(3, width - 4), height - 1, 1.5, 9000))
+        pix = spot_frame(rng, width, height, spots)
+        if crowded:
+            pix[height - 1, ::4] += 20000
+        label = f"w{width}b{box}" + ("crowded" if crowded else "")
+        frames.append(Frame(pix, box_width=box, threshold=800, label=label, row_cycles=width,
+                            after_idle=True))
     env = await run_frames(dut, 8, frames, max_cycles=400000, latency=4)
-    first, second = frames
-    cycles = first.eof_cycle - first.start_cycle
-    budget = (height + 11) * width // 2
-    dut._log.info("512x64, B=15, rows present: %d cycles from start to EOF (budget %d + constant)",
-                  cycles, budget)
-    tail = second.eof_cycle - second.written_cycle
-    dut._log.info("512x64, B=15, written at 1 px/clk: EOF %d cycles after the last pixel "
-                  "(12 rows = %d)", tail, 12 * width // 2)
-    assert cycles <= budget + 100, f"{cycles} cycles"
-    assert tail <= 12 * width // 2 + 100, f"{tail} cycles after the last pixel"
+
+    present = frames[0]
+    pairs = present.width // 2
+    cycles = present.eof_cycle - present.start_cycle
+    radius = 7
+    budget = (present.height + radius + 3) * pairs + TAIL_CONSTANT
+    dut._log.info("512x64, B=15, rows present: %d cycles from start to EOF, (H + 10) rows = %d",
+                  cycles, (present.height + 10) * pairs)
+    assert cycles <= budget, f"{cycles} cycles from start to EOF, budget {budget}"
+
+    for frame in frames[1:]:
+        pairs = (frame.width + 1) // 2
+        radius = (frame.box_width - 1) // 2
+        last_row = sum(1 for cand in frame.expected if cand[1] == frame.height - 1)
+        tail = frame.eof_cycle - frame.written_cycle
+        bound = (radius + 4) * pairs + TAIL_CONSTANT + last_row
+        dut._log.info("%dx%d, B=%d: EOF %d cycles after the last pixel, %d rows + %d "
+                      "(11 rows = %d, candidates on the last row: %d)", frame.width,
+                      frame.height, frame.box_width, tail, radius + 4,
+                      tail - (radius + 4) * pairs, 11 * pairs, last_row)
+        assert tail <= bound, f"{frame.label}: {tail} cycles after the last pixel, bound {bound}"
     assert env.max_in_flight <= 6
+
+
+def stripes(rng, width, height, band, last=0):
+    """Bright even columns, a brighter band of the last rows and a step on the last row."""
+    pix = np.zeros((height, width), dtype=np.int64)
+    pix[:, ::2] = 2000
+    pix[height - band:, :] += 600
+    pix[height - 1, :] += last
+    return pix + rng.integers(0, 50, size=(1, width))
+
+
+@cocotb.test()
+async def test_last_row(dut):
+    """Candidates on the last row, which is decided in the same pass as the row above it:
+    exact vertical ties between the two rows, both rows crowded, and last rows with more
+    than 128 candidates."""
+    rng = np.random.default_rng(1010)
+    taps = (255, 0, 0, 0)
+    tie = stripes(rng, 48, 4, band=3)
+    above = stripes(rng, 48, 4, band=2, last=500)
+    single = stripes(rng, 300, 1, band=1)
+    spill = stripes(rng, 300, 3, band=2, last=500)
+    spill[0, 100:120:2] += 3000
+    crowded = rng.integers(-3000, 3000, size=(6, 80))
+    frames = [Frame(pix, box_width=3, taps=taps, threshold=-100000, label=label)
+              for pix, label in [(tie, "tie"), (above, "above"), (single, "single"),
+                                 (spill, "spill"), (crowded, "crowded")]]
+    rows = [[sum(1 for cand in f.expected if cand[1] == y) for y in range(f.height)]
+            for f in frames]
+    dut._log.info("candidates a row in the model: %s", rows)
+    assert rows[0] == [0, 24, 0, 0] and rows[1][-1] > 0
+    assert frames[2].overflow and frames[3].overflow and 0 < rows[3][0] < 128
+    assert rows[4][-1] > 0 and rows[4][-2] > 0
+    await run_frames(dut, 10, frames, ready_prob=0.8)
 
 
 @cocotb.test()

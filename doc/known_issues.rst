@@ -51,11 +51,12 @@ or ``ID::testcase`` for one testcase.
 
    * - Item
      - Reason
-   * - Detector tail after the last pixel
-     - The plan allows 11 rows of ``WIDTH / 2`` cycles. The detector needs
-       12 rows plus 47 cycles (3,119 cycles at 512 pixels wide, measured by
-       ``make test-detect.unit``), because the watermark counts whole rows
-       and the Gaussian and suppression flush passes run at the row rate.
+   * - Detector tail with a crowded last row
+     - The detector ends 11 rows of ``WIDTH / 2`` cycles plus 49 cycles
+       after the last pixel (2,865 cycles at 512 pixels wide, measured by
+       ``make test-detect.unit``). Candidates on the last row leave one a
+       cycle after that, so a last row with more than 15 candidates ends
+       more than 64 cycles past the 11 rows, at most 182.
    * - Position accuracy, 32-ion latency with the matcher and fitter, 2D
        throughput with 64 ions, reorder detection
      - Not measurable until the matcher, fitter, Kuhn-Munkres solver and

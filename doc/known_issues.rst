@@ -65,9 +65,6 @@ or ``ID::testcase`` for one testcase.
      - Only the 15 main-path mutants are drawn. Four of the eight control
        mutants invert a reset branch, which every test catches, so they
        exercise the tests less than the other rows.
-   * - Reference model addresses
-     - The model keeps its own copy of the register addresses instead of
-       reading ``include/pxt_regs.h``, which the testbench reads.
    * - Ring reprogramming
      - ``RING_BASE`` and ``RING_SLOTS`` are refused only while ``ENABLE`` is
        1. Records of frames still in flight after ``ENABLE`` is cleared are

@@ -64,6 +64,9 @@ Unit tests
        saturated ions, close pairs, plateaus, box widths 3 and 15, the
        128-candidate overflow, aborts, small windows and the 512x64 cycle
        count
+   * - ``detect.edges``
+     - Local maxima on the last column below zero, found with a negative
+       threshold
    * - ``track.table``
      - Predictor update, coasting and loss, gates, new tracks, clears on mode
        and ion-count changes, ion overflow, aborted frames, random record

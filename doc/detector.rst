@@ -52,7 +52,7 @@ H-1))``. ``>>>`` is an arithmetic shift (floor) and ``sat16`` clamps to
 5. A candidate carries ``x``, ``y``, ``peak = f(x, y)`` and ``background =
    bg(x, y)``. At most 128 candidates are emitted per frame. Later ones are
    dropped, the frame's status gets the candidate overflow bit, and
-   ``CNT_CAND_OVERFLOW`` rises once for the frame.
+   ``CNT_CAND_OVERFLOW`` rises once for the frame unless the frame is aborted.
 
 The box width, taps and threshold are sampled when the detector starts a
 frame.
@@ -204,7 +204,8 @@ All ports are in the ``clk`` domain and the types come from ``pxt_pkg``.
    * - ``det_count_cand_overflow``
      - out
      - ``logic``
-     - One-cycle pulse at the first dropped candidate of a frame
+     - One-cycle pulse when the EOF beat of a frame that dropped
+       candidates is sent, unless the frame was aborted
 
 Candidate stream
 ----------------

@@ -105,7 +105,7 @@ module pxt_det_box
   // Keep the taps shared by both pixels of the pair, offsets -r+1..r
   always_comb begin
     for (int term = 0; term < Terms; term++) begin
-      if ((term + 2 >= 9 - int'(radius)) && (term + 2 <= 8 + int'(radius))) begin
+      if ((term + 2 > BoxCentre - int'(radius)) && (term + 2 <= BoxCentre + int'(radius))) begin
         masked[term] = BoxSumW'($signed(win_taps[term+2]));
       end else begin
         masked[term] = '0;
@@ -119,8 +119,8 @@ module pxt_det_box
       for (int term = 0; term < Terms / 2; term++) begin
         pairs_s1[term] <= masked[2*term] + masked[2*term+1];
       end
-      edge_s1[0] <= BoxSumW'($signed(win_taps[8-radius]));
-      edge_s1[1] <= BoxSumW'($signed(win_taps[9+radius]));
+      edge_s1[0] <= BoxSumW'($signed(win_taps[BoxCentre-int'(radius)]));
+      edge_s1[1] <= BoxSumW'($signed(win_taps[BoxCentre+1+int'(radius)]));
     end
   end
 

@@ -86,7 +86,9 @@ module pxt_det_cand_buf
       cur_slot_q              <= 1'b0;
       det_count_cand_overflow <= 1'b0;
     end else begin
-      det_count_cand_overflow <= drop && !slot_ovf_q[cur_slot_q];
+      // Count the overflow at the end of frame, because an aborted frame counts none
+      det_count_cand_overflow <= (out_state_q == OutEof) && skid_in_ready &&
+          slot_ovf_q[out_slot_q] && !out_aborted;
       if (ctrl_cand_start) begin
         slot_busy_q[next_slot_q]    <= 1'b1;
         slot_done_q[next_slot_q]    <= 1'b0;

@@ -85,14 +85,14 @@ module pxt_det_hgauss
     end
   end
 
-  // Stage 1: fold the symmetric taps, pixel 2m sits at tap 4
+  // Stage 1: fold the symmetric taps, pixel 2m sits at the centre tap
   always_ff @(posedge clk) begin
     if (win_valid) begin
       for (int lane = 0; lane < 2; lane++) begin
-        pre_s1[lane][0] <= PreW'($signed(win_taps[4+lane]));
+        pre_s1[lane][0] <= PreW'($signed(win_taps[GaussCentre+lane]));
         for (int offset = 1; offset < 4; offset++) begin
-          pre_s1[lane][offset] <= PreW'($signed(win_taps[4+lane-offset])) +
-              PreW'($signed(win_taps[4+lane+offset]));
+          pre_s1[lane][offset] <= PreW'($signed(win_taps[GaussCentre+lane-offset])) +
+              PreW'($signed(win_taps[GaussCentre+lane+offset]));
         end
       end
     end

@@ -118,8 +118,8 @@ module pxt_det_nms
   assign line_in = '{peak: vgauss_nms_peak, bg: vgauss_nms_bg};
 
   // Row leaving the vertical filter and row being decided
-  assign out_row = SumRowW'(vgauss_nms_tag.y) - SumRowW'(3);
-  assign dec_row = SumRowW'(tag_s2.y) - SumRowW'(4);
+  assign out_row = SumRowW'(vgauss_nms_tag.y) - SumRowW'(GaussRadius);
+  assign dec_row = SumRowW'(tag_s2.y) - SumRowW'(GaussRadius + 1);
   assign write_row = ((vgauss_nms_tag.kind == PassMain) || (vgauss_nms_tag.kind == PassGauss)) &&
       (out_row >= 0) && (out_row <= last_row);
 
@@ -288,7 +288,7 @@ module pxt_det_nms
       last_s3        <= win_q[1].tag.last;
       peak_s3        <= win_q[1].centre;
       bg_s3          <= win_q[1].bg;
-      row_s3         <= YW'(win_q[1].tag.y - RowTagW'(4));
+      row_s3         <= YW'(win_q[1].tag.y - RowTagW'(GaussRadius + 1));
       tail_checks_s3 <= tail_checks;
       tail_ok_s3     <= tail_ok;
       tail_peak_s3   <= win_q[1].below;

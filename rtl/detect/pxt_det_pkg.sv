@@ -21,6 +21,14 @@ package pxt_det_pkg;
   localparam int unsigned HSlots = 6;
   localparam int unsigned HSlotW = 3;
 
+  // Rows of the vertical Gaussian on each side of its centre row
+  localparam int unsigned GaussRadius = 3;
+
+  // Row roles of the three segments read for each pair
+  localparam logic [1:0] RoleEnter = 2'd0;
+  localparam logic [1:0] RoleCentre = 2'd1;
+  localparam logic [1:0] RoleLeave = 2'd2;
+
   // Two triples of segments (entering, centre, leaving rows) are buffered
   localparam int unsigned BufTriples = 2;
   localparam int unsigned BufSegs = BufTriples * 3;
@@ -37,6 +45,10 @@ package pxt_det_pkg;
   localparam int unsigned BoxPairs = 9;
   localparam int unsigned GaussPairs = 5;
   localparam int unsigned NmsPairs = 3;
+
+  // Window element of the even pixel of the centre pair
+  localparam int unsigned BoxCentre = BoxPairs - 1;
+  localparam int unsigned GaussCentre = GaussPairs - 1;
 
   typedef enum logic [1:0] {
     PassPrologue = 2'd0,

@@ -295,6 +295,7 @@ module pxt_ingest
     end
   end
 
+  // Count down the start guard
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       guard_q <= '0;
@@ -315,6 +316,7 @@ module pxt_ingest
     end
   end
 
+  // Latch the window of the frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       width_last_q  <= '0;
@@ -387,6 +389,7 @@ module pxt_ingest
     end
   end
 
+  // Decode the abort counts
   always_comb begin
     for (int unsigned cause = 0; cause < NumAbortCauses; cause++) begin
       ingest_count_abort_cause[cause] = err_valid_q && (err_code_q == pxt_err_e'(cause));

@@ -118,6 +118,7 @@ module pxt_ingest_convert
     end
   end
 
+  // Register the code and its flag
   always_ff @(posedge clk) begin
     if (valid_s3) begin
       code_s4    <= code_s3;

@@ -343,6 +343,9 @@ class DetEnv:
                 problems.append(f"{frame.released} releases")
             eof = frame.eof
             expected_status = (frame.ctx & 0x3f) | (int(aborted) << STATUS_ABORTED)
+            # An aborted frame may have overflowed before its abort
+            status_mask = 0x3f & ~(int(aborted) << STATUS_CAND_OVERFLOW)
+            expected_status &= status_mask
             if not aborted:
                 expected_status |= int(frame.overflow) << STATUS_CAND_OVERFLOW
                 expected_status |= int(frame.cal_error) << STATUS_CAL_ERROR
@@ -359,11 +362,9 @@ class DetEnv:
             else:
                 if frame.items != frame.expected[:len(frame.items)]:
                     problems.append("candidates of the aborted frame are no prefix of the model's")
-                if eof is not None and eof & (1 << STATUS_CAND_OVERFLOW):
-                    overflow_frames += 1
             if eof is None:
                 problems.append("no EOF")
-            elif (eof >> 6) != (frame.ctx >> 6) or (eof & 0x3f) != expected_status:
+            elif (eof >> 6) != (frame.ctx >> 6) or (eof & status_mask) != expected_status:
                 problems.append(f"EOF ctx {eof:#x}, expected status {expected_status:#x}")
             if problems:
                 bad += 1

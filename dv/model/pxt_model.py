@@ -422,7 +422,7 @@ class Tracker:
                 continue
             track.x = px
             track.y = py
-            track.coast += 1
+            track.coast = min(track.coast + 1, 255)
             track.ion = None
             if track.coast > params.coast_limit:
                 lost_sites.append(i)

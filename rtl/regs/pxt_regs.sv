@@ -81,6 +81,15 @@ module pxt_regs
   localparam int unsigned SlotBytesW = $clog2(SlotStrideBytes);
   localparam logic [3:0] StrbAll = 4'hF;
 
+  // Accepted value ranges
+  localparam int unsigned MaxFitIters = 4;
+  localparam int unsigned MinWidth = 16;
+  localparam int unsigned MinHeight = 8;
+  localparam int unsigned MinBox = 3;
+  localparam int unsigned MaxBox = 15;
+  localparam int unsigned MinSlots = 2;
+  localparam int unsigned MaxSlots = 65535;
+
   // Shadow and active sets, without the template set bit
   typedef struct packed {
     pxt_mode_e                            mode;
@@ -231,8 +240,9 @@ module pxt_regs
     value_refused = 1'b0;
     unique case (paddr)
       AddrShMode: begin
-        value_refused = !in_range(ApbDataW'(pwdata[14:8]), 1, MaxIons) || !in_range(
-            ApbDataW'(pwdata[18:16]), 1, MaxSpecies) || !in_range(ApbDataW'(pwdata[26:24]), 1, 4);
+        value_refused = !in_range(ApbDataW'(pwdata[14:8]), 1, MaxIons) ||
+            !in_range(ApbDataW'(pwdata[18:16]), 1, MaxSpecies) ||
+            !in_range(ApbDataW'(pwdata[26:24]), 1, MaxFitIters);
       end
       AddrShTmpl: begin
         for (int unsigned s = 0; s < MaxSpecies; s++) begin
@@ -242,17 +252,17 @@ module pxt_regs
         end
       end
       AddrShWinSize: begin
-        value_refused = !in_range(ApbDataW'(pwdata[9:0]), 16, MaxWidth) ||
-            !in_range(ApbDataW'(pwdata[23:16]), 8, MaxHeight);
+        value_refused = !in_range(ApbDataW'(pwdata[9:0]), MinWidth, MaxWidth) ||
+            !in_range(ApbDataW'(pwdata[23:16]), MinHeight, MaxHeight);
       end
       AddrDetBox: begin
-        value_refused = !pwdata[0] || !in_range(ApbDataW'(pwdata[3:0]), 3, 15);
+        value_refused = !pwdata[0] || !in_range(ApbDataW'(pwdata[3:0]), MinBox, MaxBox);
       end
       AddrRingBase: begin
         value_refused = enable_q || (pwdata[SlotBytesW-1:0] != '0);
       end
       AddrRingSlots: begin
-        value_refused = enable_q || !in_range(ApbDataW'(pwdata[15:0]), 2, 65535);
+        value_refused = enable_q || !in_range(ApbDataW'(pwdata[15:0]), MinSlots, MaxSlots);
       end
       AddrRingTail: begin
         value_refused = (pwdata[SlotIdxW-1:0] >= ring_slots_q);

@@ -31,6 +31,7 @@ module pxt_result_events
   localparam int unsigned PendIdxW = $clog2(NumPending);
   localparam int unsigned PendCntW = $clog2(NumPending + 1);
   localparam logic [EvMergeW-1:0] MergeMax = '1;
+  localparam int unsigned KindW = $bits(pxt_event_e);
 
   // Queue
   pxt_event_t [QueueDepth-1:0]               queue_q;
@@ -62,8 +63,6 @@ module pxt_result_events
   logic       [  PendIdxW-1:0]               drain_idx;
   logic                                      dropped;
   logic                                      dropped_q;
-
-  localparam int unsigned KindW = $bits(pxt_event_e);
 
   // Register the sources: writer, track table, ingest
   always_ff @(posedge clk or negedge rst_n) begin

@@ -79,6 +79,7 @@ module pxt_result_writer
   logic       [           WordIdxW-1:0]                w_idx_q;
   logic                                                rec_start;
   logic                                                rec_retire;
+  logic                                                rec_failed;
   logic                                                ring_full;
 
   // Ring head
@@ -158,10 +159,11 @@ module pxt_result_writer
                        (cur_done && (w_idx_q + 1'b1 == cur_words));
   assign stage_rd_addr = stage_addr(rd_buf_q, w_idx_q);
 
-  // Retire after the last response, or once a dropped record is consumed
+  // Retire in the cycle of the last response, so the outcome shows in the cycle after it
   assign b_fire = m_axi_bvalid && bready_q;
-  assign rec_retire = rec_active_q &&
-                      (rec_drop_q ? cur_done : (bursts_all && !awvalid_q && b_count_q == aw_burst_q));
+  assign rec_retire = rec_active_q && (rec_drop_q ? cur_done :
+      (bursts_all && !awvalid_q && b_count_q + BurstIdxW'(b_fire) == aw_burst_q));
+  assign rec_failed = rec_error_q || (b_fire && m_axi_bresp != RespOkay);
 
   // Fill side of the staging buffers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -336,7 +338,7 @@ module pxt_result_writer
       head_q <= '0;
     end else if (regs_result_ring_clear) begin
       head_q <= '0;
-    end else if (rec_retire && !rec_drop_q && !rec_error_q) begin
+    end else if (rec_retire && !rec_drop_q && !rec_failed) begin
       head_q <= head_inc;
     end
   end
@@ -351,14 +353,14 @@ module pxt_result_writer
       event_valid_q <= 1'b0;
       event_q       <= '0;
     end else begin
-      written_q     <= rec_retire && !rec_drop_q && !rec_error_q;
-      overflow_q    <= (rec_start && ring_full) || (rec_retire && !rec_drop_q && rec_error_q);
-      write_error_q <= rec_retire && !rec_drop_q && rec_error_q;
+      written_q     <= rec_retire && !rec_drop_q && !rec_failed;
+      overflow_q    <= (rec_start && ring_full) || (rec_retire && !rec_drop_q && rec_failed);
+      write_error_q <= rec_retire && !rec_drop_q && rec_failed;
       event_valid_q <= rec_retire && !rec_drop_q;
       if (rec_retire && !rec_drop_q) begin
         event_q.merged    <= '0;
         event_q.frame_num <= buf_frame_q[rd_buf_q];
-        if (rec_error_q) begin
+        if (rec_failed) begin
           event_q.kind    <= EvError;
           event_q.payload <= EvPayloadW'(ErrWrite);
         end else begin

@@ -3,28 +3,28 @@
 module pxt_top
   import pxt_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Pixel stream
-    input  logic                s_axis_pix_tvalid,
-    output logic                s_axis_pix_tready,
-    input  logic [PixW-1:0]     s_axis_pix_tdata,
-    input  logic                s_axis_pix_tuser,
-    input  logic                s_axis_pix_tlast,
+    input  logic            s_axis_pix_tvalid,
+    output logic            s_axis_pix_tready,
+    input  logic [PixW-1:0] s_axis_pix_tdata,
+    input  logic            s_axis_pix_tuser,
+    input  logic            s_axis_pix_tlast,
 
     // AXI4 manager, write
     output logic                m_axi_awvalid,
     input  logic                m_axi_awready,
-    output logic [AxiIdW-1:0]   m_axi_awid,
+    output logic [  AxiIdW-1:0] m_axi_awid,
     output logic [AxiAddrW-1:0] m_axi_awaddr,
-    output logic [AxiLenW-1:0]  m_axi_awlen,
-    output logic [2:0]          m_axi_awsize,
-    output logic [1:0]          m_axi_awburst,
+    output logic [ AxiLenW-1:0] m_axi_awlen,
+    output logic [         2:0] m_axi_awsize,
+    output logic [         1:0] m_axi_awburst,
     output logic                m_axi_awlock,
-    output logic [3:0]          m_axi_awcache,
-    output logic [2:0]          m_axi_awprot,
-    output logic [3:0]          m_axi_awqos,
+    output logic [         3:0] m_axi_awcache,
+    output logic [         2:0] m_axi_awprot,
+    output logic [         3:0] m_axi_awqos,
     output logic                m_axi_wvalid,
     input  logic                m_axi_wready,
     output logic [AxiDataW-1:0] m_axi_wdata,
@@ -34,29 +34,29 @@ module pxt_top
     output logic                m_axi_bready,
     // verilator lint_off UNUSEDSIGNAL
     // Responses return in order on one ID, so the ID is not needed
-    input  logic [AxiIdW-1:0]   m_axi_bid,
+    input  logic [  AxiIdW-1:0] m_axi_bid,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic [1:0]          m_axi_bresp,
+    input  logic [         1:0] m_axi_bresp,
 
     // AXI4 manager, read
     // verilator lint_off UNUSEDSIGNAL
     // The read channel serves the calibration fetch, which is not built yet
     output logic                m_axi_arvalid,
     input  logic                m_axi_arready,
-    output logic [AxiIdW-1:0]   m_axi_arid,
+    output logic [  AxiIdW-1:0] m_axi_arid,
     output logic [AxiAddrW-1:0] m_axi_araddr,
-    output logic [AxiLenW-1:0]  m_axi_arlen,
-    output logic [2:0]          m_axi_arsize,
-    output logic [1:0]          m_axi_arburst,
+    output logic [ AxiLenW-1:0] m_axi_arlen,
+    output logic [         2:0] m_axi_arsize,
+    output logic [         1:0] m_axi_arburst,
     output logic                m_axi_arlock,
-    output logic [3:0]          m_axi_arcache,
-    output logic [2:0]          m_axi_arprot,
-    output logic [3:0]          m_axi_arqos,
+    output logic [         3:0] m_axi_arcache,
+    output logic [         2:0] m_axi_arprot,
+    output logic [         3:0] m_axi_arqos,
     input  logic                m_axi_rvalid,
     output logic                m_axi_rready,
-    input  logic [AxiIdW-1:0]   m_axi_rid,
+    input  logic [  AxiIdW-1:0] m_axi_rid,
     input  logic [AxiDataW-1:0] m_axi_rdata,
-    input  logic [1:0]          m_axi_rresp,
+    input  logic [         1:0] m_axi_rresp,
     input  logic                m_axi_rlast,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -66,8 +66,8 @@ module pxt_top
     input  logic                pwrite,
     input  logic [ApbAddrW-1:0] paddr,
     input  logic [ApbDataW-1:0] pwdata,
-    input  logic [3:0]          pstrb,
-    input  logic [2:0]          pprot,
+    input  logic [         3:0] pstrb,
+    input  logic [         2:0] pprot,
     output logic [ApbDataW-1:0] prdata,
     output logic                pready,
     output logic                pslverr,
@@ -78,102 +78,102 @@ module pxt_top
     output logic [ResDataW-1:0] m_axis_res_tdata,
     output logic                m_axis_res_tlast,
 
-    output logic                irq
+    output logic irq
 );
 
-  logic rst_sync_n;
+  logic                                            rst_sync_n;
 
   // Registers
-  logic            regs_all_enable;
-  pxt_cfg_t        regs_ingest_cfg;
-  logic            regs_ingest_commit_pending;
-  logic            ingest_regs_capture;
-  logic            ingest_regs_frame_active;
-  pxt_live_t       regs_all_live;
-  logic [MaxIons-1:0][CostW-1:0] regs_track_gate;
-  logic [AxiAddrW-1:0] regs_result_ring_base;
-  logic [SlotIdxW-1:0] regs_result_ring_slots;
-  logic [SlotIdxW-1:0] regs_result_ring_tail;
-  logic            regs_result_ring_clear;
-  logic [SlotIdxW-1:0] result_regs_ring_head;
-  pxt_count_inc_t  all_regs_count;
+  logic                                            regs_all_enable;
+  pxt_cfg_t                                        regs_ingest_cfg;
+  logic                                            regs_ingest_commit_pending;
+  logic                                            ingest_regs_capture;
+  logic                                            ingest_regs_frame_active;
+  pxt_live_t                                       regs_all_live;
+  logic            [       MaxIons-1:0][CostW-1:0] regs_track_gate;
+  logic            [      AxiAddrW-1:0]            regs_result_ring_base;
+  logic            [      SlotIdxW-1:0]            regs_result_ring_slots;
+  logic            [      SlotIdxW-1:0]            regs_result_ring_tail;
+  logic                                            regs_result_ring_clear;
+  logic            [      SlotIdxW-1:0]            result_regs_ring_head;
+  pxt_count_inc_t                                  all_regs_count;
 
   // Ingest and frame store
-  logic            store_ingest_bank_free;
-  logic [BankW-1:0] store_ingest_bank;
-  logic            ingest_store_wr_valid;
-  pxt_pix_wr_t     ingest_store_wr;
-  logic [WidthW-1:0] ingest_store_width;
-  logic [HeightW-1:0] ingest_store_height;
-  logic            ingest_store_abort;
-  logic            ingest_det_ctx_valid;
-  logic            ingest_det_ctx_ready;
-  pxt_frame_ctx_t  ingest_det_ctx;
-  logic            ingest_count_frame_seen;
-  logic            ingest_count_frame_accepted;
-  logic [NumAbortCauses-1:0] ingest_count_abort_cause;
-  logic            ingest_count_flagged_pixel;
-  logic            ingest_result_err_valid;
-  pxt_err_e        ingest_result_err_code;
-  logic [FrameNumW-1:0] ingest_result_err_frame;
+  logic                                            store_ingest_bank_free;
+  logic            [         BankW-1:0]            store_ingest_bank;
+  logic                                            ingest_store_wr_valid;
+  pxt_pix_wr_t                                     ingest_store_wr;
+  logic            [        WidthW-1:0]            ingest_store_width;
+  logic            [       HeightW-1:0]            ingest_store_height;
+  logic                                            ingest_store_abort;
+  logic                                            ingest_det_ctx_valid;
+  logic                                            ingest_det_ctx_ready;
+  pxt_frame_ctx_t                                  ingest_det_ctx;
+  logic                                            ingest_count_frame_seen;
+  logic                                            ingest_count_frame_accepted;
+  logic            [NumAbortCauses-1:0]            ingest_count_abort_cause;
+  logic                                            ingest_count_flagged_pixel;
+  logic                                            ingest_result_err_valid;
+  pxt_err_e                                        ingest_result_err_code;
+  logic            [     FrameNumW-1:0]            ingest_result_err_frame;
 
   // Frame store readers
-  logic            det_store_req_valid;
-  logic            det_store_req_ready;
-  pxt_seg_req_t    det_store_req;
-  logic            store_det_resp_valid;
-  pxt_seg_resp_t   store_det_resp;
-  logic            det_store_release;
-  logic [BankW-1:0] det_store_release_bank;
-  logic            match_store_req_valid;
-  pxt_seg_req_t    match_store_req;
+  logic                                            det_store_req_valid;
+  logic                                            det_store_req_ready;
+  pxt_seg_req_t                                    det_store_req;
+  logic                                            store_det_resp_valid;
+  pxt_seg_resp_t                                   store_det_resp;
+  logic                                            det_store_release;
+  logic            [         BankW-1:0]            det_store_release_bank;
+  logic                                            match_store_req_valid;
+  pxt_seg_req_t                                    match_store_req;
   // verilator lint_off UNUSEDSIGNAL
   // The matcher read port is idle until the template matcher is built
-  logic            match_store_req_ready;
-  logic            store_match_resp_valid;
-  pxt_seg_resp_t   store_match_resp;
+  logic                                            match_store_req_ready;
+  logic                                            store_match_resp_valid;
+  pxt_seg_resp_t                                   store_match_resp;
   // verilator lint_on UNUSEDSIGNAL
-  logic            match_store_release;
-  logic [BankW-1:0] match_store_release_bank;
-  pxt_bank_state_t [NumBanks-1:0] store_all_bank_state;
+  logic                                            match_store_release;
+  logic            [         BankW-1:0]            match_store_release_bank;
+  pxt_bank_state_t [      NumBanks-1:0]            store_all_bank_state;
 
   // Candidates and ions
-  logic            det_match_valid;
-  logic            det_match_ready;
-  pxt_cand_beat_t  det_match_beat;
-  logic            det_count_cand_overflow;
-  logic            fit_track_valid;
-  logic            fit_track_ready;
-  pxt_ion_beat_t   fit_track_beat;
+  logic                                            det_match_valid;
+  logic                                            det_match_ready;
+  pxt_cand_beat_t                                  det_match_beat;
+  logic                                            det_count_cand_overflow;
+  logic                                            fit_track_valid;
+  logic                                            fit_track_ready;
+  pxt_ion_beat_t                                   fit_track_beat;
 
   // Tracking and assignment
-  logic            track_assign_job_valid;
-  logic            track_assign_job_ready;
-  pxt_assign_job_t track_assign_job;
-  logic            track_assign_cost_valid;
-  logic            track_assign_cost_ready;
-  pxt_cost_row_t   track_assign_cost;
-  logic            assign_track_match_valid;
-  logic            assign_track_match_ready;
-  pxt_match_t      assign_track_match;
-  logic            track_count_ion_lost;
-  logic            track_count_ion_overflow;
+  logic                                            track_assign_job_valid;
+  logic                                            track_assign_job_ready;
+  pxt_assign_job_t                                 track_assign_job;
+  logic                                            track_assign_cost_valid;
+  logic                                            track_assign_cost_ready;
+  pxt_cost_row_t                                   track_assign_cost;
+  logic                                            assign_track_match_valid;
+  logic                                            assign_track_match_ready;
+  pxt_match_t                                      assign_track_match;
+  logic                                            track_count_ion_lost;
+  logic                                            track_count_ion_overflow;
 
   // Results
-  logic            track_result_rec_valid;
-  logic            track_result_rec_ready;
-  pxt_rec_word_t   track_result_rec;
-  logic            track_result_event_valid;
-  pxt_event_t      track_result_event;
-  logic            result_count_record_written;
-  logic            result_count_record_overflow;
-  logic            result_count_write_error;
-  logic            result_count_event_dropped;
+  logic                                            track_result_rec_valid;
+  logic                                            track_result_rec_ready;
+  pxt_rec_word_t                                   track_result_rec;
+  logic                                            track_result_event_valid;
+  pxt_event_t                                      track_result_event;
+  logic                                            result_count_record_written;
+  logic                                            result_count_record_overflow;
+  logic                                            result_count_write_error;
+  logic                                            result_count_event_dropped;
 
   // Reset release
   pxt_reset_sync u_reset_sync (
-      .clk      (clk),
-      .rst_n    (rst_n),
+      .clk       (clk),
+      .rst_n     (rst_n),
       .rst_sync_n(rst_sync_n)
   );
 

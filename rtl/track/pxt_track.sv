@@ -430,7 +430,7 @@ module pxt_track
       .track_result_rec      (track_result_rec)
   );
 
-  // Count frames that had more ions than tracks
+  // Count frames with more than 64 ions
   assign track_count_ion_overflow = (state_q == StStart) && (overflow_q || in_overflow_q);
 
 endmodule

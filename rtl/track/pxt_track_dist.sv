@@ -18,6 +18,8 @@ module pxt_track_dist
 
   localparam int unsigned SumW = SquareW;
   localparam int unsigned ShiftW = 12;
+  localparam int unsigned LowW = (DiffW + 1) / 2;
+  localparam int unsigned HighW = DiffW - LowW;
 
   logic                          valid_s1;
   logic                          valid_s2;
@@ -28,8 +30,14 @@ module pxt_track_dist
   logic        [      CostW-1:0] gate_s1;
   logic        [      CostW-1:0] gate_s2;
   logic        [      CostW-1:0] gate_s3;
-  logic signed [    SquareW-1:0] square_x_s2;
-  logic signed [    SquareW-1:0] square_y_s2;
+  logic        [    2*HighW-1:0] high_x_s2;
+  logic        [    2*HighW-1:0] high_y_s2;
+  logic signed [      DiffW+1:0] middle_x_s2;
+  logic signed [      DiffW+1:0] middle_y_s2;
+  logic        [     2*LowW-1:0] low_x_s2;
+  logic        [     2*LowW-1:0] low_y_s2;
+  logic        [    SquareW-1:0] square_x_s2;
+  logic        [    SquareW-1:0] square_y_s2;
   // The low bits of the sum only carry into the scaled cost
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [       SumW-1:0] sum;
@@ -37,6 +45,28 @@ module pxt_track_dist
   logic        [SumW-ShiftW-1:0] scaled_s3;
   logic        [      CostW-1:0] cost_s4;
   logic        [      CostW-1:0] clipped;
+
+  // Products of the signed high half and the unsigned low half of a difference
+  function automatic logic [2*HighW-1:0] square_high(logic signed [HighW-1:0] high);
+    logic signed [2*HighW-1:0] product;
+    product = high * high;
+    return product;
+  endfunction
+
+  function automatic logic signed [DiffW+1:0] square_middle(logic signed [HighW-1:0] high,
+                                                            logic [LowW-1:0] low);
+    return high * signed'({1'b0, low});
+  endfunction
+
+  function automatic logic [2*LowW-1:0] square_low(logic [LowW-1:0] low);
+    return low * low;
+  endfunction
+
+  // Rebuild the square from its three parts
+  function automatic logic [SquareW-1:0] square_join(
+      logic [2*HighW-1:0] high, logic signed [DiffW+1:0] middle, logic [2*LowW-1:0] low);
+    return (SquareW'(high) << (2 * LowW)) + (SquareW'(middle) << (LowW + 1)) + SquareW'(low);
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -61,16 +91,23 @@ module pxt_track_dist
     end
   end
 
-  // Square each axis
+  // Square each axis as three partial products of its high and low halves; a whole
+  // 21-bit square does not fit one cycle with margin
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      square_x_s2 <= SquareW'(diff_x_s1) * SquareW'(diff_x_s1);
-      square_y_s2 <= SquareW'(diff_y_s1) * SquareW'(diff_y_s1);
+      high_x_s2   <= square_high(diff_x_s1[DiffW-1:LowW]);
+      high_y_s2   <= square_high(diff_y_s1[DiffW-1:LowW]);
+      middle_x_s2 <= square_middle(diff_x_s1[DiffW-1:LowW], diff_x_s1[LowW-1:0]);
+      middle_y_s2 <= square_middle(diff_y_s1[DiffW-1:LowW], diff_y_s1[LowW-1:0]);
+      low_x_s2    <= square_low(diff_x_s1[LowW-1:0]);
+      low_y_s2    <= square_low(diff_y_s1[LowW-1:0]);
       gate_s2     <= gate_s1;
     end
   end
 
-  // Add the squares and scale
+  // Add the partial products, the squares and scale
+  assign square_x_s2 = square_join(high_x_s2, middle_x_s2, low_x_s2);
+  assign square_y_s2 = square_join(high_y_s2, middle_y_s2, low_y_s2);
   assign sum = SumW'(unsigned'(square_x_s2)) + SumW'(unsigned'(square_y_s2));
 
   always_ff @(posedge clk) begin

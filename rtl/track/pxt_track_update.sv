@@ -38,6 +38,9 @@ module pxt_track_update
   localparam int unsigned StepW = GainProdW - GainQW;
   localparam int unsigned SumW = TrackPosW + 2;
   localparam logic signed [GainProdW-1:0] Half = GainProdW'(1 << (GainQW - 1));
+  localparam int unsigned GainHalfW = GainQW / 2;
+  localparam int unsigned PartW = DiffW + GainHalfW + 1;
+  localparam logic [CoastW-1:0] CoastMax = '1;
 
   typedef struct packed {
     logic               valid;
@@ -46,6 +49,12 @@ module pxt_track_update
     logic [IonIdxW-1:0] site;
     logic [IonIdxW-1:0] ion;
   } pxt_track_update_tag_t;
+
+  // Products of a residual with the high and low halves of a gain
+  typedef struct packed {
+    logic signed [PartW-1:0] high;
+    logic signed [PartW-1:0] low;
+  } pxt_track_gain_t;
 
   pxt_track_update_tag_t [   Stages-1:0] tag_q;
   pxt_track_update_tag_t                 tag_in;
@@ -80,10 +89,10 @@ module pxt_track_update
   logic                                  lost_s5;
   logic signed           [    DiffW-1:0] resid_x_s2;
   logic signed           [    DiffW-1:0] resid_y_s2;
-  logic signed           [GainProdW-1:0] gain_px_s3;
-  logic signed           [GainProdW-1:0] gain_py_s3;
-  logic signed           [GainProdW-1:0] gain_vx_s3;
-  logic signed           [GainProdW-1:0] gain_vy_s3;
+  pxt_track_gain_t                       gain_px_s3;
+  pxt_track_gain_t                       gain_py_s3;
+  pxt_track_gain_t                       gain_vx_s3;
+  pxt_track_gain_t                       gain_vy_s3;
   logic signed           [    StepW-1:0] step_px_s4;
   logic signed           [    StepW-1:0] step_py_s4;
   logic signed           [    StepW-1:0] step_vx_s4;
@@ -104,6 +113,22 @@ module pxt_track_update
   logic                                  done_q;
   logic                                  event_valid_q;
   pxt_event_t                            event_q;
+
+  // Multiply by each half of a gain
+  function automatic pxt_track_gain_t gain_parts(logic signed [DiffW-1:0] resid,
+                                                 logic [GainQW-1:0] gain);
+    pxt_track_gain_t parts;
+    parts.high = resid * signed'({1'b0, gain[GainQW-1:GainHalfW]});
+    parts.low  = resid * signed'({1'b0, gain[GainHalfW-1:0]});
+    return parts;
+  endfunction
+
+  // Join the halves, round and scale: (gain * resid + 128) >>> 8
+  function automatic logic signed [StepW-1:0] gain_step(pxt_track_gain_t parts);
+    logic signed [GainProdW-1:0] product;
+    product = (GainProdW'(parts.high) <<< GainHalfW) + GainProdW'(parts.low) + Half;
+    return StepW'(product >>> GainQW);
+  endfunction
 
   assign assign_track_match_ready = 1'b1;
   assign match_fire = assign_track_match_valid && open_q;
@@ -143,13 +168,14 @@ module pxt_track_update
   // Predict, fetch the ion, count the coast
   always_ff @(posedge clk) begin
     if (tag_q[0].valid) begin
-      logic [CoastW:0] coast_next;
+      logic [CoastW-1:0] coast_next;
       pred_x_s1 <= predict(pos_s0.x, state_s0.vel_x);
       pred_y_s1 <= predict(pos_s0.y, state_s0.vel_y);
       meas_x_s1 <= update_ion[tag_q[0].ion].x;
       meas_y_s1 <= update_ion[tag_q[0].ion].y;
       state_s1  <= state_s0;
-      coast_next = (CoastW + 1)'(state_s0.coast) + 1'b1;
+      // Judge the loss on the saturated count, so a limit of 255 never loses a track
+      coast_next = (state_s0.coast == CoastMax) ? CoastMax : state_s0.coast + 1'b1;
       if (tag_q[0].matched) begin
         state_s1.coast   <= '0;
         state_s1.kind    <= KindMatch;
@@ -157,9 +183,9 @@ module pxt_track_update
         state_s1.species <= update_attr[update_ion[tag_q[0].ion].arrival].species;
         lost_s1          <= 1'b0;
       end else begin
-        state_s1.coast <= coast_next[CoastW] ? {CoastW{1'b1}} : coast_next[CoastW-1:0];
+        state_s1.coast <= coast_next;
         state_s1.kind  <= KindCoast;
-        lost_s1        <= coast_next > (CoastW + 1)'(update_coast_limit);
+        lost_s1        <= coast_next > update_coast_limit;
       end
     end
   end
@@ -176,13 +202,13 @@ module pxt_track_update
     end
   end
 
-  // Gain products
+  // Gain products in two halves, so that no stage holds a whole multiply
   always_ff @(posedge clk) begin
     if (tag_q[2].valid) begin
-      gain_px_s3 <= GainProdW'(resid_x_s2) * GainProdW'(signed'({1'b0, update_alpha}));
-      gain_py_s3 <= GainProdW'(resid_y_s2) * GainProdW'(signed'({1'b0, update_alpha}));
-      gain_vx_s3 <= GainProdW'(resid_x_s2) * GainProdW'(signed'({1'b0, update_beta}));
-      gain_vy_s3 <= GainProdW'(resid_y_s2) * GainProdW'(signed'({1'b0, update_beta}));
+      gain_px_s3 <= gain_parts(resid_x_s2, update_alpha);
+      gain_py_s3 <= gain_parts(resid_y_s2, update_alpha);
+      gain_vx_s3 <= gain_parts(resid_x_s2, update_beta);
+      gain_vy_s3 <= gain_parts(resid_y_s2, update_beta);
       pred_x_s3  <= pred_x_s2;
       pred_y_s3  <= pred_y_s2;
       state_s3   <= state_s2;
@@ -193,10 +219,10 @@ module pxt_track_update
   // Round and scale
   always_ff @(posedge clk) begin
     if (tag_q[3].valid) begin
-      step_px_s4 <= StepW'((gain_px_s3 + Half) >>> GainQW);
-      step_py_s4 <= StepW'((gain_py_s3 + Half) >>> GainQW);
-      step_vx_s4 <= StepW'((gain_vx_s3 + Half) >>> GainQW);
-      step_vy_s4 <= StepW'((gain_vy_s3 + Half) >>> GainQW);
+      step_px_s4 <= gain_step(gain_px_s3);
+      step_py_s4 <= gain_step(gain_py_s3);
+      step_vx_s4 <= gain_step(gain_vx_s3);
+      step_vy_s4 <= gain_step(gain_vy_s3);
       pred_x_s4  <= pred_x_s3;
       pred_y_s4  <= pred_y_s3;
       state_s4   <= state_s3;

@@ -62,9 +62,11 @@ or ``ID::testcase`` for one testcase.
      - Not measurable until the matcher, fitter, Kuhn-Munkres solver and
        permutation search are built.
    * - Mutation testing
-     - Only the 15 main-path mutants are drawn. Four of the eight control
-       mutants invert a reset branch, which every test catches, so they
-       exercise the tests less than the other rows.
+     - The main-path draw holds 14 rows, because the line of one row was
+       rewritten by a bug fix and the row left the table. Four of the eight
+       control rows invert a reset branch, which every test catches, so they
+       exercise the tests less than the other rows. The other units will add
+       their rows with their own draws.
    * - Ring reprogramming
      - ``RING_BASE`` and ``RING_SLOTS`` are refused only while ``ENABLE`` is
        1. Records of frames still in flight after ``ENABLE`` is cleared are

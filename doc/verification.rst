@@ -160,8 +160,8 @@ state, flag, enable or counter. Every other line is data path. ``shuf``, with
 a random source made from a fixed seed, orders the lines of each kind once
 and then picks the operator of each drawn line. The main-path draw took 8
 control and 7 data lines out of 820 candidate lines. The matcher, fitter,
-Kuhn-Munkres, permutation-search and calibration units will add the other 15
-rows in a draw of their own. Rows are only ever added, and a row leaves the
+Kuhn-Munkres, permutation-search and calibration units will add their rows
+in a draw of their own. Rows are only ever added, and a row leaves the
 table only when it does not build or its line is gone
 (``mutants.py drop ID``).
 
@@ -238,20 +238,23 @@ and mark the row waived with the reason in the note column.
      - Rows
    * - Drawn (8 control, 7 data)
      - 15
-   * - Killed by the unit tests at the first run
-     - 14
-   * - Survived the first run
+   * - Left the table because a bug fix rewrote the line
      - 1
-   * - Killed after the new test ``track.mutants``
-     - 15
+   * - Killed at the last run
+     - 14
+   * - Survived at the last run
+     - 0
    * - Waived
      - 0
 
-The row that survived (``m14``) set the high saturation value of a track
-position to zero, because no unit test drove a track past the 20-bit range.
-``track.mutants`` now drives one track to both ends of the range in x and y.
-``make mutants`` takes about 70 s with ``JOBS=8`` and about 2 minutes with
-``JOBS=2``.
+Two rows survived at some point and got a new test. ``m14`` set the high
+saturation value of a track position to zero, because no unit test drove a
+track past the 20-bit range, and ``track.mutants`` now drives one track to
+both ends of the range. ``m15`` survived once the detector decided its last
+row in a separate set of compares, because the remaining faulty compare only
+mattered on the last column, and ``detect.edges`` now finds local maxima on
+the last column below zero. ``make mutants`` takes about 70 s with
+``JOBS=8`` and about 2 minutes with ``JOBS=2``.
 
 Planned tests
 -------------

@@ -74,6 +74,9 @@ Unit tests
    * - ``track.mutants``
      - One track driven past both ends of the position range in x and y,
        with saturated velocity
+   * - ``track.mutants``, ``track.review``
+     - Track positions driven to both ends of their range, and a coast limit
+       of 255 that never loses a track
    * - ``assign.dp``
      - The dynamic program against a reference recurrence and a brute-force
        search, corner sizes 0 to 64, forbidden entries, and the cycle bound
@@ -81,6 +84,9 @@ Unit tests
      - Record addresses, ring wrap, ring full, write errors with slot reuse,
        AXI backpressure, a held result stream with merges and drops, reset in
        mid-burst
+   * - ``result.review``
+     - Record outcome in the cycle after the last response, errors on the
+       first and last of nine bursts, late responses and a two-slot ring
    * - ``regs``
      - Reset values, every register, refusals, interrupt, counters, commit
        capture including the same-cycle cases, APB in and after reset
@@ -133,6 +139,9 @@ compared word for word with the model. Windows are 64x16 to 128x32 with 2 to
    * - ``top.review``
      - One directed test per design-review case that the built units can show
        (see :doc:`design_review`)
+   * - ``top.review_units_a``
+     - A frame with more than 128 candidates that is then aborted, which must
+       not count as a candidate overflow
 
 Mutation testing
 ----------------

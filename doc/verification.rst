@@ -74,9 +74,8 @@ Unit tests
    * - ``track.mutants``
      - One track driven past both ends of the position range in x and y,
        with saturated velocity
-   * - ``track.mutants``, ``track.review``
-     - Track positions driven to both ends of their range, and a coast limit
-       of 255 that never loses a track
+   * - ``track.review``
+     - A coast limit of 255, which never loses a track
    * - ``assign.dp``
      - The dynamic program against a reference recurrence and a brute-force
        search, corner sizes 0 to 64, forbidden entries, and the cycle bound

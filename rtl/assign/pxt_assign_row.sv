@@ -18,6 +18,7 @@ module pxt_assign_row
   localparam int unsigned Cols = MaxIons + 1;
   localparam int unsigned Levels = 7;
   localparam int unsigned PhaseW = 3;
+  localparam int unsigned MarginW = DpCostW + 2;
 
   typedef struct packed {
     logic               known;
@@ -41,12 +42,18 @@ module pxt_assign_row
     cell_open[0].own = 1'b1;
     cell_open[0].value = row_first ? '0 : cell_q[0].value + DpCostW'(skip_site_cost);
     for (int unsigned j = 1; j < Cols; j++) begin
-      logic [DpCostW-1:0] match_sum;
-      logic [DpCostW-1:0] skip_sum;
-      logic               match_take;
+      logic        [DpCostW-1:0] match_sum;
+      logic        [DpCostW-1:0] skip_sum;
+      logic signed [MarginW-1:0] skip_margin;
+      logic                      match_take;
       match_sum = cell_q[j-1].value + DpCostW'(row_cost[j-1]);
       skip_sum = cell_q[j].value + DpCostW'(skip_site_cost);
-      match_take = (row_cost[j-1] != CostForbidden) && (match_sum <= skip_sum);
+
+      // Compare through one four-operand sum, which maps to a carry-save tree
+      // and a single carry chain instead of two adders and a comparator
+      skip_margin = MarginW'(cell_q[j].value) + MarginW'(skip_site_cost) -
+          MarginW'(cell_q[j-1].value) - MarginW'(row_cost[j-1]);
+      match_take = (row_cost[j-1] != CostForbidden) && !skip_margin[MarginW-1];
       cell_open[j].known = !row_first;
       cell_open[j].own = 1'b1;
       cell_open[j].diag = match_take && !row_first;
@@ -59,11 +66,12 @@ module pxt_assign_row
   always_comb begin
     cell_level = cell_q;
     for (int unsigned j = 1; j < Cols; j++) begin
-      logic               partner_known;
-      logic [DpCostW-1:0] partner_value;
-      logic               partner_ok;
-      logic [DpCostW-1:0] partner_sum;
-      logic               take;
+      logic                      partner_known;
+      logic        [DpCostW-1:0] partner_value;
+      logic                      partner_ok;
+      logic        [DpCostW-1:0] partner_sum;
+      logic signed [MarginW-1:0] partner_margin;
+      logic                      take;
       partner_known = 1'b0;
       partner_value = '0;
       partner_ok = 1'b0;
@@ -75,7 +83,8 @@ module pxt_assign_row
         end
       end
       partner_sum = partner_value + offset_q;
-      take = partner_ok && partner_known && (!cell_q[j].known || partner_sum < cell_q[j].value);
+      partner_margin = MarginW'(partner_value) + MarginW'(offset_q) - MarginW'(cell_q[j].value);
+      take = partner_ok && partner_known && (!cell_q[j].known || partner_margin[MarginW-1]);
       cell_level[j].known = cell_q[j].known || (partner_ok && partner_known);
       cell_level[j].own = cell_q[j].own && !take;
       if (take) begin

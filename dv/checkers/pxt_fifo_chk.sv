@@ -49,6 +49,52 @@ module pxt_fifo_chk #(
       !$isunknown({in_ready, out_valid, count}))
     else $error("pxt_fifo_chk %m: X on a control output");
 
+  // ---- Formal properties (also proved in dv/formal/pxt_fifo_prop.sv) ----
+
+  // Flop storage only: the RAM path shows a beat one read after count has it
+  if (Width * Depth <= 4096 || Depth <= 2) begin : g_flop_valid
+    a_valid_count :
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid == (count != 0))
+    else $error("pxt_fifo_chk %m: out_valid does not match count");
+  end
+
+  // Follow one beat in about four, as the proof follows any one beat
+  localparam int unsigned CntW = $clog2(Depth + 1);
+
+  logic             token_q;
+  logic [ CntW-1:0] token_ahead_q;
+  logic [Width-1:0] token_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_q       <= 1'b0;
+      token_ahead_q <= '0;
+      token_data_q  <= '0;
+    end else if (push && !token_q && $urandom_range(3) == 0) begin
+      token_q       <= 1'b1;
+      token_ahead_q <= count - CntW'(pop);
+      token_data_q  <= in_data;
+    end else if (token_q && pop) begin
+      if (token_ahead_q == '0) begin
+        token_q <= 1'b0;
+      end else begin
+        token_ahead_q <= token_ahead_q - 1'b1;
+      end
+    end
+  end
+
+  a_token_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) token_q |-> token_ahead_q < count)
+  else
+    $error("pxt_fifo_chk %m: tracked beat lost, %0d ahead of it, count %0d", token_ahead_q, count);
+
+  a_token_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_q && pop && token_ahead_q == 0 |-> out_data == token_data_q)
+  else $error("pxt_fifo_chk %m: tracked beat out as %h, expected %h", out_data, token_data_q);
+
+  // ---- End of formal properties ----
+
   // Order and content: a shadow queue of the beats inside
   logic [Width-1:0] shadow[$];
 

@@ -236,6 +236,44 @@ module pxt_frame_store_chk
       !write_state.complete && !write_state.aborted)
   else $error("pxt_frame_store_chk %m: write to bank %0d outside its frame", write_bank);
 
+  // ---- Formal properties (also proved in dv/formal/pxt_frame_store_prop.sv) ----
+
+  logic [NumBanks-1:0] det_released_q;
+  logic [NumBanks-1:0] match_released_q;
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && frame_alloc |-> !store_all_bank_state[store_ingest_bank].busy)
+  else $error("pxt_frame_store_chk %m: bank %0d allocated while busy", store_ingest_bank);
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_release
+    // Note the releases of the frame in the bank
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        det_released_q[bank]   <= 1'b0;
+        match_released_q[bank] <= 1'b0;
+      end else if (!store_all_bank_state[bank].busy) begin
+        det_released_q[bank]   <= 1'b0;
+        match_released_q[bank] <= 1'b0;
+      end else begin
+        if (det_store_release && det_store_release_bank == BankW'(bank)) begin
+          det_released_q[bank] <= 1'b1;
+        end
+        if (match_store_release && match_store_release_bank == BankW'(bank)) begin
+          match_released_q[bank] <= 1'b1;
+        end
+      end
+    end
+
+    a_free_released :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        started_q && state_q[bank].busy && !store_all_bank_state[bank].busy |->
+        det_released_q[bank] && match_released_q[bank])
+    else $error("pxt_frame_store_chk %m: bank %0d freed before both readers released it", bank);
+  end
+
+  // ---- End of formal properties ----
+
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     /* verilator lint_off UNUSEDSIGNAL */
     pxt_bank_state_t state;

@@ -28,7 +28,10 @@ module pxt_result_chk
     input logic          [            ResDataW-1:0] m_axis_res_tdata,
     input logic                                     m_axis_res_tlast,
     input logic                                     result_count_record_written,
+    input logic                                     result_count_record_overflow,
     input logic                                     result_count_write_error,
+    input logic                                     writer_events_valid,
+    input logic          [           FrameNumW-1:0] writer_events_frame,
     input logic          [$clog2(QueueDepth+1)-1:0] event_queue_count
 );
 
@@ -114,6 +117,65 @@ module pxt_result_chk
       result_regs_ring_head
   )))
   else $error("pxt_result_chk %m: record count pulse without a head step, or the reverse");
+
+  // ---- Formal properties (also proved in dv/formal/pxt_result_writer_prop.sv) ----
+
+  logic                 rec_first;
+  logic                 outcome;
+  logic [          1:0] records_q;
+  logic                 token_q;
+  logic [          1:0] token_ahead_q;
+  logic [FrameNumW-1:0] token_frame_q;
+
+  // One outcome a record: an event, or a discard at the start
+  assign rec_first = track_result_rec_valid && track_result_rec_ready && rec_words == 0;
+  assign outcome   = writer_events_valid || (result_count_record_overflow && !result_count_write_error);
+
+  a_head_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      regs_result_ring_clear
+  ) |-> result_regs_ring_head == 0)
+  else $error("pxt_result_chk %m: head %0d after a clear", result_regs_ring_head);
+
+  // Follow one record in about two from its first word to its outcome
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_q     <= '0;
+      token_q       <= 1'b0;
+      token_ahead_q <= '0;
+      token_frame_q <= '0;
+    end else begin
+      records_q <= records_q + 2'(rec_first) - 2'(outcome);
+      if (rec_first && !token_q && $urandom_range(1) == 0) begin
+        token_q       <= 1'b1;
+        token_ahead_q <= records_q - 2'(outcome);
+        token_frame_q <= track_result_rec.frame_num;
+      end else if (token_q && outcome) begin
+        if (token_ahead_q == '0) begin
+          token_q <= 1'b0;
+        end else begin
+          token_ahead_q <= token_ahead_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  a_rec_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) token_q |-> token_ahead_q < records_q)
+  else $error("pxt_result_chk %m: tracked record of frame %0d lost", token_frame_q);
+
+  a_rec_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_q && outcome && token_ahead_q == 0 && writer_events_valid |->
+      writer_events_frame == token_frame_q)
+  else
+    $error(
+        "pxt_result_chk %m: record outcome for frame %0d, expected frame %0d",
+        writer_events_frame,
+        token_frame_q
+    );
+
+  // ---- End of formal properties ----
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

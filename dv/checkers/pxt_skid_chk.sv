@@ -28,6 +28,62 @@ module pxt_skid_chk #(
       !$isunknown({in_ready, out_valid}))
     else $error("pxt_skid_chk %m: X on a control output");
 
+  // ---- Formal properties (also proved in dv/formal/pxt_skid_prop.sv) ----
+
+  // Count the beats inside and follow one beat in about four
+  logic [      1:0] beats_q;
+  logic             token_q;
+  logic [      1:0] token_ahead_q;
+  logic [Width-1:0] token_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_q       <= '0;
+      token_q       <= 1'b0;
+      token_ahead_q <= '0;
+      token_data_q  <= '0;
+    end else begin
+      beats_q <= beats_q + 2'(push) - 2'(pop);
+      if (push && !token_q && $urandom_range(3) == 0) begin
+        token_q       <= 1'b1;
+        token_ahead_q <= beats_q - 2'(pop);
+        token_data_q  <= in_data;
+      end else if (token_q && pop) begin
+        if (token_ahead_q == '0) begin
+          token_q <= 1'b0;
+        end else begin
+          token_ahead_q <= token_ahead_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  a_beats_range :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_q <= 2)
+  else $error("pxt_skid_chk %m: %0d beats inside", beats_q);
+
+  a_ready_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (beats_q < 2))
+  else $error("pxt_skid_chk %m: in_ready %0b with %0d beats inside", in_ready, beats_q);
+
+  a_valid_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (beats_q != 0))
+  else $error("pxt_skid_chk %m: out_valid %0b with %0d beats inside", out_valid, beats_q);
+
+  a_token_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) token_q |-> token_ahead_q < beats_q)
+  else
+    $error(
+        "pxt_skid_chk %m: tracked beat lost, %0d ahead of it, %0d inside", token_ahead_q, beats_q
+    );
+
+  a_token_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_q && pop && token_ahead_q == 0 |-> out_data == token_data_q)
+  else $error("pxt_skid_chk %m: tracked beat out as %h, expected %h", out_data, token_data_q);
+
+  // ---- End of formal properties ----
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow.delete();

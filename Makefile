@@ -38,22 +38,32 @@ MAKEFLAGS += --jobs=$(JOBS) --output-sync=target --keep-going --no-builtin-rules
 
 BUILD_NAMES := $(foreach b,$(LINT_BUILDS),$(call build_name,$(b)))
 
-.PHONY: help lint test elab versions clean run-model
+.PHONY: help check lint test elab versions clean run-model
 .PHONY: $(addprefix lint-,$(BUILD_NAMES)) $(addprefix elab-,$(BUILD_NAMES))
 .PHONY: $(addprefix run-,$(TEST_IDS)) $(addprefix test-,$(TEST_IDS))
 
 help:
 	@echo "Targets:"
+	@echo "  check       lint, test, elab and formal, then mutants: what CI runs"
 	@echo "  lint        Verilator -Wall and slang on each lint build (pxt_top, common)"
 	@echo "  test        every unit and top-level test, then dv/check_results.py"
 	@echo "  elab        synthesis lint with latches, loops and bad drivers refused, on each build"
 	@echo "  test-<id>   one test run and its results, e.g. make test-common.skid"
 	@echo "  lint-<b>, elab-<b>   one build: $(BUILD_NAMES)"
+	@echo "  mutants     every row of dv/mutants/mutants.tsv against its test"
+	@echo "  formal      every proof of dv/formal"
+	@echo "  coverage    line and branch coverage of every test row"
+	@echo "  synth       synthesis of the top and every unit, see doc/synthesis.rst"
 	@echo "  versions    tool versions"
 	@echo "  clean       remove build/"
 	@echo "Variables: JOBS=$(JOBS) (parallel jobs), PXT_SEED (test seed, default 1),"
 	@echo "  PXT_TEST_TIMEOUT (seconds a test run, default 1800)"
 	@echo "Tests ($(words $(TEST_IDS))): see dv/units/tests.list and dv/top/tests.list"
+
+# Run the mutants only after the tests, so that both do not share the cores
+check:
+	$(MAKE) lint test elab formal
+	$(MAKE) mutants
 
 versions:
 	@$(TOOL_VERSIONS)
@@ -99,3 +109,29 @@ run-model:
 
 clean:
 	rm -rf build
+
+# Synthesis and equivalence, reports in build/syn/ (not part of CI)
+.PHONY: synth equiv $(addprefix synth-,$(SYN_TOPS)) $(addprefix equiv-,$(SYN_TOPS))
+synth: $(addprefix synth-,$(SYN_TOPS))
+	@$(SYNTH_TABLE)
+
+equiv: equiv-pxt_ingest
+
+# Mutation testing: each row of dv/mutants/mutants.tsv in its own copy under
+# build/mutants/, failing unless every row is killed or waived
+.PHONY: mutants
+mutants:
+	@$(PYTHON) dv/mutants/mutants.py run -j $(JOBS)
+
+# Formal proofs: every SymbiYosys file in dv/formal/, work folders in
+# build/formal/, failing on any failed or undecided proof
+.PHONY: formal
+formal:
+	@$(PYTHON) dv/formal/run_formal.py --jobs 2 --out build/formal
+
+# Line and branch coverage of every test row on Verilator, report in
+# build/coverage/ (not part of CI). The line is marked recursive so that
+# --output-sync does not hold its progress back until the end.
+.PHONY: coverage
+coverage:
+	+@$(PYTHON) dv/scripts/coverage.py -j $(JOBS)

@@ -41,9 +41,12 @@ or ``ID::testcase`` for one testcase.
    * - Calibration map fetch and bad-pixel list
      - The AXI4 read channel stays idle, ``CAL_CTRL.MAP_ENABLE`` and
        ``SH_WIN_ORIGIN`` have no effect, and no calibration error can occur.
-   * - Line and branch coverage, formal proofs, place and route, gate-level
-       simulation
+   * - Place and route, gate-level simulation
      - Not run. Synthesis of each unit is documented in :doc:`synthesis`.
+   * - Coverage in CI
+     - ``make coverage`` runs outside CI, because it takes about 3.5 minutes
+       on eight cores on top of the test run. The proofs of ``make formal``
+       run in CI.
 
 .. list-table:: Missed targets and weaknesses
    :header-rows: 1

@@ -310,8 +310,289 @@ when its unit lands. The rules they check are in :doc:`planned_units`.
      - Bad pixels at x = 100 and 101, runs longer than the look-ahead, and
        bad pixels at the row ends.
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys file in ``dv/formal`` with two proofs at
+a time, work folders in ``build/formal``, and prints one line per proof with
+its result, its kind and its depth, then a closing ``N passed, N failed``
+line. A failed proof, a proof still open after 400 s and an undecided
+k-induction all count as failures, and so does an unreached cover. The whole
+run takes about ten seconds. The target is not part of CI.
+
+Each proof has its own ``.sby`` file and a property module
+(``dv/formal/<unit>_prop.sv``) that is bound into the unit. The properties
+are immediate assertions on registered copies of the signals, because the
+Yosys front end proves only those. The same properties are written as
+concurrent SVA in the bound checker of the unit, in a block marked
+"Formal properties", so every unit test also checks them. The harness holds
+``rst_n`` low in the first cycle and high after it. Every other input is free
+unless an assumption in the property module says otherwise. A tracked-token
+argument gives order and content: the solver picks any one accepted beat (or
+record), and the harness counts the beats ahead of it. The picked beat must
+leave exactly when that count reaches zero, with its data unchanged, and
+while it is inside the count must stay below the number held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 18 34
+
+   * - Proof
+     - Size
+     - Engine
+     - Result with ``make formal``
+   * - ``pxt_fifo_d2``
+     - Width 2, Depth 2
+     - abc pdr
+     - Full proof, passed in 0.6 s
+   * - ``pxt_fifo_d4``
+     - Width 2, Depth 4
+     - abc pdr
+     - Full proof, passed in 1.1 s
+   * - ``pxt_skid_prove``
+     - Width 2
+     - abc pdr
+     - Full proof, passed in 0.5 s
+   * - ``pxt_frame_store_prove``
+     - Full geometry, macro read data free
+     - abc pdr
+     - Full proof, passed in 6 s
+   * - ``pxt_result_writer_prove``
+     - Full geometry, staging read data free
+     - smtbmc (yices), k-induction of depth 12
+     - Full proof, passed in 2 s
+   * - ``*_cover``
+     - As the proof of the same unit
+     - smtbmc (yices), bounded
+     - Every cover reached within 12 (skid), 16 (FIFO), 20 (frame store)
+       and 30 (result writer) cycles
+
+The cover runs show that the assumptions leave the interesting cases
+reachable: a full buffer, a beat that waited behind a full one, a freed and
+an aborted bank, a held and an early row read, a published, a failed and a
+discarded record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Proved properties
+   * - ``pxt_fifo``, ``pxt_skid``
+     - No beat is lost, duplicated, reordered or changed. ``count`` (for the
+       skid buffer, the beats inside) follows pushes and pops and never
+       exceeds the depth. ``in_ready`` is low exactly when the buffer is full,
+       so a push is never accepted when full. ``out_valid`` is high exactly
+       when a beat is held, and a stalled output keeps its data.
+   * - ``pxt_frame_store``
+     - A bank is never allocated while busy. A bank is freed only after both
+       readers have released it. Within a frame ``rows`` never decreases and
+       ``complete`` and ``aborted`` never clear. A free bank keeps no frame
+       state. A read of row r inside the window is accepted only when
+       ``rows`` > r or the bank is complete or aborted, and only for a busy
+       bank. A write goes only to a busy bank that is neither complete nor
+       aborted, and each bank sees at most one access a cycle. Every response
+       comes exactly four cycles after its request.
+   * - ``pxt_result_writer``
+     - ``RING_HEAD`` moves only by one slot (wrapping at ``RING_SLOTS``), or
+       to 0 after a clear. It moves only when no burst is outstanding, at
+       least one response has returned and every response since the last
+       record was OKAY. ``result_count_record_written`` pulses exactly when
+       the head moves. Records finish in the order of their first words,
+       each with exactly one outcome (an event or a discard), and a
+       frame-done or error event carries the frame number of its own record.
+
+The result writer proof also asserts, and proves, lemmas on the internal
+state of the staging buffers and burst counters, because plain k-induction
+needs them. They are proof aids and are not in the checker.
+
+The environment is restricted by these assumptions:
+
+* Frame store: a sof beat only while ``store_ingest_bank_free`` is high, a
+  row number that never decreases within a frame, and each reader releases a
+  bank once and only after it is complete.
+* Result writer: a record of at most 132 words, a fixed ``RING_SLOTS`` of 2
+  or more, and a write response only for a burst whose address was
+  accepted. The last rule is looser than AXI, which also waits for the data.
+
+The following is not proved, and only simulation checks it:
+
+* The FIFO on RAM storage (above 4,096 bits). Its size cannot be reduced
+  below that threshold, so the proof covers the flop storage only. On RAM
+  storage ``out_valid`` follows ``count`` by the read latency, so the
+  checker asserts the ``out_valid`` rule for flop storage only.
+* Pixel and record data. The macro and staging RAMs are replaced by free
+  read data (``dv/formal/pxt_ram_sp_free.sv``, ``pxt_ram_1r1w_free.sv``),
+  and the data outputs are cut, so the proofs cover control only.
+* Progress that is not bounded by construction, such as a held frame-store
+  request being accepted in the end, or a record finishing.
+* The event queue of ``pxt_result``. It takes up to three events a cycle,
+  drops frame-done events when full and merges pending events, and a proof
+  would need a model of these rules. Its queue bound and order are checked
+  by the result tests.
+
+Coverage
+--------
+
+Line and branch coverage is measured on Verilator, because the simulator
+of ``make test`` counts neither. ``make coverage`` runs
+``dv/scripts/coverage.py``, which builds the design of every row of
+``dv/units/tests.list`` and ``dv/top/tests.list`` with ``--coverage-line``,
+``--coverage-user`` and ``--assert`` through cocotb's Verilator runner, runs
+the row's cocotb module on it with the bound checkers in, and merges the
+coverage data of all rows. A design is built once for each toplevel, file
+list and set of parameters and defines, and every row that shares them
+reuses it. Builds and runs go ``JOBS`` at a time, and the whole suite takes
+about four minutes on eight cores.
+
+The target writes these files to ``build/coverage``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``summary.txt``
+     - Line and branch coverage per RTL unit folder, the verdict of every
+       row, the function bodies left out and every uncovered line and arm
+   * - ``annotated/``
+     - Every RTL source with the count of each coverage point, where
+       ``%000000`` marks a point never reached
+   * - ``merged.dat``, ``rtl.info``
+     - Merged data of all rows, and the RTL part of it as an lcov file
+   * - ``tests/ID/``, ``builds/``
+     - Log, ``results.xml`` and ``coverage.dat`` of each row, and the
+       Verilator builds
+
+A line counts when it carries a coverage point, so declarations and
+continuous assignments without a ``?:`` are not counted. A branch is an arm
+of an ``if`` (an implicit ``else`` included), a ``case`` item or a ``?:``
+operator. A line or an arm is hit when any instance of its module reached
+it in any row. The results of the rows are judged by
+``dv/check_results.py`` as in ``make test``. The target fails when a row
+does not build, does not run or times out, and when a testcase fails.
+Every row is listed in ``summary.txt`` with its verdict.
+
+.. list-table:: Coverage of the RTL, measured by ``make coverage``
+   :header-rows: 1
+   :widths: 22 13 13 13 13
+
+   * - Unit folder
+     - Lines
+     - Line coverage
+     - Branches
+     - Branch coverage
+   * - ``rtl/ingest``
+     - 217
+     - 100.0%
+     - 77
+     - 100.0%
+   * - ``rtl/store``
+     - 170
+     - 100.0%
+     - 67
+     - 100.0%
+   * - ``rtl/detect``
+     - 773
+     - 99.5%
+     - 299
+     - 97.7%
+   * - ``rtl/track``
+     - 580
+     - 99.5%
+     - 195
+     - 97.9%
+   * - ``rtl/assign``
+     - 185
+     - 98.9%
+     - 79
+     - 98.7%
+   * - ``rtl/result``
+     - 218
+     - 100.0%
+     - 88
+     - 100.0%
+   * - ``rtl/regs``
+     - 269
+     - 100.0%
+     - 116
+     - 100.0%
+   * - ``rtl/common``
+     - 145
+     - 100.0%
+     - 66
+     - 100.0%
+   * - ``rtl/top``
+     - 29
+     - 100.0%
+     - 6
+     - 100.0%
+   * - Total
+     - 2,586
+     - 99.7%
+     - 993
+     - 98.8%
+
+The requirements ask for 90% of the RTL's lines and branches once every
+unit runs at the top level. The measured figures are 99.7% of the lines
+and 98.8% of the branches, so both are above the target. Note that they
+merge the unit tests with the top-level tests, and every unit of the block
+runs in the top-level rows. All 41 rows ran and their 150 testcases
+passed. The arms that no row reaches are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Place
+     - Arm
+   * - ``pxt_det_box.sv``, background and difference saturation
+     - The background estimate and the pixel minus background never leave
+       the 16-bit pixel range
+   * - ``pxt_det_cand_buf.sv``, state ``OutEof``
+     - The output skid is never full when the end-of-frame beat is sent
+   * - ``pxt_track.sv``, state ``StJob``
+     - The assignment job is always taken in the cycle it is offered
+   * - ``pxt_track_cost.sv``, ``build_full_q``
+     - A finished cost row never waits in the build buffer for the output
+       register
+   * - ``pxt_track_merge.sv``, ``pxt_assign.sv``
+     - The ``default`` arm of the state machine, which only an illegal
+       state reaches
+
+The figures leave out the following, each for its reason:
+
+* Macro models (``dv/macros``), bound checkers (``dv/checkers``) and
+  testbench wrappers, because they are not part of the RTL.
+* The macro choice functions of ``pxt_ram_sp`` and ``pxt_ram_1r1w``, because
+  they run only at elaboration and no simulation can count them.
+* Functions with an early ``return`` (``ptr_next`` in ``pxt_fifo``,
+  ``box_radius`` and ``box_recip`` in ``pxt_det_pkg``, ``sat_pos`` and
+  ``sat_vel`` in ``pxt_track_pkg``). Verilator 5.052 places the counter of
+  an arm after its ``return``, so a taken arm still reads zero. The
+  saturation of ``sat_pos`` is driven by ``track.mutants``.
+
+The script builds with ``-fno-life-post``. Without it, Verilator 5.052 drops
+the shadow copy of a non-blocking write to an element of a public packed
+array, and cocotb's runner makes every signal public. The insertion sorter
+in ``pxt_track_sort`` then copies one ion into every place, and the track
+and top-level tests fail on Verilator only. The checkers compare narrow
+fields with 32-bit parameters, so ``WIDTHEXPAND`` is waived in
+``dv/checkers`` for these builds.
+
+Every row runs on Verilator. The one difference is ``top.clean_random``,
+which runs from a zero start instead of random flop values. Verilator's
+random initial values give a reset net that starts low no falling edge, so
+the flops behind the reset synchronizer would keep their random state up to
+the first clock edge and the reset checkers would fail. A row that cannot
+run on Verilator goes into ``CANNOT_RUN`` in ``dv/scripts/coverage.py`` with
+its reason and is then reported as such in ``summary.txt``.
+
 Not run yet
 -----------
 
-Line and branch coverage, the formal proofs and the gate-level runs are not
-part of this tree yet, and :doc:`known_issues` lists them.
+Gate-level simulation of the synthesized netlist and place and route are not
+run yet. ``make coverage`` is not part of CI, because it takes about 3.5
+minutes on eight cores on top of the test run. :doc:`known_issues` lists
+these.

@@ -49,6 +49,14 @@ module pxt_track_merge
   logic                                              take_new;
   logic                                              merge_end;
 
+  pxt_track_pos_t                                    write_pos;
+  pxt_track_state_t                                  write_state;
+  logic                                              write_next;
+  logic                                              write_q;
+  logic                   [IonIdxW-1:0]              write_idx_q;
+  pxt_track_pos_t                                    write_pos_q;
+  pxt_track_state_t                                  write_state_q;
+
   // Lowest unused ion of the frame
   always_comb begin
     logic seen;
@@ -138,23 +146,45 @@ module pxt_track_merge
     end
   end
 
-  // Write the merged order into the other bank
+  // Register each write into the other bank, because the merge decision and
+  // the write decode do not fit one cycle together
   always_comb begin
-    merge_write       = (state_q == StMerge) && !merge_end;
-    merge_write_idx   = IonIdxW'(out_ptr_q);
-    merge_write_pos   = old_pos;
-    merge_write_state = old_state;
+    write_pos   = old_pos;
+    write_state = old_state;
     if (take_new) begin
-      merge_write_pos.x         = TrackPosW'(new_ion.x);
-      merge_write_pos.y         = TrackPosW'(new_ion.y);
-      merge_write_state         = '0;
-      merge_write_state.species = merge_attr[new_ion.arrival].species;
-      merge_write_state.kind    = KindNew;
-      merge_write_state.ion     = new_ion.arrival;
+      write_pos.x         = TrackPosW'(new_ion.x);
+      write_pos.y         = TrackPosW'(new_ion.y);
+      write_state         = '0;
+      write_state.species = merge_attr[new_ion.arrival].species;
+      write_state.kind    = KindNew;
+      write_state.ion     = new_ion.arrival;
     end
   end
 
-  assign merge_done = done_q;
-  assign merge_held = survivors_q + fresh_count_q;
+  assign write_next = (state_q == StMerge) && !merge_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= write_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_next) begin
+      write_idx_q   <= IonIdxW'(out_ptr_q);
+      write_pos_q   <= write_pos;
+      write_state_q <= write_state;
+    end
+  end
+
+  assign merge_write       = write_q;
+  assign merge_write_idx   = write_idx_q;
+  assign merge_write_pos   = write_pos_q;
+  assign merge_write_state = write_state_q;
+
+  assign merge_done        = done_q;
+  assign merge_held        = survivors_q + fresh_count_q;
 
 endmodule

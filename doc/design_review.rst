@@ -1,12 +1,12 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it.
-They worked concrete cases through it and reported the faults they could
-show. A second set of cases was found later by reading the plan against the
-requirements. The table keeps each failing case, its severity, the fix and
-the test or run that covers it, named by its row in the tests lists and
-its testcase. "Not yet covered" means that no test exists for it in this
+The design was reviewed before the RTL was written, by reviewers who had no
+part in it. They worked concrete cases through it and reported the faults
+they could show. A second set of cases was found later by checking the
+design against the requirements. The table keeps each failing case, its
+severity, the fix and the test or run that covers it, named by its row in the
+tests lists and its testcase. "Not yet covered" means that no test exists for it in this
 tree, and :doc:`verification` lists the planned test.
 
 .. list-table::
@@ -20,7 +20,7 @@ tree, and :doc:`verification` lists the planned test.
      - Covered by
    * - 1
      - Back-to-back 512x64 frames with a detector that reads one pixel per
-       clock: it still owes 11 rows of frame N when frame N+1 starts, and
+       clock. It still owes 11 rows of frame N when frame N+1 starts, and
        ingest stalls 15 to 40 percent of the time.
      - high
      - The detector reads at two pixels per clock behind the watermark and
@@ -28,7 +28,7 @@ tree, and :doc:`verification` lists the planned test.
      - ``top.review::back_to_back_no_blanking``, ``top.perf::throughput_512x64``
    * - 2
      - An abort at row 47 while the matcher waits on the watermark for that
-       row: the watermark freezes and the early release lets a later frame
+       row. The watermark freezes and the early release lets a later frame
        reuse a bank still being read.
      - high
      - An abort also goes straight to the frame store, which marks the bank
@@ -113,7 +113,7 @@ tree, and :doc:`verification` lists the planned test.
        the aborting start of frame begins its own frame.
      - ``top.review::height_change_taken_at_abort``, ``ingest.ingest::test_commit_capture``
    * - 14
-     - A dark ion beside a lost ion: empty sites make a swap with the dark
+     - A dark ion beside a lost ion. Empty sites make a swap with the dark
        ion's site win every frame, which is declared as a reorder.
      - high
      - A swap is declared only when every site it changes had a measured

@@ -38,6 +38,9 @@ Ports
    * - ``ingest_regs_capture``
      - out
      - One-cycle request to copy the shadow set into the active set
+   * - ``ingest_regs_frame_active``
+     - out
+     - A frame is being received (``STATUS.FRAME_ACTIVE``)
    * - ``regs_ingest_live``
      - in
      - Live parameters, of which ingest uses ``cal_offset`` and ``cal_gain``
@@ -182,8 +185,9 @@ cycle after the commit became pending while the stream is idle or dropping.
 Ingest takes no pixel in the capture cycle.
 
 A ``tuser`` pixel taken while a commit is pending is held. It starts its
-frame in the capture cycle (later if it also waits for a bank), and its context takes the configuration in the
-cycle after, when the captured set is active. When the boundary is an abort
+frame in the capture cycle (later if it also waits for a bank), and its
+context takes the configuration in the cycle after, when the captured set is
+active. When the boundary is an abort
 by a ``tuser`` pixel, the aborting pixel therefore starts its frame with the
 captured set, and ``tready`` is low for that one cycle. A pixel held for a
 bank also starts with the captured set if a commit arrives while it waits.
@@ -192,9 +196,10 @@ Throughput
 ----------
 
 Ingest takes one pixel per clock with no gaps between lines or frames. It
-holds ``tready`` low only in reset and in the first cycle after it, in a capture
-cycle, and while a held start-of-frame pixel waits to start its frame.
-``tready`` comes from flops alone.
+holds ``tready`` low only in reset and until the pixel port opens after it
+(see :doc:`interface`, Reset), in a capture cycle, and while a held
+start-of-frame pixel waits to start its frame. ``tready`` comes from flops
+alone.
 
 Events and counters
 -------------------

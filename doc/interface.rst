@@ -141,7 +141,7 @@ A frame is ``HEIGHT`` lines of ``WIDTH`` pixels taken from the active
 configuration (see `Configuration and commit`_). The first pixel has
 ``tuser`` set and the last pixel of every line has ``tlast`` set. The block
 takes one pixel per clock, back to back across lines and frames. It holds
-``tready`` low while it is in reset and in the first cycle after. When a
+``tready`` low in reset and for the first cycles after it (see `Reset`_). When a
 start of frame cannot begin at once (no frame bank is free, or a commit is
 being captured), the block takes that pixel into a holding register and holds
 ``tready`` low until the frame begins (see :doc:`ingest`).
@@ -232,9 +232,9 @@ other than ``0xF``, an address whose two low bits are not 0, and a write
 whose value the table marks as refused. Bits that the table does not name
 are ignored on writes and read as 0. A refused write changes nothing, even
 in the fields that were valid, and ``SH_TMPL`` checks all four species
-fields whatever the species count. The
-template table range is reserved until the template matcher is built, and
-every access to it returns ``pslverr``. The addresses and fields are given in
+fields whatever the species count. The template table range is reserved
+until the template matcher is built, and every access to it returns
+``pslverr``. The addresses and fields are given in
 ``include/pxt_regs.h``, which is the reference for software and the testbench.
 
 .. list-table::
@@ -434,11 +434,11 @@ frame boundary, where the whole shadow set is copied into the active set in
 one cycle and ``COMMIT_PENDING`` clears. The template set flips at the same
 moment. A frame boundary is any of these:
 
-* the cycle in which the last line of a frame is taken;
+* the cycle in which the last line of a frame is taken
 * the cycle in which a frame is aborted, so a ``tuser`` that aborts a frame
-  starts its own frame with the new set;
+  starts its own frame with the new set
 * any cycle in which no frame is in progress, including while the block is
-  disabled.
+  disabled
 
 The block holds ``tready`` low for the cycle of the capture, so the start of
 frame that follows always uses the captured set. A frame already in progress
@@ -747,7 +747,7 @@ Where requests meet
    * - Counter read and increment in one cycle
      - The read returns the value before the increment
    * - Live parameter write while frames are in flight
-     - Each unit uses the value it sampled at its own start of that frame;
-       which frame first sees the write is free
+     - Each unit uses the value it sampled at its own start of that frame,
+       and which frame first sees the write is not defined
    * - Frame store write and read of one bank in one cycle
-     - The write goes first; the read is delayed, never lost
+     - The write goes first, and the read is delayed but never lost

@@ -44,9 +44,9 @@ or ``ID::testcase`` for one testcase.
    * - Place and route, gate-level simulation
      - Not run. Synthesis of each unit is documented in :doc:`synthesis`.
    * - Coverage in CI
-     - ``make coverage`` runs outside CI, because it takes about 3.5 minutes
-       on eight cores on top of the test run. The proofs of ``make formal``
-       run in CI.
+     - ``make coverage`` runs outside CI because of its run time (see
+       :doc:`verification`, Coverage). The proofs of ``make formal`` run in
+       CI.
 
 .. list-table:: Missed targets and weaknesses
    :header-rows: 1
@@ -58,15 +58,15 @@ or ``ID::testcase`` for one testcase.
      - The detector ends 11 rows of ``WIDTH / 2`` cycles plus 49 cycles
        after the last pixel (2,865 cycles at 512 pixels wide, measured by
        ``make test-detect.unit``). Candidates on the last row leave one a
-       cycle after that, so a last row with more than 15 candidates ends
-       more than 64 cycles past the 11 rows, at most 182.
+       cycle after that, so a last row with more than 11 candidates ends
+       more than 64 cycles past the 11 rows, at most 181.
    * - Position accuracy, 32-ion latency with the matcher and fitter, 2D
        throughput with 64 ions, reorder detection
      - Not measurable until the matcher, fitter, Kuhn-Munkres solver and
        permutation search are built.
    * - Mutation testing
      - The main-path draw holds 14 rows, because the line of one row was
-       rewritten by a bug fix and the row left the table. Four of the eight
+       rewritten by a bug fix and the row left the table. Four of the seven
        control rows invert a reset branch, which every test catches, so they
        exercise the tests less than the other rows. The other units will add
        their rows with their own draws.

@@ -19,7 +19,7 @@ Ports
      - Dir
      - Description
    * - ``track_result_rec_valid``, ``_ready``, ``_rec``
-     - in
+     - in/out
      - Record words, header first, ``last`` on the final word
    * - ``track_result_event_valid``, ``_event``
      - in

@@ -12,6 +12,50 @@ are assigned as in linear mode.
 Everything in this chapter is bit exact. If you model it as written, your
 model gives the same record words and the same events as the hardware.
 
+Ports
+-----
+
+The track table is ``pxt_track`` and the assignment engine ``pxt_assign``.
+All ports are in the ``clk`` domain, and the types come from ``pxt_pkg``.
+The assignment ports are described in `Assignment interface`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 52
+
+   * - Signal
+     - Dir
+     - Description
+   * - ``fit_track_valid``, ``_ready``, ``_beat``
+     - in/out
+     - Ion stream (``pxt_ion_beat_t``), one start beat, the ions and one end
+       beat per frame
+   * - ``regs_track_live``
+     - in
+     - Live parameters, of which the track table uses ``TRACK_GAIN``,
+       ``TRACK_COAST`` and ``ASSIGN_SKIP``
+   * - ``regs_track_gate``
+     - in
+     - The gate table, one 16-bit gate per site or track
+   * - ``track_assign_job_valid``, ``_ready``, ``_job``
+     - out/in
+     - One assignment job per frame (``pxt_assign_job_t``)
+   * - ``track_assign_cost_valid``, ``_ready``, ``_cost``
+     - out/in
+     - One cost row per site (``pxt_cost_row_t``)
+   * - ``assign_track_match_valid``, ``_ready``, ``_match``
+     - in/out
+     - One match beat per site (``pxt_match_t``)
+   * - ``track_result_rec_valid``, ``_ready``, ``_rec``
+     - out/in
+     - Record words to the result writer, header first
+   * - ``track_result_event_valid``, ``_event``
+     - out
+     - Ion-lost events, one-cycle valid, never stalled
+   * - ``track_count_ion_lost``, ``track_count_ion_overflow``
+     - out
+     - One-cycle counter increments
+
 Formats
 -------
 

@@ -207,9 +207,11 @@ table only when it does not build or its line is gone
        fired or the testbench's cycle watchdog ended a testcase
    * - ``survived``
      - The catching test passed with the fault in place
+   * - ``pending``
+     - Not run since the row was drawn
    * - ``waived``
      - The fault cannot change any output, shown by an equivalence proof,
-       and the note gives the reason (at most two of the 30 rows)
+       and the note gives the reason
    * - ``build_error``
      - The copy did not compile, which is not a kill
    * - ``timeout``
@@ -318,10 +320,11 @@ a time, work folders in ``build/formal``, and prints one line per proof with
 its result, its kind and its depth, then a closing ``N passed, N failed``
 line. A failed proof, a proof still open after 400 s and an undecided
 k-induction all count as failures, and so does an unreached cover. The whole
-run takes about ten seconds. The target is not part of CI.
+run takes about ten seconds, and CI runs it as part of ``make check``.
 
-Each proof has its own ``.sby`` file and a property module
-(``dv/formal/<unit>_prop.sv``) that is bound into the unit. The properties
+Each unit has its own ``.sby`` file, with one task per proof and one for
+its covers, and a property module (``dv/formal/<unit>_prop.sv``) that is
+bound into the unit. The properties
 are immediate assertions on registered copies of the signals, because the
 Yosys front end proves only those. The same properties are written as
 concurrent SVA in the bound checker of the unit, in a block marked
@@ -534,11 +537,10 @@ Every row is listed in ``summary.txt`` with its verdict.
      - 993
      - 98.8%
 
-The requirements ask for 90% of the RTL's lines and branches once every
-unit runs at the top level. The measured figures are 99.7% of the lines
-and 98.8% of the branches, so both are above the target. Note that they
-merge the unit tests with the top-level tests, and every unit of the block
-runs in the top-level rows. All 41 rows ran and their 150 testcases
+The target is 90% of the RTL's lines and branches once every unit runs at
+the top level, and both totals are above it. Note that the figures merge
+the unit tests with the top-level tests, and every unit of the block runs in
+the top-level rows. All 41 rows ran and their 150 testcases
 passed. The arms that no row reaches are these:
 
 .. list-table::
@@ -582,10 +584,10 @@ fields with 32-bit parameters, so ``WIDTHEXPAND`` is waived in
 ``dv/checkers`` for these builds.
 
 Every row runs on Verilator. The one difference is ``top.clean_random``,
-which runs from a zero start instead of random flop values. Verilator's
-random initial values give a reset net that starts low no falling edge, so
-the flops behind the reset synchronizer would keep their random state up to
-the first clock edge and the reset checkers would fail. A row that cannot
+which runs from a zero start instead of random flop values. With
+Verilator's random initial values the reset net starts low without a falling
+edge, so the flops behind the reset synchronizer would keep their random
+state up to the first clock edge and the reset checkers would fail. A row that cannot
 run on Verilator goes into ``CANNOT_RUN`` in ``dv/scripts/coverage.py`` with
 its reason and is then reported as such in ``summary.txt``.
 
@@ -593,6 +595,5 @@ Not run yet
 -----------
 
 Gate-level simulation of the synthesized netlist and place and route are not
-run yet. ``make coverage`` is not part of CI, because it takes about 3.5
-minutes on eight cores on top of the test run. :doc:`known_issues` lists
-these.
+run yet, and ``make coverage`` is not part of CI because of its run time.
+:doc:`known_issues` lists these.

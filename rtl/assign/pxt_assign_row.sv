@@ -31,6 +31,7 @@ module pxt_assign_row
   pxt_assign_cell_t [   Cols-1:0] cell_open;
   pxt_assign_cell_t [   Cols-1:0] cell_level;
   logic             [ PhaseW-1:0] phase_q;
+  logic             [ Levels-1:0] level_q;
   logic                           busy_q;
   logic                           done_q;
   logic             [DpCostW-1:0] offset_q;
@@ -76,7 +77,7 @@ module pxt_assign_row
       partner_value = '0;
       partner_ok = 1'b0;
       for (int unsigned k = 0; k < Levels; k++) begin
-        if (phase_q == PhaseW'(k + 1) && j >= (1 << k)) begin
+        if (level_q[k] && j >= (1 << k)) begin
           partner_known = cell_q[j-(1<<k)].known;
           partner_value = cell_q[j-(1<<k)].value;
           partner_ok = 1'b1;
@@ -93,10 +94,12 @@ module pxt_assign_row
     end
   end
 
-  // Step the phases
+  // Step the phases, with the level also kept one-hot because its decode
+  // would otherwise sit in front of every partner select
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q  <= '0;
+      level_q  <= '0;
       busy_q   <= 1'b0;
       done_q   <= 1'b0;
       offset_q <= '0;
@@ -104,10 +107,12 @@ module pxt_assign_row
       done_q <= 1'b0;
       if (row_start) begin
         phase_q  <= PhaseW'(1);
+        level_q  <= Levels'(1);
         busy_q   <= 1'b1;
         offset_q <= DpCostW'(skip_ion_cost);
       end else if (busy_q) begin
         phase_q  <= phase_q + 1'b1;
+        level_q  <= level_q << 1;
         offset_q <= offset_q << 1;
         if (phase_q == PhaseW'(Levels)) begin
           busy_q <= 1'b0;

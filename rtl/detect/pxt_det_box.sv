@@ -25,6 +25,8 @@ module pxt_det_box
   localparam int unsigned Terms = 14;
   localparam int unsigned Stages = 7;
   localparam int unsigned PartialW = BoxSumW + 8;
+  localparam int unsigned RecipHiLsb = 8;
+  localparam int unsigned RecipMidLsb = 4;
   localparam int unsigned DiffW = PixW + 1;
 
   typedef logic [1:0][BoxSumW-1:0] box_pair_t;
@@ -44,7 +46,9 @@ module pxt_det_box
   logic         [        1:0][ BoxSumW-1:0]           half_s2;
   logic         [        1:0][ BoxSumW-1:0]           edge_s2;
   box_pair_t                                          sum_s3;
+  logic         [ RecipW-1:0]                         recip_s3;
   logic         [        1:0][PartialW-1:0]           part_hi_s4;
+  logic         [        1:0][PartialW-1:0]           part_mid_s4;
   logic         [        1:0][PartialW-1:0]           part_lo_s4;
   logic         [        1:0][ProductW-1:0]           prod_s5;
   logic         [        1:0][    PixW-1:0]           bg_s6;
@@ -133,12 +137,14 @@ module pxt_det_box
     end
   end
 
-  // Stage 3: box sums of both pixels
+  // Stage 3: box sums of both pixels, and a local copy of the reciprocal so
+  // that the multiplier operand starts at a nearby flop
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int lane = 0; lane < 2; lane++) begin
         sum_s3[lane] <= half_s2[0] + half_s2[1] + edge_s2[lane];
       end
+      recip_s3 <= ctrl_box_params.recip;
     end
   end
 
@@ -149,12 +155,17 @@ module pxt_det_box
         part_hi_s4[lane] <= PartialW'($signed(
             sum_s3[lane]
         ) * $signed(
-            {1'b0, ctrl_box_params.recip[RecipW-1:7]}
+            {1'b0, recip_s3[RecipW-1:RecipHiLsb]}
+        ));
+        part_mid_s4[lane] <= PartialW'($signed(
+            sum_s3[lane]
+        ) * $signed(
+            {1'b0, recip_s3[RecipHiLsb-1:RecipMidLsb]}
         ));
         part_lo_s4[lane] <= PartialW'($signed(
             sum_s3[lane]
         ) * $signed(
-            {1'b0, ctrl_box_params.recip[6:0]}
+            {1'b0, recip_s3[RecipMidLsb-1:0]}
         ));
       end
     end
@@ -164,7 +175,8 @@ module pxt_det_box
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       for (int lane = 0; lane < 2; lane++) begin
-        prod_s5[lane] <= (ProductW'($signed(part_hi_s4[lane])) <<< 7) +
+        prod_s5[lane] <= (ProductW'($signed(part_hi_s4[lane])) <<< RecipHiLsb) +
+            (ProductW'($signed(part_mid_s4[lane])) <<< RecipMidLsb) +
             ProductW'($signed(part_lo_s4[lane])) + ProductW'(32768);
       end
     end

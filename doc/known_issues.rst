@@ -70,6 +70,13 @@ or ``ID::testcase`` for one testcase.
        control rows invert a reset branch, which every test catches, so they
        exercise the tests less than the other rows. The other units will add
        their rows with their own draws.
+   * - Marginal path of the full design
+     - ``make synth-pxt_top`` reports an ideal-clock slack of -167 ps on the
+       prefix step of the assignment row engine (level select, three-operand
+       sum and compare in one cycle). The layout estimate is met (17 ps) and a
+       build for speed would have 1,351 ps to spare, so the block meets
+       3.0 ns by the synthesis verdict. Splitting the step into two cycles
+       would remove the path at the cost of doubling the row time.
    * - Ring reprogramming
      - ``RING_BASE`` and ``RING_SLOTS`` are refused only while ``ENABLE`` is
        1. Records of frames still in flight after ``ENABLE`` is cleared are

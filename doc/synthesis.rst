@@ -151,10 +151,10 @@ includes the macros.
      - Macros
      - Measured by
    * - ``pxt_top``
-     - 195,505
-     - 151,631
-     - -337
-     - 2
+     - 195,801
+     - 151,648
+     - -167
+     - 17
      - 1,351
      - marginal
      - 32 ``fakeram7_2048x39``, 40 ``fakeregfile_128x64``, 18 ``fakeregfile_64x64``
@@ -178,11 +178,11 @@ includes the macros.
      - 32 ``fakeram7_2048x39``
      - ``make synth-pxt_frame_store``
    * - ``pxt_detector``
-     - 43,295
-     - 16,780
-     - 146
-     - 12
-     - 1,529
+     - 43,590
+     - 16,825
+     - 154
+     - 1
+     - 1,530
      - met
      - 37 ``fakeregfile_128x64``
      - ``make synth-pxt_detector``
@@ -196,11 +196,11 @@ includes the macros.
      - none
      - ``make synth-pxt_track``
    * - ``pxt_assign``
-     - 30,535
-     - 8,368
-     - 159
-     - 34
-     - 1,496
+     - 30,331
+     - 8,361
+     - 20
+     - 1
+     - 1,474
      - met
      - 18 ``fakeregfile_64x64``
      - ``make synth-pxt_assign``

@@ -23,23 +23,7 @@ module pxt_assign_chk
   assign cost_fire  = track_assign_cost_valid && track_assign_cost_ready;
   assign match_fire = assign_track_match_valid && assign_track_match_ready;
 
-  // Hold every offer until it is taken
-  a_job_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      track_assign_job_valid && !track_assign_job_ready |=>
-      track_assign_job_valid && $stable(
-      track_assign_job
-  ))
-  else $error("pxt_assign_chk %m: job offer changed before ready");
-
-  a_cost_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      track_assign_cost_valid && !track_assign_cost_ready |=>
-      track_assign_cost_valid && $stable(
-      track_assign_cost
-  ))
-  else $error("pxt_assign_chk %m: cost row offer changed before ready");
-
+  // Hold the match offer until it is taken
   a_match_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       assign_track_match_valid && !assign_track_match_ready |=>

@@ -52,14 +52,6 @@ module pxt_track_chk
   ))
   else $error("pxt_track_chk %m: cost row offer changed before ready");
 
-  a_match_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      assign_track_match_valid && !assign_track_match_ready |=>
-      assign_track_match_valid && $stable(
-      assign_track_match
-  ))
-  else $error("pxt_track_chk %m: match offer changed before ready");
-
   a_rec_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       track_result_rec_valid && !track_result_rec_ready |=>

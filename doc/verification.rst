@@ -324,8 +324,9 @@ run takes about ten seconds, and CI runs it as part of ``make check``.
 
 Each unit has its own ``.sby`` file, with one task per proof and one for
 its covers, and a property module (``dv/formal/<unit>_prop.sv``) that is
-bound into the unit. The properties
-are immediate assertions on registered copies of the signals, because the
+bound into the unit. The FIFO and the skid buffer share one property module,
+``dv/formal/pxt_stream_prop.sv``, and their files hold only its bind. The
+properties are immediate assertions on registered copies of the signals, because the
 Yosys front end proves only those. The same properties are written as
 concurrent SVA in the bound checker of the unit, in a block marked
 "Formal properties", so every unit test also checks them. The harness holds

@@ -17,7 +17,6 @@ module pxt_assign_row
 
   localparam int unsigned Cols = MaxIons + 1;
   localparam int unsigned Levels = 7;
-  localparam int unsigned PhaseW = 3;
   localparam int unsigned MarginW = DpCostW + 2;
 
   typedef struct packed {
@@ -30,7 +29,6 @@ module pxt_assign_row
   pxt_assign_cell_t [   Cols-1:0] cell_q;
   pxt_assign_cell_t [   Cols-1:0] cell_open;
   pxt_assign_cell_t [   Cols-1:0] cell_level;
-  logic             [ PhaseW-1:0] phase_q;
   logic             [ Levels-1:0] level_q;
   logic                           busy_q;
   logic                           done_q;
@@ -94,11 +92,10 @@ module pxt_assign_row
     end
   end
 
-  // Step the phases, with the level also kept one-hot because its decode
-  // would otherwise sit in front of every partner select
+  // Step the levels one-hot, because a level decode would otherwise sit in
+  // front of every partner select
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q  <= '0;
       level_q  <= '0;
       busy_q   <= 1'b0;
       done_q   <= 1'b0;
@@ -106,15 +103,13 @@ module pxt_assign_row
     end else begin
       done_q <= 1'b0;
       if (row_start) begin
-        phase_q  <= PhaseW'(1);
         level_q  <= Levels'(1);
         busy_q   <= 1'b1;
         offset_q <= DpCostW'(skip_ion_cost);
       end else if (busy_q) begin
-        phase_q  <= phase_q + 1'b1;
         level_q  <= level_q << 1;
         offset_q <= offset_q << 1;
-        if (phase_q == PhaseW'(Levels)) begin
+        if (level_q[Levels-1]) begin
           busy_q <= 1'b0;
           done_q <= 1'b1;
         end

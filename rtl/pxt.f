@@ -31,7 +31,9 @@ rtl/detect/pxt_det_vgauss.sv
 rtl/detect/pxt_det_nms.sv
 rtl/detect/pxt_det_cand_buf.sv
 rtl/detect/pxt_det_frame_ctrl.sv
-// ion bypass:
+// match:
+// fit:
+// perm:
 // track:
 rtl/track/pxt_track_pkg.sv
 rtl/track/pxt_track_sort.sv
@@ -47,6 +49,7 @@ rtl/result/pxt_result_writer.sv
 rtl/result/pxt_result_events.sv
 // regs:
 rtl/regs/pxt_regs_counters.sv
+// cal fetch:
 
 // Unit tops
 rtl/ingest/pxt_ingest.sv

@@ -191,6 +191,46 @@ package pxt_pkg;
   // Per-species template scores of one ion
   typedef logic [MaxSpecies-1:0][ScoreW-1:0] pxt_scores_t;
 
+  // Template table access, registers to matcher
+  localparam int unsigned MaxTmplSize = 9;
+  localparam int unsigned TmplRowW = 4;
+  localparam int unsigned TmplCoefW = 16;
+
+  typedef struct packed {
+    logic                 write;
+    logic                 set;
+    logic [SpeciesW-1:0]  species;
+    logic [TmplRowW-1:0]  row;
+    logic [TmplRowW-1:0]  col;
+    logic [TmplCoefW-1:0] data;
+  } pxt_tmpl_req_t;
+
+  // Fit windows, matcher to fitter: per ion, one beat a window row
+  typedef struct packed {
+    logic [SpeciesW-1:0]      species;
+    pxt_scores_t              scores;
+    logic signed [ScoreW-1:0] best_score;
+    logic [ScoreW-1:0]        margin;
+    logic [XW-1:0]            x;
+    logic [YW-1:0]            y;
+    logic signed [PixW-1:0]   amplitude;
+    logic signed [PixW-1:0]   background;
+  } pxt_fit_ion_t;
+
+  typedef struct packed {
+    logic [TmplRowW-1:0]                  row;
+    logic                                 last;
+    logic [MaxTmplSize-1:0]               valid;
+    logic [MaxTmplSize-1:0][PixW-1:0]     pix;
+  } pxt_fit_row_t;
+
+  typedef struct packed {
+    pxt_beat_e      kind;
+    pxt_frame_ctx_t ctx;
+    pxt_fit_ion_t   ion;
+    pxt_fit_row_t   row;
+  } pxt_fit_beat_t;
+
   typedef struct packed {
     logic unfitted;
     logic converged;

@@ -43,7 +43,10 @@ rtl/track/pxt_track_update.sv
 rtl/track/pxt_track_merge.sv
 rtl/track/pxt_track_record.sv
 // assign:
+rtl/assign/pxt_assign_pkg.sv
 rtl/assign/pxt_assign_row.sv
+rtl/assign/pxt_assign_argmin.sv
+rtl/assign/pxt_assign_km.sv
 // result:
 rtl/result/pxt_result_writer.sv
 rtl/result/pxt_result_events.sv

@@ -45,10 +45,13 @@ module pxt_assign_chk
   else $error("pxt_assign_chk %m: X on a match beat");
 
   // Track each job: rows in site order, beats in site order, matching a
-  // partial permutation that keeps the order of the ions
+  // partial permutation, which in linear mode keeps the order of the ions
   logic                      job_open;
+  logic                      job_linear;
   logic        [IonCntW-1:0] job_sites;
   logic        [IonCntW-1:0] job_ions;
+  logic        [MaxIons-1:0] site_seen;
+  logic        [MaxIons-1:0] ion_seen;
   int unsigned               rows_seen;
   int unsigned               beats_seen;
   int                        last_ion;
@@ -56,7 +59,10 @@ module pxt_assign_chk
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_open   <= 1'b0;
+      job_linear <= 1'b0;
       job_sites  <= '0;
+      site_seen  <= '0;
+      ion_seen   <= '0;
       job_ions   <= '0;
       rows_seen  <= 0;
       beats_seen <= 0;
@@ -71,7 +77,10 @@ module pxt_assign_chk
                  track_assign_job.ions);
         end
         job_open   <= 1'b1;
+        job_linear <= track_assign_job.linear;
         job_sites  <= track_assign_job.sites;
+        site_seen  <= '0;
+        ion_seen   <= '0;
         job_ions   <= track_assign_job.ions;
         rows_seen  <= 0;
         beats_seen <= 0;
@@ -110,12 +119,17 @@ module pxt_assign_chk
             $error("pxt_assign_chk %m: ion %0d matched, only %0d ions", assign_track_match.ion,
                    job_ions);
           end
-          if (int'(assign_track_match.ion) <= last_ion) begin
+          if (job_linear && int'(assign_track_match.ion) <= last_ion) begin
             $error("pxt_assign_chk %m: ion %0d matched after ion %0d", assign_track_match.ion,
                    last_ion);
           end
           last_ion <= int'(assign_track_match.ion);
+          ion_seen[assign_track_match.ion] <= 1'b1;
+        end else if (assign_track_match.ion != '0) begin
+          $error("pxt_assign_chk %m: unmatched beat for site %0d names ion %0d",
+                 assign_track_match.site, assign_track_match.ion);
         end
+        site_seen[assign_track_match.site] <= 1'b1;
         beats_seen <= beats_seen + 1;
         if (assign_track_match.last) begin
           job_open <= 1'b0;
@@ -123,5 +137,17 @@ module pxt_assign_chk
       end
     end
   end
+
+  // Partial permutation: no site answered twice and no ion matched twice in
+  // one answer
+  a_site_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      match_fire && job_open |-> !site_seen[assign_track_match.site])
+  else $error("pxt_assign_chk %m: site %0d answered twice", assign_track_match.site);
+
+  a_ion_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      match_fire && job_open && assign_track_match.matched |-> !ion_seen[assign_track_match.ion])
+  else $error("pxt_assign_chk %m: ion %0d matched twice", assign_track_match.ion);
 
 endmodule

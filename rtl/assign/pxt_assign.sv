@@ -28,20 +28,19 @@ module pxt_assign
     StTraceRead,
     StTraceLoad,
     StTraceStep,
+    StSolve,
     StEmit
   } pxt_assign_state_e;
 
-  pxt_assign_state_e state_q;
+  pxt_assign_state_e           state_q;
+  logic                        running_q;
 
-  // 2D jobs take the linear program until the Kuhn-Munkres solver joins, so
-  // the linear bit is held but not read yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  pxt_assign_job_t job_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  pxt_assign_job_t             job_q;
+  logic              [CostW:0] skip_pair_q;
 
-  logic job_fire;
-  logic cost_fire;
-  logic match_fire;
+  logic                        job_fire;
+  logic                        cost_fire;
+  logic                        match_fire;
   assign job_fire   = track_assign_job_valid && track_assign_job_ready;
   assign cost_fire  = track_assign_cost_valid && track_assign_cost_ready;
   assign match_fire = assign_track_match_valid && assign_track_match_ready;
@@ -52,6 +51,9 @@ module pxt_assign
   logic       [IonCntW-1:0]              row_next_q;
   logic       [IonCntW-1:0]              row_cur_q;
   logic                                  cost_read;
+  logic                                  dp_read;
+  logic       [IonIdxW-1:0]              cost_read_addr;
+  logic       [   RowW-1:0]              cost_write_row;
   logic                                  cost_pending_q;
   logic                                  cost_held_q;
   logic       [   RowW-1:0]              cost_ram_rdata;
@@ -82,6 +84,14 @@ module pxt_assign
   logic       [MaxIons-1:0]              match_hit_q;
   logic       [MaxIons-1:0][IonIdxW-1:0] match_ion_q;
 
+  // Kuhn-Munkres solver
+  logic                                  km_start_q;
+  logic                                  km_read;
+  logic       [IonIdxW-1:0]              km_read_addr;
+  logic                                  km_done;
+  logic                                  km_matched;
+  logic       [IonIdxW-1:0]              km_ion;
+
   // Emit
   logic       [IonCntW-1:0]              emit_idx_q;
   logic       [IonCntW-1:0]              emit_count;
@@ -89,8 +99,21 @@ module pxt_assign
   logic                                  out_valid_q;
   pxt_match_t                            out_beat_q;
 
-  assign track_assign_job_ready  = (state_q == StIdle);
-  assign track_assign_cost_ready = (state_q == StRows) && (rows_in_q < job_q.sites);
+  // Take no job while reset is asserted
+  assign track_assign_job_ready = running_q && (state_q == StIdle);
+  assign track_assign_cost_ready = (state_q == StRows || state_q == StSolve) &&
+      (rows_in_q < job_q.sites);
+
+  // Code 2D costs at or above SKIP_SITE + SKIP_ION as 0xFFFF, which the
+  // solver reads as that sum
+  always_comb begin
+    for (int unsigned j = 0; j < MaxIons; j++) begin
+      logic [CostW-1:0] cost;
+      cost = track_assign_cost.cost[j];
+      cost_write_row[j*CostW+:CostW] = (!job_q.linear && (CostW + 1)'(cost) >= skip_pair_q) ?
+          CostForbidden : cost;
+    end
+  end
 
   // Store cost rows in arrival order
   pxt_ram_1r1w #(
@@ -100,15 +123,17 @@ module pxt_assign
       .clk    (clk),
       .wr_en  (cost_fire),
       .wr_addr(rows_in_q[IonIdxW-1:0]),
-      .wr_data(track_assign_cost.cost),
+      .wr_data(cost_write_row),
       .rd_en  (cost_read),
-      .rd_addr(rows_read_q[IonIdxW-1:0]),
+      .rd_addr(cost_read_addr),
       .rd_data(cost_ram_rdata)
   );
 
   // Read the next row once it is stored and the holding register is free
-  assign cost_read = (state_q == StRows) && !cost_pending_q && !cost_held_q &&
+  assign dp_read = (state_q == StRows) && !cost_pending_q && !cost_held_q &&
       (rows_read_q < rows_in_q);
+  assign cost_read = dp_read || km_read;
+  assign cost_read_addr = (state_q == StSolve) ? km_read_addr : rows_read_q[IonIdxW-1:0];
 
   // Start a row when the engine is free and its costs are held
   assign row_start = (state_q == StRows) && !row_busy && (row_next_q <= job_q.sites) &&
@@ -122,6 +147,7 @@ module pxt_assign
       .row_cost      (cost_held_row_q),
       .skip_site_cost(job_q.skip_site_cost),
       .skip_ion_cost (job_q.skip_ion_cost),
+      .skip_pair_cost(skip_pair_q),
       .row_busy      (row_busy),
       .row_done      (row_done),
       .row_dec       (row_dec)
@@ -142,6 +168,25 @@ module pxt_assign
       .rd_en  (dec_read),
       .rd_addr(dec_read_addr),
       .rd_data(dec_ram_rdata)
+  );
+
+  pxt_assign_km u_km (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .solve_start   (km_start_q),
+      .sites         (job_q.sites),
+      .ions          (job_q.ions),
+      .skip_site_cost(job_q.skip_site_cost),
+      .skip_ion_cost (job_q.skip_ion_cost),
+      .skip_pair_cost(skip_pair_q),
+      .rows_stored   (rows_in_q),
+      .cost_read     (km_read),
+      .cost_read_addr(km_read_addr),
+      .cost_read_row (cost_ram_rdata),
+      .solve_done    (km_done),
+      .answer_site   (emit_idx_q[IonIdxW-1:0]),
+      .answer_matched(km_matched),
+      .answer_ion    (km_ion)
   );
 
   // Step back one cell a cycle
@@ -188,7 +233,10 @@ module pxt_assign
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q        <= StIdle;
+      running_q      <= 1'b0;
       job_q          <= '0;
+      skip_pair_q    <= '0;
+      km_start_q     <= 1'b0;
       rows_in_q      <= '0;
       rows_read_q    <= '0;
       row_next_q     <= '0;
@@ -202,11 +250,13 @@ module pxt_assign
       emit_idx_q     <= '0;
       out_valid_q    <= 1'b0;
     end else begin
-      cost_pending_q <= cost_read;
+      running_q      <= 1'b1;
+      cost_pending_q <= dp_read;
+      km_start_q     <= 1'b0;
       if (cost_fire) begin
         rows_in_q <= rows_in_q + 1'b1;
       end
-      if (cost_read) begin
+      if (dp_read) begin
         rows_read_q <= rows_read_q + 1'b1;
       end
       if (cost_pending_q) begin
@@ -222,14 +272,23 @@ module pxt_assign
       case (state_q)
         StIdle: begin
           if (job_fire) begin
-            job_q       <= track_assign_job;
-            rows_in_q   <= '0;
+            job_q <= track_assign_job;
+            skip_pair_q <= (CostW + 1)'(track_assign_job.skip_site_cost) +
+                (CostW + 1)'(track_assign_job.skip_ion_cost);
+            rows_in_q <= '0;
             rows_read_q <= '0;
-            row_next_q  <= '0;
-            row_cur_q   <= '0;
+            row_next_q <= '0;
+            row_cur_q <= '0;
             match_hit_q <= '0;
-            emit_idx_q  <= '0;
-            state_q     <= (track_assign_job.sites == '0) ? StEmit : StRows;
+            emit_idx_q <= '0;
+            if (track_assign_job.sites == '0) begin
+              state_q <= StEmit;
+            end else if (track_assign_job.linear) begin
+              state_q <= StRows;
+            end else begin
+              km_start_q <= 1'b1;
+              state_q    <= StSolve;
+            end
           end
         end
 
@@ -264,6 +323,12 @@ module pxt_assign
             end
             trace_site_q  <= trace_site_q - 1'b1;
             trace_fresh_q <= (trace_site_q >= IonCntW'(3));
+          end
+        end
+
+        StSolve: begin
+          if (km_done && !km_start_q) begin
+            state_q <= StEmit;
           end
         end
 
@@ -308,8 +373,13 @@ module pxt_assign
     end
     if (emit_load) begin
       out_beat_q.site <= IonIdxW'(emit_idx_q);
-      out_beat_q.matched <= match_hit_q[IonIdxW'(emit_idx_q)];
-      out_beat_q.ion <= match_hit_q[IonIdxW'(emit_idx_q)] ? match_ion_q[IonIdxW'(emit_idx_q)] : '0;
+      if (job_q.linear || job_q.sites == '0) begin
+        out_beat_q.matched <= match_hit_q[IonIdxW'(emit_idx_q)];
+        out_beat_q.ion <= match_hit_q[IonIdxW'(emit_idx_q)] ? match_ion_q[IonIdxW'(emit_idx_q)] : '0;
+      end else begin
+        out_beat_q.matched <= km_matched;
+        out_beat_q.ion     <= km_ion;
+      end
       out_beat_q.last <= (emit_idx_q == emit_count - 1'b1);
     end
   end

@@ -2,6 +2,7 @@
 
 module pxt_assign_row
   import pxt_pkg::*;
+  import pxt_assign_pkg::*;
 (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -10,6 +11,7 @@ module pxt_assign_row
     input  logic [MaxIons-1:0][CostW-1:0] row_cost,
     input  logic [  CostW-1:0]            skip_site_cost,
     input  logic [  CostW-1:0]            skip_ion_cost,
+    input  logic [    CostW:0]            skip_pair_cost,
     output logic                          row_busy,
     output logic                          row_done,
     output logic [MaxIons-1:0][      1:0] row_dec
@@ -17,42 +19,47 @@ module pxt_assign_row
 
   localparam int unsigned Cols = MaxIons + 1;
   localparam int unsigned Levels = 7;
-  localparam int unsigned MarginW = DpCostW + 2;
+  localparam int unsigned ValueW = DpCostW + 2;
 
+  // A cell holds D(i, j) - j * SKIP_ION, so that the prefix levels compare
+  // two cells without adding the ion skips
   typedef struct packed {
-    logic               known;
-    logic               own;
-    logic               diag;
-    logic [DpCostW-1:0] value;
+    logic              known;
+    logic              own;
+    logic              diag;
+    logic [ValueW-1:0] value;
   } pxt_assign_cell_t;
 
-  pxt_assign_cell_t [   Cols-1:0] cell_q;
-  pxt_assign_cell_t [   Cols-1:0] cell_open;
-  pxt_assign_cell_t [   Cols-1:0] cell_level;
-  logic             [ Levels-1:0] level_q;
-  logic                           busy_q;
-  logic                           done_q;
-  logic             [DpCostW-1:0] offset_q;
+  pxt_assign_cell_t [  Cols-1:0] cell_q;
+  pxt_assign_cell_t [  Cols-1:0] cell_open;
+  pxt_assign_cell_t [  Cols-1:0] cell_level;
+  logic             [Levels-1:0] level_q;
+  logic                          busy_q;
+  logic                          done_q;
 
   // Open a row: A' = min(M, A), M first on a tie
   always_comb begin
     cell_open = '0;
     cell_open[0].known = 1'b1;
     cell_open[0].own = 1'b1;
-    cell_open[0].value = row_first ? '0 : cell_q[0].value + DpCostW'(skip_site_cost);
+    cell_open[0].value = row_first ? '0 : cell_q[0].value + ValueW'(skip_site_cost);
     for (int unsigned j = 1; j < Cols; j++) begin
-      logic        [DpCostW-1:0] match_sum;
-      logic        [DpCostW-1:0] skip_sum;
-      logic signed [MarginW-1:0] skip_margin;
-      logic                      match_take;
-      match_sum = cell_q[j-1].value + DpCostW'(row_cost[j-1]);
-      skip_sum = cell_q[j].value + DpCostW'(skip_site_cost);
+      logic        [ValueW-1:0] match_sum;
+      logic        [ValueW-1:0] skip_sum;
+      logic signed [ValueW-1:0] skip_margin;
+      logic                     match_take;
+      match_sum = ValueW
+          '(add3_sub(SumW'(cell_q[j-1].value), SumW'(row_cost[j-1]), '0, SumW'(skip_ion_cost)));
+      skip_sum = ValueW'(fast_add(SumW'(cell_q[j].value), SumW'(skip_site_cost)));
 
-      // Compare through one four-operand sum, which maps to a carry-save tree
-      // and a single carry chain instead of two adders and a comparator
-      skip_margin = MarginW'(cell_q[j].value) + MarginW'(skip_site_cost) -
-          MarginW'(cell_q[j-1].value) - MarginW'(row_cost[j-1]);
-      match_take = (row_cost[j-1] != CostForbidden) && !skip_margin[MarginW-1];
+      // M wins when B(j-1) + cost <= B(j) + SKIP_SITE + SKIP_ION
+      skip_margin = ValueW'(add_sub2(
+        SumW'(cell_q[j].value),
+        SumW'(skip_pair_cost),
+        SumW'(cell_q[j-1].value),
+        SumW'(row_cost[j-1])
+      ));
+      match_take = (row_cost[j-1] != CostForbidden) && !skip_margin[ValueW-1];
       cell_open[j].known = !row_first;
       cell_open[j].own = 1'b1;
       cell_open[j].diag = match_take && !row_first;
@@ -61,16 +68,15 @@ module pxt_assign_row
   end
 
   // Apply one prefix level: a cell takes its partner 2^k columns to the left
-  // plus 2^k ion skips when that is strictly cheaper
+  // when that is strictly less
   always_comb begin
     cell_level = cell_q;
     for (int unsigned j = 1; j < Cols; j++) begin
-      logic                      partner_known;
-      logic        [DpCostW-1:0] partner_value;
-      logic                      partner_ok;
-      logic        [DpCostW-1:0] partner_sum;
-      logic signed [MarginW-1:0] partner_margin;
-      logic                      take;
+      logic                     partner_known;
+      logic        [ValueW-1:0] partner_value;
+      logic                     partner_ok;
+      logic signed [ValueW-1:0] partner_margin;
+      logic                     take;
       partner_known = 1'b0;
       partner_value = '0;
       partner_ok = 1'b0;
@@ -81,13 +87,12 @@ module pxt_assign_row
           partner_ok = 1'b1;
         end
       end
-      partner_sum = partner_value + offset_q;
-      partner_margin = MarginW'(partner_value) + MarginW'(offset_q) - MarginW'(cell_q[j].value);
-      take = partner_ok && partner_known && (!cell_q[j].known || partner_margin[MarginW-1]);
+      partner_margin = ValueW'(sub(SumW'(partner_value), SumW'(cell_q[j].value)));
+      take = partner_ok && partner_known && (!cell_q[j].known || partner_margin[ValueW-1]);
       cell_level[j].known = cell_q[j].known || (partner_ok && partner_known);
       cell_level[j].own = cell_q[j].own && !take;
       if (take) begin
-        cell_level[j].value = partner_sum;
+        cell_level[j].value = partner_value;
       end
     end
   end
@@ -96,19 +101,16 @@ module pxt_assign_row
   // front of every partner select
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level_q  <= '0;
-      busy_q   <= 1'b0;
-      done_q   <= 1'b0;
-      offset_q <= '0;
+      level_q <= '0;
+      busy_q  <= 1'b0;
+      done_q  <= 1'b0;
     end else begin
       done_q <= 1'b0;
       if (row_start) begin
-        level_q  <= Levels'(1);
-        busy_q   <= 1'b1;
-        offset_q <= DpCostW'(skip_ion_cost);
+        level_q <= Levels'(1);
+        busy_q  <= 1'b1;
       end else if (busy_q) begin
-        level_q  <= level_q << 1;
-        offset_q <= offset_q << 1;
+        level_q <= level_q << 1;
         if (level_q[Levels-1]) begin
           busy_q <= 1'b0;
           done_q <= 1'b1;

@@ -11,7 +11,10 @@ rtl/track/pxt_track_update.sv
 rtl/track/pxt_track_merge.sv
 rtl/track/pxt_track_record.sv
 rtl/track/pxt_track.sv
+rtl/assign/pxt_assign_pkg.sv
 rtl/assign/pxt_assign_row.sv
+rtl/assign/pxt_assign_argmin.sv
+rtl/assign/pxt_assign_km.sv
 rtl/assign/pxt_assign.sv
 dv/units/track/pxt_track_unit.sv
 dv/checkers/pxt_assign_chk.sv

@@ -55,6 +55,10 @@ The assignment ports are described in `Assignment interface`_.
    * - ``track_count_ion_lost``, ``track_count_ion_overflow``
      - out
      - One-cycle counter increments
+   * - ``track_perm_job_*``, ``track_perm_site_*``, ``perm_track_answer_*``
+     - out/in
+     - Search job, site beats and answer (see :doc:`permutation`). Left
+       unconnected, the inputs answer at once with nothing confirmed.
 
 Formats
 -------
@@ -152,15 +156,19 @@ count as a processed frame for step 1.
    The surviving tracks are not sorted again, so two of them that crossed
    keep their order.
 
-9. Record. The record holds one entry per site ``0`` to ``ION_COUNT - 1``
+9. Search. The track table sends the permutation search a job and one beat
+   per held site, with the site's old index or the fresh mark, and waits for
+   the answer (see :doc:`permutation`).
+
+10. Record. The record holds one entry per site ``0`` to ``ION_COUNT - 1``
    (see :doc:`interface`, Record format). The reported position is the
    updated track position clamped to ``0`` to ``WIDTH * 256 - 1`` in x and
-   ``0`` to ``HEIGHT * 256 - 1`` in y.
+    ``0`` to ``HEIGHT * 256 - 1`` in y.
 
 When a site is removed or inserted, every later site is renumbered. The
-permutation search, once built, receives each removal and insertion so that
-it moves its confirmed species with the sites, and a new site acquires its
-species on its own without a global clear.
+search beats of step 9 name each site's old index, so the search moves its
+confirmed species with the sites, and a new site acquires its species on its
+own without a global clear.
 
 Record fields
 ~~~~~~~~~~~~~
@@ -195,8 +203,10 @@ gives the values that the track table puts in them.
      - The track's species (see steps 6 and 7)
    * - Coast count
      - The track's coast count after step 6, 0 for a new track
-   * - Species confirmed
-     - 0 until the permutation search is built
+   * - Species confirmed, confirmed species
+     - From the search's answer for the site
+   * - Header words 2 and 3
+     - From the search's answer
 
 Assignment interface
 --------------------

@@ -34,6 +34,11 @@ rtl/detect/pxt_det_frame_ctrl.sv
 // match:
 // fit:
 // perm:
+rtl/perm/pxt_perm_pkg.sv
+rtl/perm/pxt_perm_rank.sv
+rtl/perm/pxt_perm_linear.sv
+rtl/perm/pxt_perm_exchange.sv
+rtl/perm/pxt_perm_events.sv
 // track:
 rtl/track/pxt_track_pkg.sv
 rtl/track/pxt_track_sort.sv
@@ -42,6 +47,7 @@ rtl/track/pxt_track_cost.sv
 rtl/track/pxt_track_update.sv
 rtl/track/pxt_track_merge.sv
 rtl/track/pxt_track_record.sv
+rtl/track/pxt_track_search.sv
 // assign:
 rtl/assign/pxt_assign_pkg.sv
 rtl/assign/pxt_assign_row.sv
@@ -60,6 +66,7 @@ rtl/store/pxt_frame_store.sv
 rtl/detect/pxt_detector.sv
 rtl/top/pxt_ion_bypass.sv
 rtl/track/pxt_track.sv
+rtl/perm/pxt_perm.sv
 rtl/assign/pxt_assign.sv
 rtl/result/pxt_result.sv
 rtl/regs/pxt_regs.sv

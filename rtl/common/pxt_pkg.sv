@@ -284,6 +284,38 @@ package pxt_pkg;
     logic               last;
   } pxt_site_score_t;
 
+  // Track table to permutation search, one job a frame
+  typedef struct packed {
+    logic [FrameNumW-1:0] frame_num;
+    pxt_mode_e            mode;
+    logic                 clear;
+    logic [IonCntW-1:0]   sites;
+    logic [ScoreW-1:0]    acquire_margin;
+    logic [3:0]           acquire_frames;
+    logic [ScoreW-1:0]    reorder_margin;
+    logic [3:0]           reorder_frames;
+  } pxt_perm_job_t;
+
+  // Track table to permutation search, one beat a site
+  typedef struct packed {
+    logic [IonIdxW-1:0]  site;
+    logic [IonIdxW-1:0]  origin;
+    logic                fresh;
+    logic                present;
+    logic [SpeciesW-1:0] species;
+    logic [ScoreW-1:0]   margin;
+    pxt_scores_t         scores;
+    logic                last;
+  } pxt_perm_site_t;
+
+  // Permutation search to track table: record words and per-site confirmed order
+  typedef struct packed {
+    logic [AxiDataW-1:0]                   word2;
+    logic [AxiDataW-1:0]                   word3;
+    logic [MaxIons-1:0]                    conf;
+    logic [MaxIons-1:0][SpeciesW-1:0]      species;
+  } pxt_perm_answer_t;
+
   // Record words, track table to result writer
   typedef struct packed {
     logic [FrameNumW-1:0]       frame_num;

@@ -14,6 +14,13 @@ module pxt_result
     input  logic                          ingest_result_err_valid,
     input  pxt_err_e                      ingest_result_err_code,
     input  logic          [FrameNumW-1:0] ingest_result_err_frame,
+    // A top without the search leaves these at their defaults
+    input  logic                          perm_result_event_valid,
+    input  pxt_event_t                    perm_result_event,
+    input  logic                          perm_result_report_valid,
+    output logic                          perm_result_report_ready,
+    input  pxt_event_t                    perm_result_report,
+    output logic                          result_perm_reorder_merged,
 
     input  logic [AxiAddrW-1:0] regs_result_ring_base,
     input  logic [SlotIdxW-1:0] regs_result_ring_slots,
@@ -86,11 +93,17 @@ module pxt_result
       .ingest_result_err_valid   (ingest_result_err_valid),
       .ingest_result_err_code    (ingest_result_err_code),
       .ingest_result_err_frame   (ingest_result_err_frame),
+      .perm_result_event_valid   (perm_result_event_valid),
+      .perm_result_event         (perm_result_event),
+      .perm_result_report_valid  (perm_result_report_valid),
+      .perm_result_report        (perm_result_report),
       .m_axis_res_tvalid         (m_axis_res_tvalid),
       .m_axis_res_tready         (m_axis_res_tready),
       .m_axis_res_tdata          (m_axis_res_tdata),
       .m_axis_res_tlast          (m_axis_res_tlast),
-      .result_count_event_dropped(result_count_event_dropped)
+      .result_count_event_dropped(result_count_event_dropped),
+      .perm_result_report_ready  (perm_result_report_ready),
+      .result_perm_reorder_merged(result_perm_reorder_merged)
   );
 
 endmodule

@@ -13,20 +13,27 @@ module pxt_result_events
     input logic                       ingest_result_err_valid,
     input pxt_err_e                   ingest_result_err_code,
     input logic       [FrameNumW-1:0] ingest_result_err_frame,
+    input logic                       perm_result_event_valid,
+    input pxt_event_t                 perm_result_event,
+    input logic                       perm_result_report_valid,
+    input pxt_event_t                 perm_result_report,
 
     output logic                m_axis_res_tvalid,
     input  logic                m_axis_res_tready,
     output logic [ResDataW-1:0] m_axis_res_tdata,
     output logic                m_axis_res_tlast,
 
-    output logic result_count_event_dropped
+    output logic result_count_event_dropped,
+    output logic perm_result_report_ready,
+    output logic result_perm_reorder_merged
 );
 
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned QueuePtrW = $clog2(QueueDepth);
   localparam int unsigned QueueCntW = $clog2(QueueDepth + 1);
-  localparam int unsigned NumSources = 3;
-  localparam int unsigned PushCntW = $clog2(NumSources + 1);
+  localparam int unsigned NumSources = 4;
+  localparam int unsigned MaxPush = NumSources + 1;
+  localparam int unsigned PushCntW = $clog2(MaxPush + 1);
   localparam int unsigned NumPending = 5;
   localparam int unsigned PendIdxW = $clog2(NumPending);
   localparam int unsigned PendCntW = $clog2(NumPending + 1);
@@ -56,21 +63,28 @@ module pxt_result_events
   logic       [NumSources-1:0]               raise_valid;
   pxt_event_t [NumSources-1:0]               raise_event;
   logic       [NumSources-1:0]               raise_pend;
-  pxt_event_t [NumSources-1:0]               push_event;
+  pxt_event_t [   MaxPush-1:0]               push_event;
   logic       [  PushCntW-1:0]               push_cnt;
   logic                                      pend_any;
   logic                                      drain;
   logic       [  PendIdxW-1:0]               drain_idx;
   logic                                      dropped;
   logic                                      dropped_q;
+  logic                                      report_ok;
+  logic                                      merged_q;
 
-  // Register the sources: writer, track table, ingest
+  // Register the sources: writer, track table, ingest, permutation search
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       raise_valid <= '0;
       raise_event <= '0;
     end else begin
-      raise_valid <= {ingest_result_err_valid, track_result_event_valid, writer_events_valid};
+      raise_valid <= {perm_result_event_valid, ingest_result_err_valid, track_result_event_valid,
+                      writer_events_valid};
+      // A reorder held by the search keeps the count it collected there
+      if (perm_result_event_valid) begin
+        raise_event[3] <= perm_result_event;
+      end
       if (writer_events_valid) begin
         raise_event[0] <= writer_events_event;
       end
@@ -116,6 +130,14 @@ module pxt_result_events
       end
     end
 
+    // An order report goes straight into the queue behind every earlier
+    // event, or waits in the search; it never takes a pending register
+    report_ok = !blocked && (32'(count_q) + 32'(push_cnt) < QueueDepth);
+    if (report_ok && perm_result_report_valid) begin
+      push_event[push_cnt] = perm_result_report;
+      push_cnt             = push_cnt + 1'b1;
+    end
+
     // Move the oldest pending register in while there is room
     if (drain) begin
       for (int unsigned p = 0; p < NumPending; p++) begin
@@ -154,7 +176,7 @@ module pxt_result_events
           if (!pend_busy_d[p]) begin
             pend_busy_d[p]   = 1'b1;
             pend_d[p]        = raise_event[i];
-            pend_d[p].merged = EvMergeW'(1);
+            pend_d[p].merged = (raise_event[i].merged == '0) ? EvMergeW'(1) : raise_event[i].merged;
             for (int unsigned k = 0; k < NumPending; k++) begin
               if (32'(order_cnt_d) == k) begin
                 order_d[k] = PendIdxW'(p);
@@ -197,22 +219,24 @@ module pxt_result_events
       count_q   <= '0;
       valid_q   <= 1'b0;
       dropped_q <= 1'b0;
+      merged_q  <= 1'b0;
     end else begin
       wr_ptr_q  <= wr_ptr_q + QueuePtrW'(push_cnt);
       rd_ptr_q  <= rd_ptr_q + QueuePtrW'(pop);
       count_q   <= count_d;
       valid_q   <= (count_d != '0);
       dropped_q <= dropped;
+      merged_q  <= raise_pend[3] && (raise_event[3].kind == EvReorder);
     end
   end
 
-  // Write up to three entries from the write pointer on
+  // Write up to five entries from the write pointer on
   for (genvar e = 0; e < QueueDepth; e++) begin : g_entry
     logic [QueuePtrW-1:0] offset;
     assign offset = QueuePtrW'(e) - wr_ptr_q;
 
     always_ff @(posedge clk) begin
-      for (int unsigned j = 0; j < NumSources; j++) begin
+      for (int unsigned j = 0; j < MaxPush; j++) begin
         if (32'(offset) == j && j < 32'(push_cnt)) begin
           queue_q[e] <= push_event[j];
         end
@@ -224,5 +248,7 @@ module pxt_result_events
   assign m_axis_res_tdata           = queue_q[rd_ptr_q];
   assign m_axis_res_tlast           = 1'b1;
   assign result_count_event_dropped = dropped_q;
+  assign perm_result_report_ready   = report_ok;
+  assign result_perm_reorder_merged = merged_q;
 
 endmodule

@@ -29,10 +29,20 @@ module pxt_track
     output logic                                     track_result_event_valid,
     output pxt_event_t                               track_result_event,
     output logic                                     track_count_ion_lost,
-    output logic                                     track_count_ion_overflow
+    output logic                                     track_count_ion_overflow,
+    // A top without the search sees an answer of nothing confirmed at once
+    output logic                                     track_perm_job_valid,
+    input  logic                                     track_perm_job_ready,
+    output pxt_perm_job_t                            track_perm_job,
+    output logic                                     track_perm_site_valid,
+    input  logic                                     track_perm_site_ready,
+    output pxt_perm_site_t                           track_perm_site,
+    input  logic                                     perm_track_answer_valid,
+    output logic                                     perm_track_answer_ready,
+    input  pxt_perm_answer_t                         perm_track_answer
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StIdle,
     StCollect,
     StStart,
@@ -40,6 +50,7 @@ module pxt_track
     StAssign,
     StTotal,
     StMerge,
+    StSearch,
     StRecord
   } pxt_track_state_e;
 
@@ -57,6 +68,10 @@ module pxt_track
     logic [CoastW-1:0] coast_limit;
     logic [CostW-1:0]  skip_site;
     logic [CostW-1:0]  skip_ion;
+    logic [ScoreW-1:0] acquire_margin;
+    logic [3:0]        acquire_frames;
+    logic [ScoreW-1:0] reorder_margin;
+    logic [3:0]        reorder_frames;
   } pxt_track_live_t;
 
   pxt_track_state_e                          state_q;
@@ -74,6 +89,7 @@ module pxt_track
   logic                                      insert_valid_q;
   pxt_track_ion_t                            insert_q;
   pxt_track_attr_t  [MaxIons-1:0]            attr_q;
+  pxt_scores_t      [MaxIons-1:0]            scores_q;
   pxt_track_ion_t   [MaxIons-1:0]            sorted;
 
   // Table state across frames
@@ -127,6 +143,10 @@ module pxt_track
   logic                                      merge_done;
   logic             [IonCntW-1:0]            merge_held;
 
+  logic                                      search_start_q;
+  logic                                      search_done;
+  pxt_perm_job_t                             search_job;
+  pxt_perm_answer_t                          search_answer;
   logic                                      record_start_q;
   logic                                      record_done;
   pxt_track_head_t                           head;
@@ -170,10 +190,12 @@ module pxt_track
       matched_q       <= '0;
       survivors_q     <= '0;
       merge_start     <= 1'b0;
+      search_start_q  <= 1'b0;
       record_start_q  <= 1'b0;
     end else begin
       insert_valid_q <= item_fire && (kept_q < IonCntW'(MaxIons));
       merge_start    <= 1'b0;
+      search_start_q <= 1'b0;
       record_start_q <= 1'b0;
 
       if (sof_fire) begin
@@ -187,6 +209,10 @@ module pxt_track
         live_q.coast_limit <= regs_track_live.coast_limit;
         live_q.skip_site   <= regs_track_live.skip_site_cost;
         live_q.skip_ion    <= regs_track_live.skip_ion_cost;
+        live_q.acquire_margin <= regs_track_live.acquire_margin;
+        live_q.acquire_frames <= regs_track_live.acquire_frames;
+        live_q.reorder_margin <= regs_track_live.reorder_margin;
+        live_q.reorder_frames <= regs_track_live.reorder_frames;
         kept_q             <= '0;
         overflow_q         <= 1'b0;
         state_q            <= StCollect;
@@ -253,6 +279,13 @@ module pxt_track
           if (merge_done) begin
             held_q         <= merge_held;
             bank_q         <= !bank_q;
+            search_start_q <= 1'b1;
+            state_q        <= StSearch;
+          end
+        end
+
+        StSearch: begin
+          if (search_done) begin
             record_start_q <= 1'b1;
             state_q        <= StRecord;
           end
@@ -289,6 +322,7 @@ module pxt_track
       insert_q.x                          <= fit_track_beat.ion.x;
       insert_q.y                          <= fit_track_beat.ion.y;
       insert_q.arrival                    <= IonIdxW'(kept_q);
+      scores_q[IonIdxW'(kept_q)]          <= fit_track_beat.ion.scores;
     end
   end
 
@@ -416,6 +450,40 @@ module pxt_track
     head.win_height            = frame_q.win_height;
   end
 
+  // Search job of the frame
+  always_comb begin
+    search_job                = '0;
+    search_job.frame_num      = frame_q.frame_num;
+    search_job.mode           = frame_q.mode;
+    search_job.clear          = cleared_q;
+    search_job.sites          = held_q;
+    search_job.acquire_margin = live_q.acquire_margin;
+    search_job.acquire_frames = live_q.acquire_frames;
+    search_job.reorder_margin = live_q.reorder_margin;
+    search_job.reorder_frames = live_q.reorder_frames;
+  end
+
+  pxt_track_search u_search (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .search_start           (search_start_q),
+      .search_job             (search_job),
+      .search_track_state     (cur_state),
+      .search_attr            (attr_q),
+      .search_scores          (scores_q),
+      .search_done            (search_done),
+      .search_answer          (search_answer),
+      .track_perm_job_valid   (track_perm_job_valid),
+      .track_perm_job_ready   (track_perm_job_ready),
+      .track_perm_job         (track_perm_job),
+      .track_perm_site_valid  (track_perm_site_valid),
+      .track_perm_site_ready  (track_perm_site_ready),
+      .track_perm_site        (track_perm_site),
+      .perm_track_answer_valid(perm_track_answer_valid),
+      .perm_track_answer_ready(perm_track_answer_ready),
+      .perm_track_answer      (perm_track_answer)
+  );
+
   pxt_track_record u_record (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -424,6 +492,7 @@ module pxt_track
       .record_track_pos      (cur_pos),
       .record_track_state    (cur_state),
       .record_attr           (attr_q),
+      .record_answer         (search_answer),
       .record_done           (record_done),
       .track_result_rec_valid(track_result_rec_valid),
       .track_result_rec_ready(track_result_rec_ready),

@@ -30,6 +30,7 @@ package pxt_track_pkg;
     logic [SpeciesW-1:0]    species;
     pxt_track_kind_e        kind;
     logic [IonIdxW-1:0]     ion;
+    logic [IonIdxW-1:0]     origin;
   } pxt_track_state_t;
 
   // Sorted ion: position and arrival index

@@ -11,6 +11,7 @@ module pxt_track_record
     input  pxt_track_pos_t   [MaxIons-1:0] record_track_pos,
     input  pxt_track_state_t [MaxIons-1:0] record_track_state,
     input  pxt_track_attr_t  [MaxIons-1:0] record_attr,
+    input  pxt_perm_answer_t               record_answer,
     output logic                           record_done,
     output logic                           track_result_rec_valid,
     input  logic                           track_result_rec_ready,
@@ -27,6 +28,7 @@ module pxt_track_record
   localparam int unsigned FlagConverged = 4;
   localparam int unsigned FlagClipped = 5;
   localparam int unsigned FlagEmpty = 6;
+  localparam int unsigned FlagConfirmed = 7;
 
   pxt_track_head_t                head_q;
   logic                           issuing_q;
@@ -44,6 +46,8 @@ module pxt_track_record
   logic            [SpeciesW-1:0] species_s1;
   pxt_track_kind_e                kind_s1;
   logic            [ IonIdxW-1:0] ion_s1;
+  logic                           conf_s1;
+  logic            [SpeciesW-1:0] conf_species_s1;
 
   logic                           valid_s2;
   pxt_rec_word_t                  rec_s2;
@@ -109,6 +113,8 @@ module pxt_track_record
       species_s1 <= record_track_state[site_next].species;
       kind_s1    <= record_track_state[site_next].kind;
       ion_s1     <= record_track_state[site_next].ion;
+      conf_s1    <= record_answer.conf[site_next];
+      conf_species_s1 <= record_answer.species[site_next];
     end
   end
 
@@ -146,6 +152,7 @@ module pxt_track_record
     flags[FlagUnfitted] = seen && record_attr[ion_s1].unfitted;
     flags[FlagConverged] = seen && record_attr[ion_s1].converged;
     flags[FlagClipped] = seen && record_attr[ion_s1].clipped;
+    flags[FlagConfirmed] = conf_s1;
 
     rec_compose = '0;
     rec_compose.frame_num = head_q.frame_num;
@@ -164,8 +171,11 @@ module pxt_track_record
         rec_compose.data[15:8]  = 8'(head_q.matched);
         rec_compose.data[39:16] = head_q.total;
       end
-      WordW'(2), WordW'(3): begin
-        rec_compose.data = '0;
+      WordW'(2): begin
+        rec_compose.data = record_answer.word2;
+      end
+      WordW'(3): begin
+        rec_compose.data = record_answer.word3;
       end
       default: begin
         if (!held_s1) begin
@@ -183,6 +193,7 @@ module pxt_track_record
           rec_compose.data[39:38] = species_s1;
           rec_compose.data[47:40] = flags;
           rec_compose.data[55:48] = coast_s1;
+          rec_compose.data[57:56] = conf_s1 ? conf_species_s1 : '0;
         end
       end
     endcase

@@ -43,6 +43,8 @@ module pxt_result_tb
 );
 
   pxt_rec_word_t rec;
+  logic          perm_report_ready;
+  logic          perm_reorder_merged;
 
   // Pack the record word
   assign rec.frame_num = rec_frame_num;
@@ -61,6 +63,12 @@ module pxt_result_tb
       .ingest_result_err_valid     (err_valid),
       .ingest_result_err_code      (pxt_err_e'(err_code)),
       .ingest_result_err_frame     (err_frame),
+      .perm_result_event_valid     (1'b0),
+      .perm_result_event           ('0),
+      .perm_result_report_valid    (1'b0),
+      .perm_result_report_ready    (perm_report_ready),
+      .perm_result_report          ('0),
+      .result_perm_reorder_merged  (perm_reorder_merged),
       .regs_result_ring_base       (ring_base),
       .regs_result_ring_slots      (ring_slots),
       .regs_result_ring_tail       (ring_tail),

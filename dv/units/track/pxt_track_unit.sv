@@ -54,6 +54,14 @@ module pxt_track_unit
   logic            match_ready;
   pxt_match_t      match;
 
+  // Test-bench stand-in for the permutation search: nothing confirmed, no
+  // hypothesis, so the records are those of a table without the search
+  logic                           stub_job_valid;
+  pxt_perm_job_t    stub_job;
+  logic                           stub_site_valid;
+  pxt_perm_site_t   stub_site;
+  logic                           stub_answer_ready;
+
   always_comb begin
     beat                    = '0;
     beat.kind               = pxt_beat_e'(beat_kind);
@@ -100,7 +108,16 @@ module pxt_track_unit
       .track_result_event_valid(event_valid),
       .track_result_event      (event_beat),
       .track_count_ion_lost    (count_ion_lost),
-      .track_count_ion_overflow()
+      .track_count_ion_overflow(),
+      .track_perm_job_valid    (stub_job_valid),
+      .track_perm_job_ready    (1'b1),
+      .track_perm_job          (stub_job),
+      .track_perm_site_valid   (stub_site_valid),
+      .track_perm_site_ready   (1'b1),
+      .track_perm_site         (stub_site),
+      .perm_track_answer_valid (1'b1),
+      .perm_track_answer_ready (stub_answer_ready),
+      .perm_track_answer       ('0)
   );
 
   pxt_assign u_assign (

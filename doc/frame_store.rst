@@ -55,6 +55,11 @@ reset. The types come from ``pxt_pkg``.
      - in
      - ``logic``
      - One-cycle pulse that aborts the frame being written
+   * - ``ingest_store_cal_error``
+     - in
+     - ``logic``
+     - One-cycle pulse that marks the frame of a written pixel with a
+       calibration error (see ``cal_error`` below)
    * - ``det_store_req_valid``, ``det_store_req_ready``
      - in, out
      - ``logic``
@@ -116,7 +121,10 @@ Bank state
    * - ``aborted``
      - The frame was aborted
    * - ``cal_error``
-     - Always 0 (reserved for the calibration fetch)
+     - Ingest reported a calibration read error for a pixel of the frame
+       (``ingest_store_cal_error``, a pulse with a written pixel that belongs
+       to the frame opened by the last ``sof`` pixel written in or before its
+       cycle)
    * - ``rows``
      - Number of complete rows in the macros (the watermark)
 
@@ -180,9 +188,6 @@ two releases may come in either order or in the same cycle. The bank is free
 in the cycle after the second one. You can release a bank as soon as your
 last request for it has been accepted, because responses in flight are not
 affected.
-
-The matcher port is tied off at the top level until the matcher is built. Its
-release is then driven by the ion bypass, so banks are still freed.
 
 Aborting a frame
 ----------------

@@ -131,8 +131,11 @@ Ports
      - 1
      - Interrupt, level, active high
 
-The AXI4 read channel is reserved for the calibration map fetch, which is not
-built yet. Until then ``arvalid`` and ``rready`` stay low.
+The AXI4 read channel carries the calibration fetch alone, and the write
+channels carry the records alone. Reads use ID 0 and expect their responses
+in order. The read bursts are described in :doc:`ingest` (Memory reads).
+While ``CAL_CTRL.MAP_ENABLE`` is 0 and no frame with maps is running, the
+block starts no read.
 
 Pixel stream
 ------------
@@ -232,10 +235,10 @@ other than ``0xF``, an address whose two low bits are not 0, and a write
 whose value the table marks as refused. Bits that the table does not name
 are ignored on writes and read as 0. A refused write changes nothing, even
 in the fields that were valid, and ``SH_TMPL`` checks all four species
-fields whatever the species count. The template table range is reserved
-until the template matcher is built, and every access to it returns
-``pslverr``. The addresses and fields are given in
-``include/pxt_regs.h``, which is the reference for software and the testbench.
+fields whatever the species count. Accesses to the template table take wait
+states (see `Template table`_). The addresses and fields are given in
+``include/pxt_regs.h``, which is the reference for software and the
+testbench.
 
 .. list-table::
    :header-rows: 1
@@ -319,7 +322,8 @@ until the template matcher is built, and every access to it returns
      - ``CAL_CTRL``
      - RW
      - 0
-     - [0] ``MAP_ENABLE``, calibration maps (not built yet, ignored)
+     - [0] ``MAP_ENABLE``, offset and gain maps and the bad-pixel list
+       (see :doc:`ingest`)
    * - 0x084
      - ``CAL_OFFSET``
      - RW
@@ -350,8 +354,7 @@ until the template matcher is built, and every access to it returns
      - ``MATCH_THRESHOLD``
      - RW
      - 0x4000
-     - [15:0] NCC acceptance threshold, Q1.15 (template matcher, not built
-       yet)
+     - [15:0] NCC acceptance threshold, Q1.15, used by the template matcher
    * - 0x09C
      - ``TRACK_GAIN``
      - RW
@@ -372,19 +375,19 @@ until the template matcher is built, and every access to it returns
      - ``ACQUIRE``
      - RW
      - 0x00030800
-     - [15:0] margin, Q1.15. [19:16] consecutive frames (permutation search,
-       not built yet)
+     - [15:0] margin, Q1.15. [19:16] consecutive frames, used by order
+       acquisition
    * - 0x0AC
      - ``REORDER``
      - RW
      - 0x00020800
-     - [15:0] margin. [19:16] consecutive frames (permutation search, not
-       built yet)
+     - [15:0] margin, Q1.15. [19:16] consecutive frames, used by the
+       permutation search
    * - 0x0B0
      - ``FIT_CONVERGE``
      - RW
      - 0x0010
-     - [15:0] convergence threshold, Q8.8 pixels (fitter, not built yet)
+     - [15:0] convergence threshold, Q8.8 pixels, used by the fitter
    * - 0x0C0
      - ``RING_BASE``
      - RW
@@ -408,6 +411,32 @@ until the template matcher is built, and every access to it returns
      - 0
      - [15:0] next slot the host reads. Refused when not below
        ``RING_SLOTS``.
+   * - 0x0E0
+     - ``CAL_OFFSET_BASE``
+     - RW
+     - 0
+     - Byte address of the offset map. Refused when bits [2:0] are not 0.
+   * - 0x0E4
+     - ``CAL_GAIN_BASE``
+     - RW
+     - 0
+     - Byte address of the gain map. Refused when bits [2:0] are not 0.
+   * - 0x0E8
+     - ``CAL_STRIDE``
+     - RW
+     - 0
+     - [15:0] bytes from one sensor row of a map to the next. Refused when
+       bits [2:0] are not 0.
+   * - 0x0EC
+     - ``CAL_BAD_BASE``
+     - RW
+     - 0
+     - Byte address of the bad-pixel list. Refused when bits [2:0] are not 0.
+   * - 0x0F0
+     - ``CAL_BAD_COUNT``
+     - RW
+     - 0
+     - [15:0] number of list entries, 0 for no list
    * - 0x100 to 0x144
      - ``CNT_*``
      - RO
@@ -420,9 +449,9 @@ until the template matcher is built, and every access to it returns
      - [15:0] gate of site or track n, in cost units (see :doc:`tracking`)
    * - 0x1000 to 0x1FFF
      - ``TMPL``
-     - 
-     - 
-     - Template tables, reserved
+     - RW
+     - undefined
+     - Template coefficients, see `Template table`_
 
 Configuration and commit
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -453,8 +482,12 @@ frame with the new set reaches it.
 Live parameters (``CAL_*``, ``DET_*``, ``MATCH_THRESHOLD``, ``TRACK_*``,
 ``ASSIGN_SKIP``, ``ACQUIRE``, ``REORDER``, ``FIT_CONVERGE``, ``GATE``) take no
 commit. Each unit samples the ones it uses when it starts a frame, so a write
-takes effect for a given frame at a unit-dependent point. To change them for a
-known frame, change them while no frame is in flight.
+takes effect for a given frame at a unit-dependent point. The calibration
+fetch samples the map addresses, stride and list length when it starts to
+read row 0 of a frame, which can be up to a frame ahead of ingest (see
+:doc:`ingest`, Preparing a frame). To change them for a known frame, change
+them while no frame is in flight and ``MAP_ENABLE`` is 0, or follow the
+change with a commit, which makes the fetch read row 0 again.
 
 Host ring
 ~~~~~~~~~
@@ -504,19 +537,20 @@ clearing write meet in one cycle, the bit stays set.
      - A track was lost
    * - 5
      - ``REORDER``
-     - A reorder was declared (not built yet)
+     - A reorder was declared
    * - 6
      - ``ORDER_ACQUIRED``
-     - A site acquired its species (not built yet)
+     - A site acquired its species
    * - 7
      - ``CAL_ERROR``
-     - A calibration read failed (not built yet)
+     - A row of a frame was calibrated with the global values after a
+       read error
    * - 8
      - ``CAND_OVERFLOW``
      - A frame had more than 128 candidates
    * - 9
      - ``TMPL_REFUSED``
-     - A template write was refused (not built yet)
+     - A template write was refused
    * - 10
      - ``EVENT_DROPPED``
      - A frame-done event was dropped
@@ -560,7 +594,7 @@ Counters are 32 bits, read only, cleared by reset, and wrap.
        0x8000), including pixels of frames that are aborted later
    * - 0x120
      - ``CNT_CAL_ERRORS``
-     - Calibration read errors (not built yet)
+     - Rows calibrated with the global values after a read error
    * - 0x124
      - ``CNT_CAND_OVERFLOW``
      - Frames, not aborted, with more than 128 candidates
@@ -584,10 +618,61 @@ Counters are 32 bits, read only, cleared by reset, and wrap.
      - Tracks lost
    * - 0x140
      - ``CNT_REORDERS``
-     - Reorders declared (not built yet)
+     - Reorders declared
    * - 0x144
      - ``CNT_TMPL_REFUSED``
-     - Template writes refused (not built yet)
+     - Template writes refused because their set was in use
+
+Template table
+~~~~~~~~~~~~~~
+
+The template matcher keeps two physical sets of templates, each of four
+species by 9 x 9 signed 16-bit coefficients. A species of size k uses rows and
+columns 0 to k - 1. The coefficient of species s, row r and column c lies at
+``0x1000 + s * 0x400 + r * 0x40 + c * 4`` in bits [15:0]. A read returns it
+sign-extended to 32 bits, and a write ignores bits [31:16]. An address with
+r or c at 9 or above is unmapped. Coefficients are undefined after reset, so
+you load every template you use before you commit its set.
+
+Every access goes to the set other than ``STATUS.TMPL_SET``, taken in the
+setup phase. That is the set that the next commit makes active. A frame uses
+the set in its context and is in flight for that set from the cycle after
+ingest starts it until the cycle in which the template matcher reports its
+end, both included, aborted or not. A template write whose setup phase falls
+while a frame is in flight for its set is refused: ``pslverr`` is set,
+nothing is written, ``CNT_TMPL_REFUSED`` counts it and
+``IRQ_STATUS.TMPL_REFUSED`` is set. Reads are never refused. Unmapped
+addresses and partial strobes give ``pslverr`` and count nothing.
+
+An accepted access takes wait states. A write completes in the cycle after
+the matcher takes it, and a read in the cycle after its data returns, so
+each has at least one wait state and more while the matcher uses the table
+for its own frames.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Template write while a frame that uses the inactive set is in flight
+       (after a commit, until the matcher has finished the last frame of the
+       old set)
+     - Refused and counted
+   * - Template read while frames of either set are in flight
+     - Returns the coefficient of the inactive set
+   * - Template write whose setup phase is in the cycle in which ingest
+       reports a frame start of its set
+     - Refused
+   * - Template write whose setup phase is in the cycle in which the matcher
+       reports the last frame of its set as done
+     - Refused, the next write is accepted
+   * - Commit captured in the setup phase of a template access, or while it
+       waits
+     - The access completes on the set that was inactive at its setup
+       phase, which is now the active set. Write the templates before you
+       write ``COMMIT``, and wait for ``COMMIT_PENDING`` to clear before you
+       write the next set.
 
 Record format
 -------------
@@ -631,13 +716,32 @@ ions is 132 words. Reserved bits are written as 0.
      - 39:16
      - Total cost of the assignment
    * - 2
-     - 63:0
-     - Reorder state, zero until the permutation search is built: [15:0]
-       best hypothesis, [31:16] runner-up, [47:32] margin, [51:48]
-       consecutive frames, [52] reorder declared
+     - 26:0
+     - Best hypothesis code (see :doc:`permutation`)
+   * - 2
+     - 27
+     - Best hypothesis is eligible
+   * - 2
+     - 31:28
+     - Consecutive frames of the best hypothesis
+   * - 2
+     - 55:32
+     - Gain of the best hypothesis, signed
+   * - 2
+     - 56
+     - Reorder declared in this frame
+   * - 2
+     - 57
+     - One or more sites acquired their species in this frame
    * - 3
-     - 63:0
-     - Reserved
+     - 26:0
+     - Runner-up hypothesis code
+   * - 3
+     - 55:32
+     - Gain of the runner-up, signed
+   * - 3
+     - 62:56
+     - Sites with a confirmed species
 
 .. list-table:: Entry n (words 4 + 2n and 5 + 2n)
    :header-rows: 1
@@ -671,6 +775,9 @@ ions is 132 words. Reserved bits are written as 0.
    * - 1
      - 55:48
      - Coast count
+   * - 1
+     - 57:56
+     - Confirmed species, 0 when the species is not confirmed
 
 Entry n describes site n in linear mode and track n in 2D mode. Entries past
 the number of tracks held have only the empty flag and the track index set.
@@ -713,8 +820,16 @@ Every event is one 64-bit beat with ``tlast``.
        mid-line, 4 line count, 5 record write error, 6 calibration error.
        The frame number is that of the frame concerned (for a missing start,
        the number the next frame will take).
-   * - Order acquired, reorder, order report
-     - Defined with the permutation search
+   * - Order acquired
+     - [6:0] sites that acquired their species in the frame, [14:8] sites
+       with a confirmed species after the frame, [22:16] sites held
+   * - Reorder
+     - [23:21] hypothesis kind, [20:15], [14:9] and [8:3] its first three
+       indexes (see :doc:`permutation`)
+   * - Order report
+     - Six sites per report, site ``6r + j`` in bits [3j+2:3j] (confirmed
+       flag above a 2-bit species), [21:18] report number ``r``, [22] last
+       report. The frame number is that of the reorder reported.
 
 The sequencer may hold the stream for as long as it likes. A frame-done event
 that finds the event queue (eight entries) full is dropped and counted. Every
@@ -725,6 +840,16 @@ the merges. Events leave in the order in which they were raised, except that
 the events merged into one pending register leave as one message at the
 position of the first of them. A frame-done event raised while any pending
 register is occupied is dropped and counted.
+
+Order reports are the exception. They never enter a pending register: the
+queue takes a report only when it can be written straight into the queue
+behind every earlier event, and otherwise the permutation search holds it.
+After a reorder event has gone into a pending register, the search sends the
+complete confirmed order as a numbered series of order reports before any
+further reorder event (see :doc:`permutation`, Order-report series). A
+reorder held by the search during a series can stand for several reorders,
+and its merged count then gives their number even when it goes straight
+into the queue.
 
 Where requests meet
 -------------------

@@ -89,6 +89,16 @@
 #define PXT_REORDER             0x00ACu
 #define PXT_FIT_CONVERGE        0x00B0u
 
+/* Calibration maps and bad-pixel list, live; addresses are multiples of 8 */
+#define PXT_CAL_OFFSET_BASE     0x00E0u
+#define PXT_CAL_GAIN_BASE       0x00E4u
+#define PXT_CAL_STRIDE          0x00E8u
+#define PXT_CAL_BAD_BASE        0x00ECu
+#define PXT_CAL_BAD_COUNT       0x00F0u
+#define PXT_CAL_ALIGN_MASK      0x00000007u
+#define PXT_CAL_BAD_X_SHIFT     0
+#define PXT_CAL_BAD_Y_SHIFT     16
+
 /* Host ring */
 #define PXT_RING_BASE           0x00C0u
 #define PXT_RING_SLOTS          0x00C4u
@@ -121,8 +131,10 @@
 #define PXT_GATE(n)             (PXT_GATE_BASE + 4u * (n))
 #define PXT_GATE_COUNT          64u
 
-/* Template tables, reserved until the template matcher is built */
+/* Template table of the inactive set: species s, row r, column c, bits 15:0 */
 #define PXT_TMPL_BASE           0x1000u
 #define PXT_TMPL_END            0x1FFFu
+#define PXT_TMPL_SIZE_MAX       9u
+#define PXT_TMPL(s, r, c)       (PXT_TMPL_BASE + 0x400u * (s) + 0x40u * (r) + 4u * (c))
 
 #endif

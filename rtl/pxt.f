@@ -16,7 +16,9 @@ rtl/common/pxt_fifo.sv
 // Unit submodules: each unit designer adds the unit's own submodule files
 // here, in its section, before the unit's top file below.
 // ingest:
+rtl/ingest/pxt_ingest_pkg.sv
 rtl/ingest/pxt_ingest_convert.sv
+rtl/ingest/pxt_ingest_replace.sv
 // store:
 rtl/store/pxt_frame_store_writer.sv
 rtl/store/pxt_frame_store_port.sv
@@ -58,7 +60,11 @@ rtl/result/pxt_result_writer.sv
 rtl/result/pxt_result_events.sv
 // regs:
 rtl/regs/pxt_regs_counters.sv
+rtl/regs/pxt_regs_tmpl.sv
 // cal fetch:
+rtl/ingest/pxt_cal_pkg.sv
+rtl/ingest/pxt_cal_list.sv
+rtl/ingest/pxt_cal_read.sv
 
 // Unit tops
 rtl/ingest/pxt_ingest.sv
@@ -70,6 +76,7 @@ rtl/perm/pxt_perm.sv
 rtl/assign/pxt_assign.sv
 rtl/result/pxt_result.sv
 rtl/regs/pxt_regs.sv
+rtl/ingest/pxt_cal_fetch.sv
 
 // Block top
 rtl/top/pxt_top.sv

@@ -28,7 +28,14 @@ module pxt_ingest_chk
     input logic           [NumAbortCauses-1:0] ingest_count_abort_cause,
     input logic                                ingest_count_flagged_pixel,
     input logic                                ingest_result_err_valid,
-    input pxt_err_e                            ingest_result_err_code
+    input pxt_err_e                            ingest_result_err_code,
+    input logic                                cal_ingest_valid,
+    input logic                                ingest_cal_take,
+    input logic                                ingest_store_cal_error,
+    input logic                                ingest_regs_frame_start,
+    input logic                                cal_pend_q,
+    input logic                                err_valid,
+    input logic                                cal_err_now
 );
 
   logic                 wr_sof;
@@ -159,14 +166,35 @@ module pxt_ingest_chk
   a_cause_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       ingest_count_abort_cause
-  ) && ((ingest_count_abort_cause != '0) == ingest_result_err_valid))
+  ) && ((ingest_count_abort_cause != '0) ==
+        (ingest_result_err_valid && ingest_result_err_code != ErrCal)))
   else $error("pxt_ingest_chk %m: abort cause pulses do not match the error event");
 
   a_cause_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ingest_result_err_valid |-> ingest_count_abort_cause[3'(ingest_result_err_code)] &&
+      ingest_result_err_valid && ingest_result_err_code != ErrCal |->
+      ingest_count_abort_cause[3'(ingest_result_err_code)] &&
       ingest_result_err_code < pxt_err_e'(NumAbortCauses))
   else $error("pxt_ingest_chk %m: error code does not match the counted cause");
+
+  // Calibration of the pixels
+  a_cal_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ingest_cal_take |-> cal_ingest_valid)
+  else $error("pxt_ingest_chk %m: calibration taken while none is there");
+
+  a_cal_event_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_pend_q && err_valid |-> !cal_err_now)
+  else $error("pxt_ingest_chk %m: a calibration error event was overwritten");
+
+  a_cal_error_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingest_store_cal_error |-> ingest_store_wr_valid)
+  else $error("pxt_ingest_chk %m: calibration error mark without a written pixel");
+
+  a_frame_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingest_regs_frame_start |=> !ingest_regs_frame_start)
+  else $error("pxt_ingest_chk %m: frame start longer than one cycle");
 
   a_flagged :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -176,8 +204,10 @@ module pxt_ingest_chk
 
   a_ctx_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ingest_det_ctx_valid |-> ingest_det_ctx.status == '0)
-  else $error("pxt_ingest_chk %m: context status not zero");
+      ingest_det_ctx_valid |-> !ingest_det_ctx.status.aborted &&
+      !ingest_det_ctx.status.cand_overflow && !ingest_det_ctx.status.ion_overflow &&
+      !ingest_det_ctx.status.tracks_cleared && !ingest_det_ctx.status.crowded)
+  else $error("pxt_ingest_chk %m: context status other than a calibration error");
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

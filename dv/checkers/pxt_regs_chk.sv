@@ -7,21 +7,31 @@ module pxt_regs_chk
     parameter int unsigned ActiveW = 1,
     parameter int unsigned NumCounters = 18
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               access,
-    input logic                               pslverr,
-    input logic                               pwrite,
-    input logic                               ingest_regs_capture,
-    input logic                               regs_ingest_commit_pending,
-    input logic                               tmpl_set,
-    input logic                               regs_result_ring_clear,
-    input logic [     StateW-1:0]             writable_state,
-    input logic [    ActiveW-1:0]             active_state,
-    input logic [NumCounters-1:0][CountW-1:0] counters_value,
-    input logic [     NumIrq-1:0]             irq_status,
-    input logic [     NumIrq-1:0]             irq_enable,
-    input logic                               irq
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        access,
+    input logic                                        pslverr,
+    input logic                                        pwrite,
+    input logic                                        ingest_regs_capture,
+    input logic                                        regs_ingest_commit_pending,
+    input logic                                        tmpl_set,
+    input logic                                        regs_result_ring_clear,
+    input logic          [     StateW-1:0]             writable_state,
+    input logic          [    ActiveW-1:0]             active_state,
+    input logic          [NumCounters-1:0][CountW-1:0] counters_value,
+    input logic          [     NumIrq-1:0]             irq_status,
+    input logic          [     NumIrq-1:0]             irq_enable,
+    input logic                                        irq,
+    input logic                                        regs_match_tmpl_valid,
+    input logic                                        match_regs_tmpl_ready,
+    input pxt_tmpl_req_t                               regs_match_tmpl_req,
+    input logic                                        match_regs_tmpl_rvalid,
+    input logic                                        tmpl_wait,
+    input logic                                        ingest_regs_frame_start,
+    input logic                                        ingest_regs_frame_set,
+    input logic                                        match_regs_frame_done,
+    input logic                                        match_regs_frame_set,
+    input logic          [            1:0][       3:0] in_flight
 );
 
   // A refused write changes nothing
@@ -63,6 +73,43 @@ module pxt_regs_chk
         counters_value[c]
     ) + 1'b1)
     else $error("pxt_regs_chk %m: counter %0d jumped", c);
+  end
+
+  // Template table port: one request at a time, held until taken
+  a_tmpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_match_tmpl_valid && !match_regs_tmpl_ready |=>
+      regs_match_tmpl_valid && $stable(
+      regs_match_tmpl_req
+  ))
+  else $error("pxt_regs_chk %m: template request changed before ready");
+
+  a_tmpl_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(regs_match_tmpl_valid && tmpl_wait))
+  else $error("pxt_regs_chk %m: template request while a read waits");
+
+  a_tmpl_rvalid :
+  assert property (@(posedge clk) disable iff (!rst_n) match_regs_tmpl_rvalid |-> tmpl_wait)
+  else $error("pxt_regs_chk %m: template read data with no read waiting");
+
+  a_tmpl_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_match_tmpl_valid |-> regs_match_tmpl_req.row < TmplRowW'(MaxTmplSize) &&
+      regs_match_tmpl_req.col < TmplRowW'(MaxTmplSize))
+  else $error("pxt_regs_chk %m: template request outside the 9 x 9 table");
+
+  // Frames in flight per template set never wrap
+  for (genvar t = 0; t < 2; t++) begin : g_set
+    a_in_flight_down :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        match_regs_frame_done && match_regs_frame_set == 1'(t) &&
+        !(ingest_regs_frame_start && ingest_regs_frame_set == 1'(t)) |-> in_flight[t] != '0)
+    else $error("pxt_regs_chk %m: frame done of set %0d with no frame in flight", t);
+
+    a_in_flight_up :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ingest_regs_frame_start && ingest_regs_frame_set == 1'(t) |-> in_flight[t] != '1)
+    else $error("pxt_regs_chk %m: too many frames in flight on set %0d", t);
   end
 
   // Interrupt follows status and enable

@@ -2,6 +2,7 @@
 
 module pxt_ingest
   import pxt_pkg::*;
+  import pxt_ingest_pkg::*;
 (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -15,17 +16,24 @@ module pxt_ingest
     input  logic                                regs_ingest_commit_pending,
     output logic                                ingest_regs_capture,
     output logic                                ingest_regs_frame_active,
+    output logic                                ingest_regs_frame_start,
+    output logic                                ingest_regs_frame_set,
     // Only the calibration fields of the live set are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  pxt_live_t                           regs_ingest_live,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                store_ingest_bank_free,
     input  logic           [         BankW-1:0] store_ingest_bank,
+    input  logic                                cal_ingest_valid,
+    input  pxt_cal_pix_t                        cal_ingest_pix,
+    output logic                                ingest_cal_take,
+    output logic                                ingest_cal_abort,
     output logic                                ingest_store_wr_valid,
     output pxt_pix_wr_t                         ingest_store_wr,
     output logic           [        WidthW-1:0] ingest_store_width,
     output logic           [       HeightW-1:0] ingest_store_height,
     output logic                                ingest_store_abort,
+    output logic                                ingest_store_cal_error,
     output logic                                ingest_det_ctx_valid,
     input  logic                                ingest_det_ctx_ready,
     output pxt_frame_ctx_t                      ingest_det_ctx,
@@ -33,14 +41,11 @@ module pxt_ingest
     output logic                                ingest_count_frame_accepted,
     output logic           [NumAbortCauses-1:0] ingest_count_abort_cause,
     output logic                                ingest_count_flagged_pixel,
+    output logic                                ingest_count_cal_error,
     output logic                                ingest_result_err_valid,
     output pxt_err_e                            ingest_result_err_code,
     output logic           [     FrameNumW-1:0] ingest_result_err_frame
 );
-
-  // Cycles from the framing decision to the frame store write port
-  localparam int unsigned ConvLatency = 4;
-  localparam int unsigned GuardW = $clog2(ConvLatency + 1);
 
   typedef enum logic [1:0] {
     StIdle  = 2'd0,
@@ -48,95 +53,117 @@ module pxt_ingest
     StDrop  = 2'd2
   } state_e;
 
-  // Write beat fields that travel beside the conversion
-  typedef struct packed {
-    logic          abort_frame;
-    logic          sof;
-    logic          eol;
-    logic          eof;
-    logic [XW-1:0] x;
-    logic [YW-1:0] y;
-  } side_t;
-
   // Framing state
-  state_e                         state_q;
-  state_e                         state_d;
-  logic                           run_q;
-  logic           [       XW-1:0] x_q;
-  logic           [       XW-1:0] x_d;
-  logic           [       YW-1:0] y_q;
-  logic           [       YW-1:0] y_d;
-  logic           [       XW-1:0] width_last_q;
-  logic           [       YW-1:0] height_last_q;
-  logic                           line_end;
-  logic                           frame_end;
+  state_e                           state_q;
+  state_e                           state_d;
+  logic                             run_q;
+  logic             [       XW-1:0] x_q;
+  logic             [       XW-1:0] x_d;
+  logic             [       YW-1:0] y_q;
+  logic             [       YW-1:0] y_d;
+  logic             [       XW-1:0] width_last_q;
+  logic             [       YW-1:0] height_last_q;
+  logic                             line_end;
+  logic                             frame_end;
 
   // Frame start
-  logic           [FrameNumW-1:0] frame_next_q;
-  logic           [FrameNumW-1:0] frame_cur_q;
-  logic           [    BankW-1:0] frame_bank_q;
-  logic           [   GuardW-1:0] guard_q;
-  logic                           cfg_load_q;
-  logic                           start_ok;
-  logic                           start;
-  logic           [     PixW-1:0] start_data;
-  logic                           start_last;
-  logic                           start_short_q;
-  logic                           start_short_d;
+  logic             [FrameNumW-1:0] frame_next_q;
+  logic             [FrameNumW-1:0] frame_cur_q;
+  logic             [    BankW-1:0] frame_bank_q;
+  logic                             sof_pend_q;
+  logic                             cfg_load_q;
+  logic                             start_ok;
+  logic                             start;
+  logic             [     PixW-1:0] start_data;
+  logic                             start_last;
+  logic                             start_short_q;
+  logic                             start_short_d;
 
   // Held start-of-frame pixel
-  logic                           hold_valid_q;
-  logic           [     PixW-1:0] hold_data_q;
-  logic                           hold_last_q;
-  logic                           hold_load;
+  logic                             hold_valid_q;
+  logic             [     PixW-1:0] hold_data_q;
+  logic                             hold_last_q;
+  logic                             hold_load;
 
   // Commit capture
-  logic                           capture_q;
-  logic                           capture_d;
+  logic                             capture_q;
+  logic                             capture_d;
 
   // Pixel handshake
-  logic                           pix_take;
+  logic                             pix_take;
+  pxt_ingest_side_t                 code_in_side;
 
   // Calibration of the frame
-  logic           [     PixW-1:0] cal_offset_q;
-  logic           [    GainW-1:0] cal_gain_q;
-  logic           [     PixW-1:0] pix_offset;
-  logic           [    GainW-1:0] pix_gain;
+  logic             [     PixW-1:0] cal_offset_q;
+  logic             [    GainW-1:0] cal_gain_q;
+  logic             [     PixW-1:0] pix_offset;
+  logic             [    GainW-1:0] pix_gain;
+  logic                             maps_start;
+  logic                             maps_enable_q;
+  logic                             cal_ok;
+  logic                             frame_maps_q;
+  logic                             frame_list_q;
+  logic                             row0_error_q;
+  logic                             cal_take;
+  logic                             cal_use_map;
+  logic                             cal_err_now;
+  logic             [FrameNumW-1:0] cal_err_frame;
+  logic                             cal_pend_q;
+  logic             [FrameNumW-1:0] cal_pend_frame_q;
+  logic                             cal_err_q;
+  logic                             cal_abort_q;
 
   // Beat into the conversion
-  logic                           pix_write;
-  logic           [     PixW-1:0] pix_data;
-  side_t                          pix_side;
-  side_t                          code_side;
-  logic                           code_valid;
-  logic           [     PixW-1:0] code_data;
-  logic                           code_flagged;
+  logic                             pix_write;
+  logic             [     PixW-1:0] pix_data;
+  pxt_ingest_side_t                 pix_side;
+  pxt_ingest_side_t                 code_side;
+  logic                             code_valid;
+  logic             [     PixW-1:0] code_data;
+  // The replacement stage counts flags on the code it writes
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             code_flagged;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             store_valid;
+  // The abort and list marks of a written beat stay inside ingest
+  /* verilator lint_off UNUSEDSIGNAL */
+  pxt_ingest_side_t                 store_side;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [     PixW-1:0] store_data;
+  logic                             store_abort;
+  logic                             store_flagged;
 
   // Errors and counts
-  logic                           err_valid;
-  pxt_err_e                       err_code;
-  logic           [FrameNumW-1:0] err_frame;
-  logic                           accepted;
-  logic                           err_valid_q;
-  pxt_err_e                       err_code_q;
-  logic           [FrameNumW-1:0] err_frame_q;
-  logic                           frame_seen_q;
-  logic                           accepted_q;
+  logic                             err_valid;
+  pxt_err_e                         err_code;
+  logic             [FrameNumW-1:0] err_frame;
+  logic                             accepted;
+  logic                             err_valid_q;
+  pxt_err_e                         err_code_q;
+  logic             [FrameNumW-1:0] err_frame_q;
+  logic                             frame_seen_q;
+  logic                             accepted_q;
 
   // Frame context
-  logic                           ctx_valid_q;
-  pxt_frame_ctx_t                 ctx_q;
+  logic                             ctx_valid_q;
+  pxt_frame_ctx_t                   ctx_q;
 
-  // Take pixels only when nothing is held and no capture is under way
-  assign s_axis_pix_tready = run_q && !hold_valid_q && !capture_q;
+  // Take pixels only when nothing is held, no capture is under way and, in a
+  // frame with maps, the next pixel's calibration is there
+  assign s_axis_pix_tready = run_q && !hold_valid_q && !capture_q &&
+      !(state_q == StFrame && frame_maps_q && !cal_ingest_valid);
   assign pix_take = s_axis_pix_tvalid && s_axis_pix_tready;
 
   assign line_end = (x_q == width_last_q);
   assign frame_end = (y_q == height_last_q);
 
+  // A frame with maps starts on its prepared row 0, which a capture replaces
+  assign maps_start = maps_enable_q;
+  assign cal_ok = !maps_start || (cal_ingest_valid && cal_ingest_pix.frame_first && !capture_q);
+
   // A start waits until the store has seen the previous start of frame
-  assign start_ok = (guard_q == '0) && store_ingest_bank_free &&
-      (!ctx_valid_q || ingest_det_ctx_ready);
+  assign start_ok = !sof_pend_q && store_ingest_bank_free &&
+      (!ctx_valid_q || ingest_det_ctx_ready) && cal_ok;
 
   // Decide what the pixel does
   always_comb begin
@@ -240,9 +267,39 @@ module pxt_ingest
   // Capture a pending commit in a cycle with no frame in progress
   assign capture_d  = run_q && regs_ingest_commit_pending && !capture_q && (state_d != StFrame);
 
-  // Select the calibration of this pixel
-  assign pix_offset = start ? regs_ingest_live.cal_offset : cal_offset_q;
-  assign pix_gain   = start ? regs_ingest_live.cal_gain : cal_gain_q;
+  // Select the calibration of this pixel; a row with a read error uses the
+  // global values of the frame
+  assign cal_take    = pix_write && (start ? maps_start : frame_maps_q);
+  assign cal_use_map = cal_take && !cal_ingest_pix.row_error;
+  always_comb begin
+    pix_offset = start ? regs_ingest_live.cal_offset : cal_offset_q;
+    pix_gain   = start ? regs_ingest_live.cal_gain : cal_gain_q;
+    if (cal_use_map) begin
+      pix_offset = cal_ingest_pix.offset;
+      pix_gain   = cal_ingest_pix.gain;
+    end
+  end
+
+  // Mark listed pixels and the first pixel of a row with a read error
+  always_comb begin
+    code_in_side           = pix_side;
+    code_in_side.list      = start ? (maps_start && cal_ingest_pix.list) : frame_list_q;
+    code_in_side.bad       = cal_take && cal_ingest_pix.bad;
+    code_in_side.cal_error = cal_err_now;
+  end
+
+  assign cal_err_now   = cal_take && cal_ingest_pix.row_first && cal_ingest_pix.row_error;
+  assign cal_err_frame = start ? frame_next_q : frame_cur_q;
+
+  // Register the map enable; the calibration fetch keeps the same copy, so
+  // both agree on every frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maps_enable_q <= 1'b0;
+    end else begin
+      maps_enable_q <= regs_ingest_live.cal_enable;
+    end
+  end
 
   // Update the framing state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -286,23 +343,29 @@ module pxt_ingest
       frame_bank_q <= '0;
       cal_offset_q <= '0;
       cal_gain_q   <= '0;
+      frame_maps_q <= 1'b0;
+      frame_list_q <= 1'b0;
+      row0_error_q <= 1'b0;
     end else if (start) begin
       frame_next_q <= frame_next_q + 1'b1;
       frame_cur_q  <= frame_next_q;
       frame_bank_q <= store_ingest_bank;
       cal_offset_q <= regs_ingest_live.cal_offset;
       cal_gain_q   <= regs_ingest_live.cal_gain;
+      frame_maps_q <= maps_start;
+      frame_list_q <= maps_start && cal_ingest_pix.list;
+      row0_error_q <= maps_start && cal_ingest_pix.row_error;
     end
   end
 
-  // Count down the start guard
+  // Hold the next start until the store has seen this start of frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      guard_q <= '0;
+      sof_pend_q <= 1'b0;
     end else if (start) begin
-      guard_q <= GuardW'(ConvLatency);
-    end else if (guard_q != '0) begin
-      guard_q <= guard_q - 1'b1;
+      sof_pend_q <= 1'b1;
+    end else if (store_valid && store_side.sof) begin
+      sof_pend_q <= 1'b0;
     end
   end
 
@@ -342,21 +405,22 @@ module pxt_ingest
     if (!rst_n) begin
       ctx_q <= '0;
     end else if (cfg_load_q) begin
-      ctx_q.frame_num <= frame_cur_q;
-      ctx_q.bank      <= frame_bank_q;
-      ctx_q.cfg       <= regs_ingest_cfg;
-      ctx_q.status    <= '0;
+      ctx_q.frame_num        <= frame_cur_q;
+      ctx_q.bank             <= frame_bank_q;
+      ctx_q.cfg              <= regs_ingest_cfg;
+      ctx_q.status           <= '0;
+      ctx_q.status.cal_error <= row0_error_q;
     end
   end
 
   // Convert and write
   pxt_ingest_convert #(
-      .SideW($bits(side_t))
+      .SideW($bits(pxt_ingest_side_t))
   ) u_convert (
       .clk         (clk),
       .rst_n       (rst_n),
       .pix_valid   (pix_write),
-      .pix_side    (pix_side),
+      .pix_side    (code_in_side),
       .pix_raw     (pix_data),
       .pix_offset  (pix_offset),
       .pix_gain    (pix_gain),
@@ -366,26 +430,60 @@ module pxt_ingest
       .code_flagged(code_flagged)
   );
 
+  // Replace listed pixels
+  pxt_ingest_replace u_replace (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .code_valid   (code_valid),
+      .code_side    (code_side),
+      .code_data    (code_data),
+      .store_valid  (store_valid),
+      .store_side   (store_side),
+      .store_data   (store_data),
+      .store_abort  (store_abort),
+      .store_flagged(store_flagged)
+  );
+
   // Report errors and counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid_q  <= 1'b0;
       frame_seen_q <= 1'b0;
       accepted_q   <= 1'b0;
+      cal_err_q    <= 1'b0;
+      cal_abort_q  <= 1'b0;
     end else begin
-      err_valid_q  <= err_valid;
+      err_valid_q  <= err_valid || cal_pend_q || cal_err_now;
       frame_seen_q <= start;
       accepted_q   <= accepted;
+      cal_err_q    <= cal_err_now;
+      cal_abort_q  <= pix_side.abort_frame && frame_maps_q;
     end
   end
 
+  // A calibration error event gives way to a framing event in the same cycle
+  // and goes out in the next one
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_code_q  <= ErrShortLine;
-      err_frame_q <= '0;
+      err_code_q       <= ErrShortLine;
+      err_frame_q      <= '0;
+      cal_pend_q       <= 1'b0;
+      cal_pend_frame_q <= '0;
     end else if (err_valid) begin
       err_code_q  <= err_code;
       err_frame_q <= err_frame;
+      cal_pend_q  <= cal_pend_q || cal_err_now;
+      if (cal_err_now) begin
+        cal_pend_frame_q <= cal_err_frame;
+      end
+    end else if (cal_pend_q) begin
+      err_code_q       <= ErrCal;
+      err_frame_q      <= cal_pend_frame_q;
+      cal_pend_q       <= cal_err_now;
+      cal_pend_frame_q <= cal_err_frame;
+    end else if (cal_err_now) begin
+      err_code_q  <= ErrCal;
+      err_frame_q <= cal_err_frame;
     end
   end
 
@@ -398,21 +496,27 @@ module pxt_ingest
 
   assign ingest_regs_capture         = capture_q;
   assign ingest_regs_frame_active    = state_q == StFrame;
-  assign ingest_store_wr_valid       = code_valid;
-  assign ingest_store_wr.sof         = code_side.sof;
-  assign ingest_store_wr.eol         = code_side.eol;
-  assign ingest_store_wr.eof         = code_side.eof;
-  assign ingest_store_wr.x           = code_side.x;
-  assign ingest_store_wr.y           = code_side.y;
-  assign ingest_store_wr.data        = code_data;
+  assign ingest_regs_frame_start     = cfg_load_q;
+  assign ingest_regs_frame_set       = regs_ingest_cfg.tmpl_set;
+  assign ingest_cal_take             = cal_take;
+  assign ingest_cal_abort            = cal_abort_q;
+  assign ingest_store_wr_valid       = store_valid;
+  assign ingest_store_wr.sof         = store_side.sof;
+  assign ingest_store_wr.eol         = store_side.eol;
+  assign ingest_store_wr.eof         = store_side.eof;
+  assign ingest_store_wr.x           = store_side.x;
+  assign ingest_store_wr.y           = store_side.y;
+  assign ingest_store_wr.data        = store_data;
   assign ingest_store_width          = ctx_q.cfg.win_width;
   assign ingest_store_height         = ctx_q.cfg.win_height;
-  assign ingest_store_abort          = code_side.abort_frame;
+  assign ingest_store_abort          = store_abort;
+  assign ingest_store_cal_error      = store_valid && store_side.cal_error;
   assign ingest_det_ctx_valid        = ctx_valid_q;
   assign ingest_det_ctx              = ctx_q;
   assign ingest_count_frame_seen     = frame_seen_q;
   assign ingest_count_frame_accepted = accepted_q;
-  assign ingest_count_flagged_pixel  = code_flagged;
+  assign ingest_count_flagged_pixel  = store_flagged;
+  assign ingest_count_cal_error      = cal_err_q;
   assign ingest_result_err_valid     = err_valid_q;
   assign ingest_result_err_code      = err_code_q;
   assign ingest_result_err_frame     = err_frame_q;

@@ -20,20 +20,34 @@ module pxt_regs
     output logic                pready,
     output logic                pslverr,
 
-    output logic                                     regs_all_enable,
-    output pxt_cfg_t                                 regs_ingest_cfg,
-    output logic                                     regs_ingest_commit_pending,
-    input  logic                                     ingest_regs_capture,
-    input  logic                                     ingest_regs_frame_active,
-    output pxt_live_t                                regs_all_live,
-    output logic           [ MaxIons-1:0][CostW-1:0] regs_track_gate,
-    output logic           [AxiAddrW-1:0]            regs_result_ring_base,
-    output logic           [SlotIdxW-1:0]            regs_result_ring_slots,
-    output logic           [SlotIdxW-1:0]            regs_result_ring_tail,
-    output logic                                     regs_result_ring_clear,
-    input  logic           [SlotIdxW-1:0]            result_regs_ring_head,
-    input  pxt_count_inc_t                           all_regs_count,
-    output logic                                     irq
+    output logic                                      regs_all_enable,
+    output pxt_cfg_t                                  regs_ingest_cfg,
+    output logic                                      regs_ingest_commit_pending,
+    input  logic                                      ingest_regs_capture,
+    input  logic                                      ingest_regs_frame_active,
+    input  logic                                      ingest_regs_frame_start,
+    input  logic                                      ingest_regs_frame_set,
+    output pxt_live_t                                 regs_all_live,
+    output logic           [ AxiAddrW-1:0]            regs_cal_offset_base,
+    output logic           [ AxiAddrW-1:0]            regs_cal_gain_base,
+    output logic           [         15:0]            regs_cal_stride,
+    output logic           [ AxiAddrW-1:0]            regs_cal_bad_base,
+    output logic           [         15:0]            regs_cal_bad_count,
+    output logic                                      regs_match_tmpl_valid,
+    input  logic                                      match_regs_tmpl_ready,
+    output pxt_tmpl_req_t                             regs_match_tmpl_req,
+    input  logic                                      match_regs_tmpl_rvalid,
+    input  logic           [TmplCoefW-1:0]            match_regs_tmpl_rdata,
+    input  logic                                      match_regs_frame_done,
+    input  logic                                      match_regs_frame_set,
+    output logic           [  MaxIons-1:0][CostW-1:0] regs_track_gate,
+    output logic           [ AxiAddrW-1:0]            regs_result_ring_base,
+    output logic           [ SlotIdxW-1:0]            regs_result_ring_slots,
+    output logic           [ SlotIdxW-1:0]            regs_result_ring_tail,
+    output logic                                      regs_result_ring_clear,
+    input  logic           [ SlotIdxW-1:0]            result_regs_ring_head,
+    input  pxt_count_inc_t                            all_regs_count,
+    output logic                                      irq
 );
 
   // Register offsets
@@ -66,6 +80,11 @@ module pxt_regs
   localparam logic [ApbAddrW-1:0] AddrAcquire = 16'h00A8;
   localparam logic [ApbAddrW-1:0] AddrReorder = 16'h00AC;
   localparam logic [ApbAddrW-1:0] AddrFitConverge = 16'h00B0;
+  localparam logic [ApbAddrW-1:0] AddrCalOffsetBase = 16'h00E0;
+  localparam logic [ApbAddrW-1:0] AddrCalGainBase = 16'h00E4;
+  localparam logic [ApbAddrW-1:0] AddrCalStride = 16'h00E8;
+  localparam logic [ApbAddrW-1:0] AddrCalBadBase = 16'h00EC;
+  localparam logic [ApbAddrW-1:0] AddrCalBadCount = 16'h00F0;
   localparam logic [ApbAddrW-1:0] AddrRingBase = 16'h00C0;
   localparam logic [ApbAddrW-1:0] AddrRingSlots = 16'h00C4;
   localparam logic [ApbAddrW-1:0] AddrRingHead = 16'h00C8;
@@ -80,6 +99,9 @@ module pxt_regs
   localparam int unsigned GateIdxW = $clog2(MaxIons);
   localparam int unsigned SlotBytesW = $clog2(SlotStrideBytes);
   localparam logic [3:0] StrbAll = 4'hF;
+  localparam int unsigned CalAlignW = 3;
+  localparam int unsigned StrideW = 16;
+  localparam int unsigned ListCountW = 16;
 
   // Accepted value ranges
   localparam int unsigned MaxFitIters = 4;
@@ -148,6 +170,11 @@ module pxt_regs
   logic                                            addr_mapped;
   logic                                            addr_read_only;
   logic                                            value_refused;
+  logic                                            addr_tmpl;
+  logic                                            tmpl_refused;
+  logic                                            tmpl_busy;
+  logic      [           ApbDataW-1:0]             tmpl_rdata;
+  logic                                            ready;
 
   // Register state
   logic                                            enable_q;
@@ -161,6 +188,16 @@ module pxt_regs
   logic      [           SlotIdxW-1:0]             ring_slots_q;
   logic      [           SlotIdxW-1:0]             ring_tail_q;
   logic                                            ring_clear_q;
+  logic      [           AxiAddrW-1:0]             cal_offset_base_q;
+  logic      [           AxiAddrW-1:0]             cal_gain_base_q;
+  logic      [            StrideW-1:0]             cal_stride_q;
+  logic      [           AxiAddrW-1:0]             cal_bad_base_q;
+  logic      [         ListCountW-1:0]             cal_bad_count_q;
+
+  // Template table access
+  logic                                            tmpl_q;
+  logic                                            tmpl_refused_q;
+  logic                                            tmpl_refused_count;
 
   // Counters and interrupt
   logic      [        NumCounters-1:0][CountW-1:0] counters_value;
@@ -218,7 +255,9 @@ module pxt_regs
       AddrCtrl, AddrIrqStatus, AddrIrqEnable, AddrShMode, AddrShTmpl, AddrShPsf, AddrShWinOrigin,
       AddrShWinSize, AddrCalCtrl, AddrCalOffset, AddrCalGain, AddrDetBox, AddrDetTaps,
       AddrDetThreshold, AddrMatchThreshold, AddrTrackGain, AddrTrackCoast, AddrAssignSkip,
-      AddrAcquire, AddrReorder, AddrFitConverge, AddrRingBase, AddrRingSlots, AddrRingTail: begin
+      AddrAcquire, AddrReorder, AddrFitConverge, AddrCalOffsetBase, AddrCalGainBase,
+      AddrCalStride, AddrCalBadBase, AddrCalBadCount, AddrRingBase, AddrRingSlots,
+      AddrRingTail: begin
         addr_mapped = 1'b1;
       end
       default: begin
@@ -231,9 +270,13 @@ module pxt_regs
             paddr < AddrGateFirst + ApbAddrW'(4 * MaxIons)) begin
           addr_mapped = 1'b1;
         end
+        if (addr_tmpl) begin
+          addr_mapped = 1'b1;
+        end
       end
     endcase
   end
+
 
   // Refuse values out of range, and ring changes while enabled
   always_comb begin
@@ -267,6 +310,9 @@ module pxt_regs
       AddrRingTail: begin
         value_refused = (pwdata[SlotIdxW-1:0] >= ring_slots_q);
       end
+      AddrCalOffsetBase, AddrCalGainBase, AddrCalStride, AddrCalBadBase: begin
+        value_refused = pwdata[CalAlignW-1:0] != '0;
+      end
       default: begin
         value_refused = 1'b0;
       end
@@ -276,24 +322,58 @@ module pxt_regs
   // Capture the transfer in the setup phase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      setup_q <= 1'b0;
-      addr_q  <= '0;
-      write_q <= 1'b0;
-      error_q <= 1'b0;
+      setup_q        <= 1'b0;
+      addr_q         <= '0;
+      write_q        <= 1'b0;
+      error_q        <= 1'b0;
+      tmpl_q         <= 1'b0;
+      tmpl_refused_q <= 1'b0;
     end else if (setup) begin
       setup_q <= 1'b1;
-      addr_q  <= paddr;
+      addr_q <= paddr;
       write_q <= pwrite;
-      error_q <= !addr_mapped || (pwrite && (addr_read_only || pstrb != StrbAll || value_refused));
-    end else if (access) begin
+      error_q <= !addr_mapped ||
+          (pwrite && (addr_read_only || pstrb != StrbAll || value_refused || tmpl_refused));
+      tmpl_q <= addr_tmpl;
+      tmpl_refused_q <= tmpl_refused;
+    end else if (access && ready) begin
       setup_q <= 1'b0;
     end
   end
 
-  assign wr_fire = access && write_q && !error_q;
-  assign pready  = access;
-  assign pslverr = access && error_q;
-  assign prdata  = (access && !write_q && !error_q) ? rd_data : '0;
+  // Template accesses wait for the matcher, every other access completes at once
+  assign ready = !tmpl_busy;
+  assign wr_fire = access && ready && write_q && !error_q && !tmpl_q;
+  assign pready = access && ready;
+  assign pslverr = pready && error_q;
+  assign prdata = (pready && !write_q && !error_q) ? rd_data : '0;
+
+  assign tmpl_refused_count = pready && tmpl_refused_q;
+
+  // Template table access
+  pxt_regs_tmpl u_tmpl (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .setup                  (setup),
+      .paddr                  (paddr),
+      .pwrite                 (pwrite),
+      .pwdata                 (pwdata[TmplCoefW-1:0]),
+      .pstrb                  (pstrb),
+      .tmpl_set               (tmpl_set_q),
+      .addr_tmpl              (addr_tmpl),
+      .refused                (tmpl_refused),
+      .busy                   (tmpl_busy),
+      .rdata                  (tmpl_rdata),
+      .ingest_regs_frame_start(ingest_regs_frame_start),
+      .ingest_regs_frame_set  (ingest_regs_frame_set),
+      .match_regs_frame_done  (match_regs_frame_done),
+      .match_regs_frame_set   (match_regs_frame_set),
+      .regs_match_tmpl_valid  (regs_match_tmpl_valid),
+      .match_regs_tmpl_ready  (match_regs_tmpl_ready),
+      .regs_match_tmpl_req    (regs_match_tmpl_req),
+      .match_regs_tmpl_rvalid (match_regs_tmpl_rvalid),
+      .match_regs_tmpl_rdata  (match_regs_tmpl_rdata)
+  );
 
   // Control and commit
   always_ff @(posedge clk or negedge rst_n) begin
@@ -387,6 +467,27 @@ module pxt_regs
     end
   end
 
+  // Calibration map registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_offset_base_q <= '0;
+      cal_gain_base_q   <= '0;
+      cal_stride_q      <= '0;
+      cal_bad_base_q    <= '0;
+      cal_bad_count_q   <= '0;
+    end else if (wr_fire) begin
+      unique case (addr_q)
+        AddrCalOffsetBase: cal_offset_base_q <= pwdata;
+        AddrCalGainBase:   cal_gain_base_q <= pwdata;
+        AddrCalStride:     cal_stride_q <= pwdata[StrideW-1:0];
+        AddrCalBadBase:    cal_bad_base_q <= pwdata;
+        AddrCalBadCount:   cal_bad_count_q <= pwdata[ListCountW-1:0];
+        default: begin
+        end
+      endcase
+    end
+  end
+
   // Gate table
   for (genvar g = 0; g < MaxIons; g++) begin : g_gate
     always_ff @(posedge clk or negedge rst_n) begin
@@ -433,6 +534,7 @@ module pxt_regs
       .irq_clear_mask  (pwdata[NumIrq-1:0]),
       .irq_enable_valid(irq_enable_valid),
       .irq_enable_value(pwdata[NumIrq-1:0]),
+      .tmpl_refused    (tmpl_refused_count),
       .counters_value  (counters_value),
       .irq_status      (irq_status),
       .irq_enable      (irq_enable),
@@ -480,12 +582,19 @@ module pxt_regs
       AddrAcquire: rd_data = {12'b0, live_q.acquire_frames, live_q.acquire_margin};
       AddrReorder: rd_data = {12'b0, live_q.reorder_frames, live_q.reorder_margin};
       AddrFitConverge: rd_data = ApbDataW'(live_q.converge_threshold);
+      AddrCalOffsetBase: rd_data = cal_offset_base_q;
+      AddrCalGainBase: rd_data = cal_gain_base_q;
+      AddrCalStride: rd_data = ApbDataW'(cal_stride_q);
+      AddrCalBadBase: rd_data = cal_bad_base_q;
+      AddrCalBadCount: rd_data = ApbDataW'(cal_bad_count_q);
       AddrRingBase: rd_data = {ring_base_q, SlotBytesW'(0)};
       AddrRingSlots: rd_data = ApbDataW'(ring_slots_q);
       AddrRingHead: rd_data = ApbDataW'(result_regs_ring_head);
       AddrRingTail: rd_data = ApbDataW'(ring_tail_q);
       default: begin
-        if (addr_q < AddrGateFirst) begin
+        if (tmpl_q) begin
+          rd_data = tmpl_rdata;
+        end else if (addr_q < AddrGateFirst) begin
           for (int unsigned c = 0; c < NumCounters; c++) begin
             if (32'(count_idx) == c) begin
               rd_data = counters_value[c];
@@ -502,6 +611,11 @@ module pxt_regs
   assign regs_all_enable            = enable_q;
   assign regs_ingest_commit_pending = pending_q;
   assign regs_all_live              = live_q;
+  assign regs_cal_offset_base       = cal_offset_base_q;
+  assign regs_cal_gain_base         = cal_gain_base_q;
+  assign regs_cal_stride            = cal_stride_q;
+  assign regs_cal_bad_base          = cal_bad_base_q;
+  assign regs_cal_bad_count         = cal_bad_count_q;
   assign regs_track_gate            = gate_q;
   assign regs_result_ring_base      = {ring_base_q, SlotBytesW'(0)};
   assign regs_result_ring_slots     = ring_slots_q;

@@ -12,6 +12,7 @@ module pxt_regs_counters
     input  logic           [     NumIrq-1:0]             irq_clear_mask,
     input  logic                                         irq_enable_valid,
     input  logic           [     NumIrq-1:0]             irq_enable_value,
+    input  logic                                         tmpl_refused,
     output logic           [NumCounters-1:0][CountW-1:0] counters_value,
     output logic           [     NumIrq-1:0]             irq_status,
     output logic           [     NumIrq-1:0]             irq_enable,
@@ -45,6 +46,7 @@ module pxt_regs_counters
     count_inc[14] = all_regs_count.event_dropped;
     count_inc[15] = all_regs_count.ion_lost;
     count_inc[16] = all_regs_count.reorder;
+    count_inc[17] = tmpl_refused;
   end
 
   for (genvar c = 0; c < NumCounters; c++) begin : g_count
@@ -61,17 +63,18 @@ module pxt_regs_counters
 
   // Map increments to interrupt sources
   always_comb begin
-    irq_set                   = '0;
-    irq_set[IrqFrameDone]     = all_regs_count.record_written;
-    irq_set[IrqMalformed]     = |all_regs_count.abort_cause;
-    irq_set[IrqOverflow]      = all_regs_count.record_overflow;
-    irq_set[IrqWriteError]    = all_regs_count.write_error;
-    irq_set[IrqIonLost]       = all_regs_count.ion_lost;
-    irq_set[IrqReorder]       = all_regs_count.reorder;
-    irq_set[IrqOrderAcquired] = all_regs_count.order_acquired;
-    irq_set[IrqCalError]      = all_regs_count.cal_error;
-    irq_set[IrqCandOverflow]  = all_regs_count.cand_overflow;
-    irq_set[IrqEventDropped]  = all_regs_count.event_dropped;
+    irq_set                     = '0;
+    irq_set[IrqFrameDone]       = all_regs_count.record_written;
+    irq_set[IrqMalformed]       = |all_regs_count.abort_cause;
+    irq_set[IrqOverflow]        = all_regs_count.record_overflow;
+    irq_set[IrqWriteError]      = all_regs_count.write_error;
+    irq_set[IrqIonLost]         = all_regs_count.ion_lost;
+    irq_set[IrqReorder]         = all_regs_count.reorder;
+    irq_set[IrqOrderAcquired]   = all_regs_count.order_acquired;
+    irq_set[IrqCalError]        = all_regs_count.cal_error;
+    irq_set[IrqCandOverflow]    = all_regs_count.cand_overflow;
+    irq_set[IrqTemplateRefused] = tmpl_refused;
+    irq_set[IrqEventDropped]    = all_regs_count.event_dropped;
   end
 
   // Clear by writing ones; a set in the same cycle wins

@@ -12,6 +12,7 @@ module pxt_frame_store
     input  logic            [  WidthW-1:0] ingest_store_width,
     input  logic            [ HeightW-1:0] ingest_store_height,
     input  logic                           ingest_store_abort,
+    input  logic                           ingest_store_cal_error,
     input  logic                           det_store_req_valid,
     output logic                           det_store_req_ready,
     input  pxt_seg_req_t                   det_store_req,
@@ -39,6 +40,8 @@ module pxt_frame_store
   logic            [NumBanks-1:0]                          busy_q;
   logic            [NumBanks-1:0]                          complete_q;
   logic            [NumBanks-1:0]                          aborted_q;
+  logic            [NumBanks-1:0]                          cal_error_q;
+  logic            [   BankW-1:0]                          cal_error_bank;
   logic            [NumBanks-1:0][ HeightW-1:0]            rows_q;
   logic            [NumBanks-1:0][  WidthW-1:0]            width_q;
   logic            [NumBanks-1:0][ HeightW-1:0]            height_q;
@@ -105,6 +108,10 @@ module pxt_frame_store
   assign frame_abort = ingest_store_abort && busy_q[frame_bank] && !complete_q[frame_bank] &&
       !aborted_q[frame_bank];
 
+  // Mark the bank of the frame the flagged pixel belongs to, which is the new
+  // one when the pixel is its own sof
+  assign cal_error_bank = frame_alloc ? next_bank_q : frame_bank;
+
   pxt_frame_store_writer u_writer (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -135,6 +142,7 @@ module pxt_frame_store
     logic det_done;
     logic match_done;
     logic free;
+    logic cal_error;
 
     assign alloc         = frame_alloc && next_bank_q == BankW'(bank);
     assign abort         = frame_abort && frame_bank == BankW'(bank);
@@ -144,12 +152,14 @@ module pxt_frame_store
     assign det_done      = det_released_q[bank] || det_release;
     assign match_done    = match_released_q[bank] || match_release;
     assign free          = busy_q[bank] && det_done && match_done;
+    assign cal_error     = ingest_store_cal_error && cal_error_bank == BankW'(bank);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         busy_q[bank]           <= 1'b0;
         complete_q[bank]       <= 1'b0;
         aborted_q[bank]        <= 1'b0;
+        cal_error_q[bank]      <= 1'b0;
         rows_q[bank]           <= '0;
         det_released_q[bank]   <= 1'b0;
         match_released_q[bank] <= 1'b0;
@@ -157,6 +167,7 @@ module pxt_frame_store
         busy_q[bank]           <= 1'b0;
         complete_q[bank]       <= 1'b0;
         aborted_q[bank]        <= 1'b0;
+        cal_error_q[bank]      <= 1'b0;
         rows_q[bank]           <= '0;
         det_released_q[bank]   <= 1'b0;
         match_released_q[bank] <= 1'b0;
@@ -169,6 +180,9 @@ module pxt_frame_store
         end
         if (abort) begin
           aborted_q[bank] <= 1'b1;
+        end
+        if (cal_error) begin
+          cal_error_q[bank] <= 1'b1;
         end
         if (written && write_row_done) begin
           rows_q[bank] <= HeightW'(write_row) + HeightW'(1);
@@ -197,7 +211,7 @@ module pxt_frame_store
       bank_state[bank].busy      = busy_q[bank];
       bank_state[bank].complete  = complete_q[bank];
       bank_state[bank].aborted   = aborted_q[bank];
-      bank_state[bank].cal_error = 1'b0;
+      bank_state[bank].cal_error = cal_error_q[bank];
       bank_state[bank].rows      = rows_q[bank];
     end
   end

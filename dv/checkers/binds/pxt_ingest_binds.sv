@@ -20,7 +20,14 @@ bind pxt_ingest pxt_ingest_chk u_pxt_ingest_chk (
     .ingest_count_abort_cause   (ingest_count_abort_cause),
     .ingest_count_flagged_pixel (ingest_count_flagged_pixel),
     .ingest_result_err_valid    (ingest_result_err_valid),
-    .ingest_result_err_code     (ingest_result_err_code)
+    .ingest_result_err_code     (ingest_result_err_code),
+    .cal_ingest_valid           (cal_ingest_valid),
+    .ingest_cal_take            (ingest_cal_take),
+    .ingest_store_cal_error     (ingest_store_cal_error),
+    .ingest_regs_frame_start    (ingest_regs_frame_start),
+    .cal_pend_q                 (cal_pend_q),
+    .err_valid                  (err_valid),
+    .cal_err_now                (cal_err_now)
 );
 
 bind pxt_ingest pxt_axis_chk #(

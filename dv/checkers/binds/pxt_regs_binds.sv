@@ -16,7 +16,21 @@ bind pxt_regs pxt_apb_chk u_pxt_apb_chk (
 
 bind pxt_regs pxt_regs_chk #(
     .StateW($bits(
-        {enable_q, shadow_q, live_q, gate_q, ring_base_q, ring_slots_q, ring_tail_q, irq_enable}
+        {
+          enable_q,
+          shadow_q,
+          live_q,
+          cal_offset_base_q,
+          cal_gain_base_q,
+          cal_stride_q,
+          cal_bad_base_q,
+          cal_bad_count_q,
+          gate_q,
+          ring_base_q,
+          ring_slots_q,
+          ring_tail_q,
+          irq_enable
+        }
     )),
     .ActiveW($bits(active_q))
 ) u_pxt_regs_chk (
@@ -30,11 +44,33 @@ bind pxt_regs pxt_regs_chk #(
     .tmpl_set(tmpl_set_q),
     .regs_result_ring_clear(regs_result_ring_clear),
     .writable_state({
-      enable_q, shadow_q, live_q, gate_q, ring_base_q, ring_slots_q, ring_tail_q, irq_enable
+      enable_q,
+      shadow_q,
+      live_q,
+      cal_offset_base_q,
+      cal_gain_base_q,
+      cal_stride_q,
+      cal_bad_base_q,
+      cal_bad_count_q,
+      gate_q,
+      ring_base_q,
+      ring_slots_q,
+      ring_tail_q,
+      irq_enable
     }),
     .active_state(active_q),
     .counters_value(counters_value),
     .irq_status(irq_status),
     .irq_enable(irq_enable),
-    .irq(irq)
+    .irq(irq),
+    .regs_match_tmpl_valid(regs_match_tmpl_valid),
+    .match_regs_tmpl_ready(match_regs_tmpl_ready),
+    .regs_match_tmpl_req(regs_match_tmpl_req),
+    .match_regs_tmpl_rvalid(match_regs_tmpl_rvalid),
+    .tmpl_wait(u_tmpl.wait_q),
+    .ingest_regs_frame_start(ingest_regs_frame_start),
+    .ingest_regs_frame_set(ingest_regs_frame_set),
+    .match_regs_frame_done(match_regs_frame_done),
+    .match_regs_frame_set(match_regs_frame_set),
+    .in_flight(u_tmpl.in_flight_q)
 );

@@ -75,9 +75,6 @@ class IngestEnv:
         dut.s_axis_pix_tdata.value = 0
         dut.s_axis_pix_tuser.value = 0
         dut.s_axis_pix_tlast.value = 0
-        dut.det_match_valid.value = 0
-        dut.det_match_beat.value = 0
-        dut.fit_track_ready.value = 0
         self._drive_regs()
         self._drive_store()
         dut.ingest_det_ctx_ready.value = 1

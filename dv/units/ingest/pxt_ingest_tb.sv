@@ -1,7 +1,8 @@
-// Ingest and ion bypass test harness
+// Ingest test harness
 
 module pxt_ingest_tb
   import pxt_pkg::*;
+  import pxt_ingest_pkg::*;
 (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -40,15 +41,7 @@ module pxt_ingest_tb
     output logic                                 ingest_count_flagged_pixel,
     output logic                                 ingest_result_err_valid,
     output logic [                          3:0] ingest_result_err_code,
-    output logic [                FrameNumW-1:0] ingest_result_err_frame,
-    input  logic                                 det_match_valid,
-    output logic                                 det_match_ready,
-    input  logic [   $bits(pxt_cand_beat_t)-1:0] det_match_beat,
-    output logic                                 match_store_release,
-    output logic [                    BankW-1:0] match_store_release_bank,
-    output logic                                 fit_track_valid,
-    input  logic                                 fit_track_ready,
-    output logic [    $bits(pxt_ion_beat_t)-1:0] fit_track_beat
+    output logic [                FrameNumW-1:0] ingest_result_err_frame
 );
 
   logic           rst_sync_n;
@@ -56,7 +49,10 @@ module pxt_ingest_tb
   pxt_pix_wr_t    store_wr;
   pxt_frame_ctx_t det_ctx;
   pxt_err_e       err_code;
-  pxt_ion_beat_t  ion_beat;
+  logic           cal_valid;
+  pxt_cal_pix_t   cal_pix;
+  logic           cal_take;
+  logic           cal_abort;
 
   pxt_reset_sync u_reset_sync (
       .clk       (clk),
@@ -64,12 +60,50 @@ module pxt_ingest_tb
       .rst_sync_n(rst_sync_n)
   );
 
-  // Fill the live fields that ingest must not use with ones
+  // Fill the live fields that ingest must not use with ones, and keep the
+  // calibration maps off
   always_comb begin
     live            = '1;
+    live.cal_enable = 1'b0;
     live.cal_offset = regs_cal_offset;
     live.cal_gain   = regs_cal_gain;
   end
+
+  // The read channel is answered by nothing while the maps are off
+  pxt_cal_fetch u_cal_fetch (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .m_axi_arvalid          (),
+      .m_axi_arready          (1'b0),
+      .m_axi_arid             (),
+      .m_axi_araddr           (),
+      .m_axi_arlen            (),
+      .m_axi_arsize           (),
+      .m_axi_arburst          (),
+      .m_axi_arlock           (),
+      .m_axi_arcache          (),
+      .m_axi_arprot           (),
+      .m_axi_arqos            (),
+      .m_axi_rvalid           (1'b0),
+      .m_axi_rready           (),
+      .m_axi_rid              ('0),
+      .m_axi_rdata            ('0),
+      .m_axi_rresp            ('0),
+      .m_axi_rlast            (1'b0),
+      .regs_cal_cfg           (pxt_cfg_t'(regs_ingest_cfg)),
+      .regs_cal_commit_pending(regs_ingest_commit_pending),
+      .ingest_regs_capture    (ingest_regs_capture),
+      .regs_cal_live          (live),
+      .regs_cal_offset_base   ('0),
+      .regs_cal_gain_base     ('0),
+      .regs_cal_stride        ('0),
+      .regs_cal_bad_base      ('0),
+      .regs_cal_bad_count     ('0),
+      .cal_ingest_valid       (cal_valid),
+      .cal_ingest_pix         (cal_pix),
+      .ingest_cal_take        (cal_take),
+      .ingest_cal_abort       (cal_abort)
+  );
 
   pxt_ingest u_ingest (
       .clk                        (clk),
@@ -84,14 +118,21 @@ module pxt_ingest_tb
       .regs_ingest_commit_pending (regs_ingest_commit_pending),
       .ingest_regs_capture        (ingest_regs_capture),
       .ingest_regs_frame_active   (),
+      .ingest_regs_frame_start    (),
+      .ingest_regs_frame_set      (),
       .regs_ingest_live           (live),
       .store_ingest_bank_free     (store_ingest_bank_free),
       .store_ingest_bank          (store_ingest_bank),
+      .cal_ingest_valid           (cal_valid),
+      .cal_ingest_pix             (cal_pix),
+      .ingest_cal_take            (cal_take),
+      .ingest_cal_abort           (cal_abort),
       .ingest_store_wr_valid      (ingest_store_wr_valid),
       .ingest_store_wr            (store_wr),
       .ingest_store_width         (ingest_store_width),
       .ingest_store_height        (ingest_store_height),
       .ingest_store_abort         (ingest_store_abort),
+      .ingest_store_cal_error     (),
       .ingest_det_ctx_valid       (ingest_det_ctx_valid),
       .ingest_det_ctx_ready       (ingest_det_ctx_ready),
       .ingest_det_ctx             (det_ctx),
@@ -99,6 +140,7 @@ module pxt_ingest_tb
       .ingest_count_frame_accepted(ingest_count_frame_accepted),
       .ingest_count_abort_cause   (ingest_count_abort_cause),
       .ingest_count_flagged_pixel (ingest_count_flagged_pixel),
+      .ingest_count_cal_error     (),
       .ingest_result_err_valid    (ingest_result_err_valid),
       .ingest_result_err_code     (err_code),
       .ingest_result_err_frame    (ingest_result_err_frame)
@@ -115,20 +157,5 @@ module pxt_ingest_tb
   assign ingest_det_ctx_cfg       = det_ctx.cfg;
   assign ingest_det_ctx_status    = det_ctx.status;
   assign ingest_result_err_code   = err_code;
-
-  pxt_ion_bypass u_ion_bypass (
-      .clk                     (clk),
-      .rst_n                   (rst_sync_n),
-      .det_match_valid         (det_match_valid),
-      .det_match_ready         (det_match_ready),
-      .det_match_beat          (pxt_cand_beat_t'(det_match_beat)),
-      .match_store_release     (match_store_release),
-      .match_store_release_bank(match_store_release_bank),
-      .fit_track_valid         (fit_track_valid),
-      .fit_track_ready         (fit_track_ready),
-      .fit_track_beat          (ion_beat)
-  );
-
-  assign fit_track_beat = ion_beat;
 
 endmodule

@@ -1,6 +1,7 @@
 // Register unit test file list, paths from the repository root
 rtl/common/pxt_pkg.sv
 rtl/regs/pxt_regs_counters.sv
+rtl/regs/pxt_regs_tmpl.sv
 rtl/regs/pxt_regs.sv
 dv/checkers/pxt_apb_chk.sv
 dv/checkers/pxt_regs_chk.sv

@@ -74,10 +74,28 @@ module pxt_regs_tb
   always @(posedge checks_paused) $assertkill(0, pxt_regs_tb.u_regs);
   always @(negedge checks_paused) $asserton(0, pxt_regs_tb.u_regs);
 
-  pxt_cfg_t                                cfg;
-  pxt_live_t                               live;
-  logic           [MaxIons-1:0][CostW-1:0] gate_table;
-  pxt_count_inc_t                          count;
+  pxt_cfg_t cfg;
+  pxt_live_t live;
+  logic [MaxIons-1:0][CostW-1:0] gate_table;
+  pxt_count_inc_t count;
+
+  // Template table of the matcher: takes every request at once and answers a
+  // read in the next cycle
+  logic tmpl_valid;
+  pxt_tmpl_req_t tmpl_req;
+  logic tmpl_rvalid_q;
+  logic [TmplCoefW-1:0] tmpl_rdata_q;
+  logic [TmplCoefW-1:0] tmpl_mem[2][MaxSpecies][MaxTmplSize][MaxTmplSize];
+
+  always_ff @(posedge clk) begin
+    tmpl_rvalid_q <= rst_n && tmpl_valid && !tmpl_req.write;
+    if (tmpl_valid && tmpl_req.write) begin
+      tmpl_mem[tmpl_req.set][tmpl_req.species][tmpl_req.row][tmpl_req.col] <= tmpl_req.data;
+    end
+    if (tmpl_valid && !tmpl_req.write) begin
+      tmpl_rdata_q <= tmpl_mem[tmpl_req.set][tmpl_req.species][tmpl_req.row][tmpl_req.col];
+    end
+  end
 
   // Collect the increments
   always_comb begin
@@ -115,7 +133,21 @@ module pxt_regs_tb
       .regs_ingest_commit_pending(commit_pending),
       .ingest_regs_capture       (capture),
       .ingest_regs_frame_active  (1'b0),
+      .ingest_regs_frame_start   (1'b0),
+      .ingest_regs_frame_set     (1'b0),
       .regs_all_live             (live),
+      .regs_cal_offset_base      (),
+      .regs_cal_gain_base        (),
+      .regs_cal_stride           (),
+      .regs_cal_bad_base         (),
+      .regs_cal_bad_count        (),
+      .regs_match_tmpl_valid     (tmpl_valid),
+      .match_regs_tmpl_ready     (1'b1),
+      .regs_match_tmpl_req       (tmpl_req),
+      .match_regs_tmpl_rvalid    (tmpl_rvalid_q),
+      .match_regs_tmpl_rdata     (tmpl_rdata_q),
+      .match_regs_frame_done     (1'b0),
+      .match_regs_frame_set      (1'b0),
       .regs_track_gate           (gate_table),
       .regs_result_ring_base     (ring_base),
       .regs_result_ring_slots    (ring_slots),

@@ -49,7 +49,7 @@ async def test_read_write(dut):
 @cocotb.test()
 async def test_refusals(dut):
     """Unmapped addresses, read-only registers, partial strobes, refused values, ring
-    changes while enabled and the template range: pslverr and no effect."""
+    changes while enabled and the holes of the template range: pslverr and no effect."""
     bench = RegsBench(dut, 23)
     await bench.start()
     rng = bench.rng
@@ -63,11 +63,16 @@ async def test_refusals(dut):
     for name in ("SH_PSF", "CAL_GAIN", "IRQ_ENABLE", "CTRL"):
         for strb in (0x0, 0x1, 0x7, 0xE):
             assert await bench.write(name, rng.getrandbits(32), strb=strb) == 1, name
-    dut._log.info("template range")
-    for addr in [R["TMPL_BASE"], R["TMPL_END"] - 3] + \
-            [rng.randrange(R["TMPL_BASE"], R["TMPL_END"] + 1, 4) for _ in range(8)]:
-        assert (await bench.read(addr))[0] == 1
-        assert await bench.write(addr, rng.getrandbits(32)) == 1
+    dut._log.info("template range holes (row or column 9 and up)")
+    holes = [R["TMPL_END"] - 3, R["TMPL_BASE"] + 0x24, R["TMPL_BASE"] + 0x240]
+    for _ in range(8):
+        species, row, col = rng.randrange(4), rng.randrange(16), rng.randrange(16)
+        if row < 9 and col < 9:
+            col = 9 + rng.randrange(7)
+        holes.append(R["TMPL_BASE"] + species * 0x400 + row * 0x40 + col * 4)
+    for addr in holes:
+        assert (await bench.read(addr))[0] == 1, f"read {addr:#x}"
+        assert await bench.write(addr, rng.getrandbits(32)) == 1, f"write {addr:#x}"
 
     dut._log.info("refused values")
     bad = {

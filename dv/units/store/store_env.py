@@ -103,6 +103,7 @@ class StoreEnv:
         dut.ingest_store_width.value = 0
         dut.ingest_store_height.value = 0
         dut.ingest_store_abort.value = 0
+        dut.ingest_store_cal_error.value = 0
         for name in READERS:
             getattr(dut, f"{name}_store_req_valid").value = 0
             getattr(dut, f"{name}_store_req").value = 0

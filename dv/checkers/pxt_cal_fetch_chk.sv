@@ -1,0 +1,83 @@
+// Calibration fetch checker
+
+module pxt_cal_fetch_chk
+  import pxt_pkg::*;
+(
+    input logic                clk,
+    // The reset is also sampled, to check the read channel is quiet during it
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic                m_axi_arvalid,
+    input logic                m_axi_arready,
+    input logic [AxiAddrW-1:0] m_axi_araddr,
+    input logic [ AxiLenW-1:0] m_axi_arlen,
+    input logic                m_axi_rready,
+    input logic                cal_ingest_valid,
+    input logic                ingest_cal_take,
+    input logic [         3:0] desc_count,
+    input logic [         4:0] list_count,
+    input logic [         4:0] list_inflight,
+    input logic [         1:0] half_full,
+    input logic                half_release,
+    input logic                half_release_idx
+);
+
+  localparam int unsigned BlockBytes = 128;
+  localparam int unsigned BeatBytes = 8;
+  localparam int unsigned MaxOutstanding = 8;
+  localparam int unsigned ListWords = 16;
+
+  // Read address channel
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_rready)
+  else $error("pxt_cal_fetch_chk %m: read channel active in reset");
+
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ))
+  else $error("pxt_cal_fetch_chk %m: AR changed before arready");
+
+  a_ar_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_araddr[2:0] == '0 &&
+      32'(m_axi_araddr[6:0]) + (32'(m_axi_arlen) + 1) * BeatBytes <= BlockBytes)
+  else
+    $error(
+        "pxt_cal_fetch_chk %m: burst at %h of %0d beats crosses 128 bytes",
+        m_axi_araddr,
+        m_axi_arlen + 1
+    );
+
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_count <= 4'(MaxOutstanding))
+  else $error("pxt_cal_fetch_chk %m: more than %0d reads outstanding", MaxOutstanding);
+
+  a_ar_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({m_axi_arvalid, m_axi_rready}))
+  else $error("pxt_cal_fetch_chk %m: X on a read channel control");
+
+  // List buffer never overfills
+  a_list_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(list_count) + 32'(list_inflight) <= ListWords)
+  else $error("pxt_cal_fetch_chk %m: list buffer promised beyond its size");
+
+  // Ingest takes only what is there, and only full buffers are released
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ingest_cal_take |-> cal_ingest_valid)
+  else $error("pxt_cal_fetch_chk %m: calibration taken while none is there");
+
+  a_release_full :
+  assert property (@(posedge clk) disable iff (!rst_n) half_release |-> half_full[half_release_idx])
+  else $error("pxt_cal_fetch_chk %m: row buffer released before it was full");
+
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(cal_ingest_valid))
+  else $error("pxt_cal_fetch_chk %m: X on the calibration valid");
+
+endmodule

@@ -19,6 +19,7 @@ dv/checkers/pxt_axis_chk.sv
 dv/checkers/pxt_ingest_chk.sv
 dv/checkers/pxt_detector_chk.sv
 dv/checkers/pxt_perm_chk.sv
+dv/checkers/pxt_matcher_chk.sv
 dv/checkers/pxt_cal_fetch_chk.sv
 dv/checkers/pxt_top_chk.sv
 dv/checkers/binds/pxt_common_binds.sv
@@ -31,5 +32,6 @@ dv/checkers/binds/pxt_assign_binds.sv
 dv/checkers/binds/pxt_result_binds.sv
 dv/checkers/binds/pxt_regs_binds.sv
 dv/checkers/binds/pxt_perm_binds.sv
+dv/checkers/binds/pxt_matcher_binds.sv
 dv/checkers/binds/pxt_cal_fetch_binds.sv
 dv/checkers/binds/pxt_top_binds.sv

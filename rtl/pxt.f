@@ -34,6 +34,16 @@ rtl/detect/pxt_det_nms.sv
 rtl/detect/pxt_det_cand_buf.sv
 rtl/detect/pxt_det_frame_ctrl.sv
 // match:
+rtl/common/pxt_rsqrt_pkg.sv
+rtl/common/pxt_rsqrt.sv
+rtl/match/pxt_match_pkg.sv
+rtl/match/pxt_match_mult.sv
+rtl/match/pxt_match_tmpl.sv
+rtl/match/pxt_match_load.sv
+rtl/match/pxt_match_mac.sv
+rtl/match/pxt_match_norm.sv
+rtl/match/pxt_match_select.sv
+rtl/match/pxt_match_out.sv
 // fit:
 // perm:
 rtl/perm/pxt_perm_pkg.sv
@@ -70,6 +80,7 @@ rtl/ingest/pxt_cal_read.sv
 rtl/ingest/pxt_ingest.sv
 rtl/store/pxt_frame_store.sv
 rtl/detect/pxt_detector.sv
+rtl/match/pxt_matcher.sv
 rtl/top/pxt_ion_bypass.sv
 rtl/track/pxt_track.sv
 rtl/perm/pxt_perm.sv

@@ -12,7 +12,16 @@ SEEDS = {
     "close_pair": 1104,
     "edge": 1105,
     "saturated": 1106,
+    "species": 1107,
+    "swap": 1108,
+    "crystal_swap": 1109,
+    "zigzag": 1110,
+    "dark_lost": 1111,
 }
+
+# PSF widths of the synthetic species, far enough apart for the matcher to
+# tell them apart at 1,000 photons
+SPECIES_SIGMA = (1.2, 2.0, 1.6, 1.4)
 
 CAMERA_OFFSET = 100
 CAMERA_GAIN = 1.0
@@ -53,11 +62,16 @@ def pixel_fractions(x, y, sigma, height, width):
     return np.outer(y_part, x_part)
 
 
+def ion_sigmas(truth):
+    """PSF width of every ion: truth.sigma is one width or one per ion."""
+    return np.broadcast_to(np.asarray(truth.sigma, dtype=float), np.shape(truth.x))
+
+
 def expected_photons(truth, height, width):
     image = np.full((height, width), float(truth.background))
-    for x, y, photons in zip(truth.x, truth.y, truth.photons):
+    for x, y, photons, sigma in zip(truth.x, truth.y, truth.photons, ion_sigmas(truth)):
         if photons > 0:
-            image += photons * pixel_fractions(x, y, truth.sigma, height, width)
+            image += photons * pixel_fractions(x, y, sigma, height, width)
     return image
 
 
@@ -179,6 +193,185 @@ def saturated(n_ions=4, bright=(1,), n_frames=4, height=32, width=96,
     return frames, truths
 
 
+def _scripted(rng, xs, ys, photons, sigmas, height, width, background=None, jitter=0.02):
+    """Frames of ions whose positions and photon counts are given per frame."""
+    if background is None:
+        background = float(rng.uniform(2.0, 20.0))
+    frames = []
+    truths = []
+    for x, y, emitted in zip(xs, ys, photons):
+        x = x + rng.normal(0.0, jitter, x.size)
+        y = y + rng.normal(0.0, jitter, y.size)
+        emitted = emitted * rng.uniform(0.95, 1.05, emitted.size)
+        truth = Truth(x=x, y=y, photons=emitted, sigma=np.asarray(sigmas, dtype=float),
+                      background=background)
+        frames.append(render(truth, height, width, rng))
+        truths.append(truth)
+    return frames, truths
+
+
+def _chain_base(rng, n_ions, height, width, margin=12.0):
+    spacing = (width - 2 * margin) / max(n_ions - 1, 1)
+    base_x = margin + spacing * np.arange(n_ions) + rng.normal(0.0, 0.2, n_ions)
+    base_y = height / 2 + rng.normal(0.0, 0.2, n_ions)
+    return base_x, base_y
+
+
+def species_chain(species=(0, 1, 0, 1), n_frames=6, height=32, width=128,
+                  seed=SEEDS["species"], photons=(3000.0, 5000.0)):
+    """Chain of ions whose PSF width is that of their species."""
+    rng = np.random.default_rng(seed)
+    species = np.asarray(species)
+    base_x, base_y = _chain_base(rng, species.size, height, width)
+    level = rng.uniform(photons[0], photons[1], species.size)
+    sigmas = [SPECIES_SIGMA[k] for k in species]
+    xs = np.tile(base_x, (n_frames, 1))
+    ys = np.tile(base_y, (n_frames, 1))
+    frames, truths = _scripted(rng, xs, ys, np.tile(level, (n_frames, 1)), sigmas, height, width)
+    for truth in truths:
+        truth.notes["species"] = species.tolist()
+    return frames, truths
+
+
+def swap_chain(species=(0, 1, 0, 1, 0), pair=1, swap_frame=4, transit=3, n_frames=12,
+               offset=0.6, height=32, width=128, seed=SEEDS["swap"], photons=(3000.0, 5000.0),
+               swaps=None):
+    """Chain in which ions pair and pair + 1 trade places.
+
+    The two ions move along half circles of y amplitude offset over transit
+    frames from swap_frame on, so at the middle frame they are 2 * offset
+    apart, within one PSF width. swaps, a list of (pair, swap_frame), plants
+    several swaps one after another instead; pair counts chain positions at
+    the time of that swap."""
+    rng = np.random.default_rng(seed)
+    species = np.asarray(species)
+    base_x, base_y = _chain_base(rng, species.size, height, width)
+    level = rng.uniform(photons[0], photons[1], species.size)
+    sigmas = np.array([SPECIES_SIGMA[k] for k in species])
+    swaps = [(pair, swap_frame)] if swaps is None else list(swaps)
+
+    # Ion at each chain position, and the positions over time
+    at = np.arange(species.size)
+    xs = np.tile(base_x, (n_frames, 1))
+    ys = np.tile(base_y, (n_frames, 1))
+    orders = []
+    for t in range(n_frames):
+        for left, first in swaps:
+            step = min(max(t - first + 1, 0), transit + 1) / (transit + 1)
+            if 0 < step < 1:
+                a, b = at[left], at[left + 1]
+                xs[t, a] = base_x[left] + step * (base_x[left + 1] - base_x[left])
+                xs[t, b] = base_x[left + 1] - step * (base_x[left + 1] - base_x[left])
+                ys[t, a] = base_y[left] + offset * np.sin(np.pi * step)
+                ys[t, b] = base_y[left + 1] - offset * np.sin(np.pi * step)
+            if t == first + transit:
+                at[left], at[left + 1] = at[left + 1], at[left]
+        for position, ion in enumerate(at):
+            if not any(0 < min(max(t - first + 1, 0), transit + 1) / (transit + 1) < 1
+                       and ion in (at[left], at[left + 1]) for left, first in swaps):
+                xs[t, ion] = base_x[position]
+                ys[t, ion] = base_y[position]
+        orders.append(species[at].tolist())
+    frames, truths = _scripted(rng, xs, ys, np.tile(level, (n_frames, 1)), sigmas, height, width)
+    for t, truth in enumerate(truths):
+        truth.notes["species"] = orders[t]
+        truth.notes["swaps"] = (swaps, transit)
+    return frames, truths
+
+
+def crystal_swap(rows=2, columns=3, species=(0, 1, 0, 1, 0, 1), pair=(1, 2), swap_frame=4,
+                 transit=2, n_frames=10, height=32, width=96, seed=SEEDS["crystal_swap"]):
+    """Zig-zag crystal in which the ions of pair trade places along a straight path."""
+    rng = np.random.default_rng(seed)
+    spacing = 8.0
+    grid_x, grid_y = np.meshgrid(np.arange(columns), np.arange(rows))
+    base_x = width / 2 + spacing * (grid_x - (columns - 1) / 2) + 0.5 * spacing * (grid_y % 2)
+    base_y = height / 2 + spacing * (grid_y - (rows - 1) / 2)
+    base_x = base_x.ravel() + rng.normal(0.0, 0.2, base_x.size)
+    base_y = base_y.ravel() + rng.normal(0.0, 0.2, base_y.size)
+    species = np.asarray(species)[:base_x.size]
+    level = rng.uniform(3000.0, 5000.0, base_x.size)
+    sigmas = [SPECIES_SIGMA[k] for k in species]
+    xs = np.tile(base_x, (n_frames, 1))
+    ys = np.tile(base_y, (n_frames, 1))
+    a, b = pair
+    for t in range(n_frames):
+        step = min(max(t - swap_frame + 1, 0), transit + 1) / (transit + 1)
+        xs[t, a] = base_x[a] + step * (base_x[b] - base_x[a])
+        ys[t, a] = base_y[a] + step * (base_y[b] - base_y[a])
+        xs[t, b] = base_x[b] + step * (base_x[a] - base_x[b])
+        ys[t, b] = base_y[b] + step * (base_y[a] - base_y[b])
+    frames, truths = _scripted(rng, xs, ys, np.tile(level, (n_frames, 1)), sigmas, height, width)
+    for t, truth in enumerate(truths):
+        truth.notes["species"] = species.tolist()
+        truth.notes["swap"] = (a, b, swap_frame, transit)
+    return frames, truths
+
+
+def zigzag_transition(species=(0, 1, 0, 1, 0, 1), pair=2, start_frame=3, transit=4,
+                      n_frames=10, amplitude=3.0, height=32, width=128, seed=SEEDS["zigzag"]):
+    """Linear chain that opens into a zig-zag.
+
+    While the zig-zag opens, ions pair and pair + 1 close in x to about
+    0.8 of the smaller PSF width at the middle of the transition."""
+    rng = np.random.default_rng(seed)
+    species = np.asarray(species)
+    base_x, base_y = _chain_base(rng, species.size, height, width)
+    level = rng.uniform(3000.0, 5000.0, species.size)
+    sigmas = [SPECIES_SIGMA[k] for k in species]
+    sign = np.where(np.arange(species.size) % 2 == 0, 1.0, -1.0)
+    close = 0.8 * min(sigmas[pair], sigmas[pair + 1])
+    xs = np.tile(base_x, (n_frames, 1))
+    ys = np.tile(base_y, (n_frames, 1))
+    gap = base_x[pair + 1] - base_x[pair]
+    middle = 0.5 * (base_x[pair] + base_x[pair + 1])
+    for t in range(n_frames):
+        step = min(max(t - start_frame + 1, 0), transit + 1) / (transit + 1)
+        ys[t] = base_y + sign * amplitude * step
+        squeeze = np.sin(np.pi * step)
+        half = 0.5 * (gap - squeeze * (gap - close))
+        xs[t, pair] = middle - half
+        xs[t, pair + 1] = middle + half
+    frames, truths = _scripted(rng, xs, ys, np.tile(level, (n_frames, 1)), sigmas, height, width)
+    for truth in truths:
+        truth.notes["species"] = species.tolist()
+    return frames, truths
+
+
+def dark_beside_lost(species=(0, 1, 0, 1, 0), dark_index=2, dark_frames=(5, 7),
+                     lost_index=1, lost_from=5, n_frames=12, height=32, width=128,
+                     seed=SEEDS["dark_lost"]):
+    """Ion dark_index coasts through dark_frames while its neighbour lost_index goes dark for good."""
+    rng = np.random.default_rng(seed)
+    species = np.asarray(species)
+    base_x, base_y = _chain_base(rng, species.size, height, width)
+    level = rng.uniform(3000.0, 5000.0, species.size)
+    sigmas = [SPECIES_SIGMA[k] for k in species]
+    photons = np.tile(level, (n_frames, 1))
+    first, last = dark_frames
+    photons[first:last, dark_index] = 0.0
+    photons[lost_from:, lost_index] = 0.0
+    xs = np.tile(base_x, (n_frames, 1))
+    ys = np.tile(base_y, (n_frames, 1))
+    frames, truths = _scripted(rng, xs, ys, photons, sigmas, height, width)
+    for t, truth in enumerate(truths):
+        truth.notes["species"] = species.tolist()
+        truth.notes["dark"] = [k for k in range(species.size) if photons[t, k] == 0.0]
+    return frames, truths
+
+
+def template_coefficients(size, sigma, peak=0x4000):
+    """Template of a Gaussian PSF as signed 16-bit coefficients, size x size."""
+    r = np.arange(size) - size // 2
+    shape = np.exp(-(r[:, None] ** 2 + r[None, :] ** 2) / (2.0 * sigma * sigma))
+    return np.rint(peak * shape).astype(np.int64)
+
+
+def psf_code(sigma):
+    """Nearest unsigned Q4.4 code of a PSF width."""
+    return int(np.clip(np.rint(sigma * 16.0), 0, 255))
+
+
 SCENES = {
     "chain": linear_chain,
     "crystal": crystal_2d,
@@ -186,6 +379,11 @@ SCENES = {
     "close_pair": close_pair,
     "edge": edge_ion,
     "saturated": saturated,
+    "species": species_chain,
+    "swap": swap_chain,
+    "crystal_swap": crystal_swap,
+    "zigzag": zigzag_transition,
+    "dark_lost": dark_beside_lost,
 }
 
 

@@ -20,6 +20,7 @@ dv/checkers/pxt_ingest_chk.sv
 dv/checkers/pxt_detector_chk.sv
 dv/checkers/pxt_perm_chk.sv
 dv/checkers/pxt_matcher_chk.sv
+dv/checkers/pxt_fitter_chk.sv
 dv/checkers/pxt_cal_fetch_chk.sv
 dv/checkers/pxt_top_chk.sv
 dv/checkers/binds/pxt_common_binds.sv
@@ -33,5 +34,6 @@ dv/checkers/binds/pxt_result_binds.sv
 dv/checkers/binds/pxt_regs_binds.sv
 dv/checkers/binds/pxt_perm_binds.sv
 dv/checkers/binds/pxt_matcher_binds.sv
+dv/checkers/binds/pxt_fitter_binds.sv
 dv/checkers/binds/pxt_cal_fetch_binds.sv
 dv/checkers/binds/pxt_top_binds.sv

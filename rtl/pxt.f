@@ -45,6 +45,19 @@ rtl/match/pxt_match_norm.sv
 rtl/match/pxt_match_select.sv
 rtl/match/pxt_match_out.sv
 // fit:
+rtl/common/pxt_recip.sv
+rtl/fit/pxt_fit_pkg.sv
+rtl/fit/pxt_fit_tables_pkg.sv
+rtl/fit/pxt_fit_delay.sv
+rtl/fit/pxt_fit_mul.sv
+rtl/fit/pxt_fit_msub.sv
+rtl/fit/pxt_fit_inv.sv
+rtl/fit/pxt_fit_exp.sv
+rtl/fit/pxt_fit_nbr.sv
+rtl/fit/pxt_fit_prep.sv
+rtl/fit/pxt_fit_rows.sv
+rtl/fit/pxt_fit_ldl.sv
+rtl/fit/pxt_fit_solve.sv
 // perm:
 rtl/perm/pxt_perm_pkg.sv
 rtl/perm/pxt_perm_rank.sv
@@ -81,6 +94,7 @@ rtl/ingest/pxt_ingest.sv
 rtl/store/pxt_frame_store.sv
 rtl/detect/pxt_detector.sv
 rtl/match/pxt_matcher.sv
+rtl/fit/pxt_fitter.sv
 rtl/top/pxt_ion_bypass.sv
 rtl/track/pxt_track.sv
 rtl/perm/pxt_perm.sv

@@ -1,0 +1,438 @@
+Fitter
+======
+
+The fitter refines every ion that the matcher accepts. It fits a 2D Gaussian
+of the species' known width to the ion's window, for position, amplitude and
+background, by Gauss-Newton steps. Before each step it subtracts the models
+of the ion's neighbours, so close pairs and chains are fitted together. A
+frame is fitted in 1 to 4 rounds over all of its ions, and each round uses
+only the results of the round before, so the result does not depend on
+pipeline timing. Positions leave the fitter as unsigned Q10.8 frame-window
+coordinates with converged, clipped and crowded flags.
+
+The fitter holds two frames. While one frame is fitted, the windows of the
+next one fill the other half of the window buffer, so the matcher is not
+held up by the rounds.
+
+Ports
+-----
+
+The unit is ``pxt_fitter``. All ports are in the ``clk`` domain and the
+types come from ``pxt_pkg``. ``rst_n`` is the active-low asynchronous reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 22 38
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``match_fit_valid``, ``match_fit_ready``
+     - in, out
+     - ``logic``
+     - Fit-window handshake. Ready does not depend on valid.
+   * - ``match_fit_beat``
+     - in
+     - ``pxt_fit_beat_t``
+     - SOF beat, one beat per window row of each ion, EOF beat
+   * - ``regs_fit_live``
+     - in
+     - ``pxt_live_t``
+     - ``converge_threshold`` (``FIT_CONVERGE``) is sampled when a frame's
+       fit starts
+   * - ``fit_track_valid``, ``fit_track_ready``
+     - out, in
+     - ``logic``
+     - Ion stream handshake. Valid and the beat hold until ready.
+   * - ``fit_track_beat``
+     - out
+     - ``pxt_ion_beat_t``
+     - SOF beat, one beat per fitted ion, EOF beat
+
+The PSF widths (``ctx.cfg.psf_width``) and the number of rounds
+(``ctx.cfg.fit_iters``) come from the frame's context on its SOF beat, never
+from the live registers.
+
+Operation
+---------
+
+A frame arrives as the matcher sends it: a SOF beat, then ``k`` row beats for
+each ion, where ``k`` is the window size of the ion's species (5, 7 or 9),
+then an EOF beat. The fitter writes the rows and the ion fields into the
+half of the window buffer that is filling. When the EOF beat is taken, the
+half is full and the frame waits for the fit engine, and filling moves to
+the other half. That half takes beats once its own frame has sent its EOF
+beat.
+
+The fit engine takes the full halves in frame order. For a frame of ``N``
+ions it
+
+1. samples ``converge_threshold``,
+2. finds the neighbours of every ion,
+3. runs ``R = ctx.cfg.fit_iters`` rounds (``fit_iters`` of 0 is used as 1
+   and values above 4 as 4),
+4. sends the SOF beat, one beat per ion in arrival order and the EOF beat.
+
+A frame without ions gives the SOF and EOF beats at once. The SOF beat and
+the ion beats carry the context of the frame's SOF beat. The EOF beat carries
+the context received on the frame's EOF beat, with ``status.crowded`` set
+when any ion of the frame is crowded.
+
+Window geometry
+~~~~~~~~~~~~~~~
+
+An ion with window centre ``(cx, cy)`` (the matcher's integer ``x``, ``y``)
+and window size ``k`` has ``h = k div 2``. Pixel ``c`` of row beat ``r`` lies
+at frame-window coordinates
+
+.. code-block:: text
+
+   X(c) = cx - h + c        Y(r) = cy - h + r        c, r = 0 .. k-1
+
+Pixel centres sit at integer coordinates. The pixel value is ``p = pix / 16``
+photoelectrons (signed Q12.4) and its weight is ``w = valid`` (0 or 1), so
+pixels outside the frame window and flagged pixels take no part in the fit.
+
+Model
+~~~~~
+
+The PSF width of species ``s`` is ``sigma_s = max(psf_width[s], 8) / 16``
+pixels, so widths below 0.5 pixel are used as 0.5. With
+``g(u) = exp(-u^2 / 2)``, the model of ion ``j`` at pixel ``(X, Y)`` is
+
+.. code-block:: text
+
+   G_j(X, Y) = g((X - x_j) / sigma_j) * g((Y - y_j) / sigma_j)
+   m_j(X, Y) = A_j * G_j(X, Y) + B_j
+
+with position ``(x_j, y_j)`` in pixels, peak amplitude ``A_j`` and background
+``B_j`` in photoelectrons, and ``sigma_j`` the width of the ion's species.
+
+Initial estimates
+~~~~~~~~~~~~~~~~~
+
+Round 0 is the initial estimate: ``x = cx``, ``y = cy``,
+``A = clamp(amplitude / 16, 1, A_max)`` and ``B = background / 16``, from
+the ion fields, with ``A_max = 8191 + 63/64`` and ``B_max = 2047 + 63/64``. An ion
+whose centre pixel is flagged (amplitude 0) therefore starts at ``A = 1``.
+
+Neighbours
+~~~~~~~~~~
+
+Ion ``j`` is a neighbour of ion ``i`` (``j != i``) when its initial position
+lies within three widths of ``j``'s own species:
+
+.. code-block:: text
+
+   256 * ((cx_i - cx_j)^2 + (cy_i - cy_j)^2) <= 9 * max(psf_width[s_j], 8)^2
+
+The test is exact integer arithmetic on the initial positions and is made
+once per frame, so the neighbour lists do not change between rounds. They are
+sorted by squared distance, with ties in arrival order, and hold at most six
+ions. An ion with more than six qualifying ions is crowded and uses the
+nearest six. The relation need not be symmetric when species widths differ.
+
+Rounds
+~~~~~~
+
+Round ``r`` (1 to ``R``) computes new parameters ``theta_i(r)`` for every
+ion ``i`` from ``theta(r-1)`` of the ion and its neighbours. No ion uses a
+result of its own round.
+
+1. Subtract the neighbour models at their round ``r-1`` parameters, without
+   their backgrounds:
+
+   .. code-block:: text
+
+      q(X, Y) = p(X, Y) - sum over neighbours j of A_j(r-1) * G_j(X, Y)
+
+2. Form the residual and the Jacobian of the ion's own model at
+   ``theta_i(r-1) = (x, y, A, B)``, with ``G = G_i(X, Y)``,
+   ``ux = (X - x) / sigma_i`` and ``uy = (Y - y) / sigma_i``:
+
+   .. code-block:: text
+
+      e = q - (A * G + B)
+      J = ( A * G * ux / sigma_i,  A * G * uy / sigma_i,  G,  1 )
+
+3. Accumulate the normal equations over the window, in the order
+   ``(x, y, A, B)``:
+
+   .. code-block:: text
+
+      H = sum of w * J^T * J        b = sum of w * J^T * e
+
+4. Solve ``H d = b`` by ``H = L D L^T`` (``L`` unit lower triangular) in
+   the order ``x, y, A, B``. The system is singular when a pivot
+   ``D[k] <= 2^-12 * H[k][k]`` for any ``k`` (this includes
+   ``H[k][k] = 0``).
+
+5. Update. When the system is singular, ``theta_i(r) = theta_i(r-1)``.
+   Otherwise, with ``W`` and ``H`` the frame window size:
+
+   .. code-block:: text
+
+      sx = clamp(d[0], -1, 1)            sy = clamp(d[1], -1, 1)
+      x(r) = clamp(x + sx, 0, W - 1)      y(r) = clamp(y + sy, 0, H - 1)
+      A(r) = clamp(A + d[2], 1, A_max)    B(r) = clamp(B + d[3], -2048, B_max)
+
+   The amplitude and background steps are not clipped, only their results.
+
+Flags and output
+~~~~~~~~~~~~~~~~
+
+The flags describe the last round ``R`` of the ion. ``T`` is
+``converge_threshold / 256`` pixels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Flag
+     - Set when
+   * - ``converged``
+     - The last round was not singular and ``|d[0]| < T`` and ``|d[1]| < T``
+       (steps before the clip). With ``T = 0`` it is never set.
+   * - ``clipped``
+     - The last round was not singular and ``|d[0]| > 1`` or ``|d[1]| > 1``,
+       or ``x + sx`` or ``y + sy`` lay outside the frame window and was
+       clamped
+   * - ``crowded``
+     - More than six ions qualified as neighbours
+   * - ``unfitted``
+     - Never
+
+A singular last round therefore reports the previous round's position with
+``converged`` and ``clipped`` clear. The ion beat carries
+``x = floor(256 * x(R) + 1/2)`` and the same for ``y`` (unsigned Q10.8, at
+most ``(W - 1) * 256``), and ``species``, ``scores``, ``best_score`` and
+``margin`` as received.
+
+Aborts, backpressure and reset
+------------------------------
+
+An EOF beat with ``status.aborted`` set ends the frame at once. Its ions are
+dropped without a fit, and the fit engine sends only the SOF beat and the EOF
+beat, whose context is the one received (``crowded`` is not added). The next
+frame starts normally.
+
+``fit_track_ready`` can be held low for any time. The fit engine then waits
+with the beat on offer, the other half keeps filling, and once both halves
+are full ``match_fit_ready`` is low until a frame has sent its EOF beat.
+Backpressure changes no result.
+
+The fitter expects at most 64 ions a frame. Row beats of a 65th or later ion
+are taken and ignored. A reset discards both halves and the frame being
+fitted, and no beat is accepted while ``rst_n`` is low or in the first cycle
+after it rises.
+
+Formats and accuracy
+--------------------
+
+The fit runs in fixed point. The formats below are those of the hardware.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Quantity
+     - Format
+     - Notes
+   * - Position ``x``, ``y``
+     - signed Q11.14
+     - Clamped to the window after every round
+   * - Amplitude ``A``
+     - unsigned Q13.6
+     - 1 to ``A_max`` photoelectrons
+   * - Background ``B``
+     - signed Q12.6
+     - -2048 to ``B_max`` photoelectrons
+   * - ``1 / sigma``
+     - unsigned Q2.16
+     - Constant table indexed by the width code
+   * - ``u`` (offset over width)
+     - signed Q4.14
+     - ``g`` is 0 for ``|u| >= 6``
+   * - ``g(u)``
+     - unsigned Q1.17
+     - Table of ``exp(-t)`` at ``t = n/32``, ``n = 0..575``, linearly
+       interpolated in ``t = u^2 / 2``
+   * - Model, residual
+     - signed Q15.8
+     - Photoelectrons, saturated
+   * - Normal equations
+     - 32-bit accumulators
+     - Shape sums Q8.24, residual sums Q20.11
+   * - Solver
+     - signed, 24 fraction bits
+     - Rows and columns scaled by powers of two so that every diagonal
+       entry lies in [0.25, 1), the right-hand side by one power of two so
+       that its largest entry lies in [0.5, 1). Matrix and ``L`` in 32
+       bits, solution in 40 bits.
+
+The fixed point may differ from float64 arithmetic of the algorithm above
+only in these ways:
+
+- ``g`` is the interpolated table rather than the exact exponential. The
+  interpolation error is at most ``(1/32)^2 / 8``, about ``1.2e-4`` of the
+  peak, and the table entries are rounded to ``2^-18``.
+- ``1 / sigma``, ``u``, the models, the sums and the solver are rounded to
+  the formats above.
+- Results are rounded to the parameter formats before the next round.
+
+The error budget below is an estimate for one coordinate, against the same
+fit in float64, on the specification's frames (width 1.2 to 2.0, 500 to
+5,000 photons).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25
+
+   * - Source
+     - Estimate (pixels)
+   * - Exponential table, through the step
+     - 0.002
+   * - Rounding of ``u``, models and sums
+     - 0.0005
+   * - Solver rounding
+     - 0.0005
+   * - Output rounding to Q10.8
+     - 0.002
+   * - Total, against the 1/64 (0.0156) limit
+     - 0.005
+
+On 1,001 ions over the grid of widths, photon counts and backgrounds,
+``make test-fit.accuracy_ci`` measured a largest difference from the float64
+model of 0.0021 pixel in either coordinate, and an RMS error against the
+true positions 0.9999 times the model's.
+
+The singular test, ``converged`` and ``clipped`` compare fixed-point values
+with their limits. They can differ from a float64 model only where the
+model's compared quantity lies within 2^-10 of its limit (a factor of 2 for
+the pivot ratio). ``crowded`` and the neighbour lists are exact.
+
+Timing
+------
+
+Each round streams its ions through one pipeline that evaluates one window
+row of one model per cycle. For row ``r`` of ion ``i`` it takes the ion's
+neighbours first and its own model last, so an ion costs
+``P_i = (1 + n_i) * k_i`` cycles, with ``n_i`` neighbours and window size
+``k_i``. Two table units compute the exponentials: one the column factors
+of the ions ahead (up to three), the other the row factors as the rows go
+by. The solver takes one system per cycle. A barrier follows every round.
+
+A round of ``N`` ions takes
+
+.. code-block:: text
+
+   T_round = P_0 + sum over i of P_i + 127
+
+cycles when every ``P_i`` is at least 18. The first term is the column
+factors of the first ion, and the 127 cycles are the row pipeline, the
+solver and the barrier. An ion with ``P_i`` below 18 can add up to
+``18 - P_i`` cycles, because the column factors of the ions ahead then
+cannot be refilled in time. A frame takes
+
+.. code-block:: text
+
+   T_frame = R * T_round + N + 3 * n_0 + 11
+
+cycles from the cycle its EOF beat is taken, with the fit engine idle, to
+the cycle its own EOF beat leaves, with ``fit_track_ready`` held high. The
+term ``3 * n_0`` is the neighbour search of the first ion, and ``N`` is the
+output. A frame without ions, or an aborted one, gives its two beats within
+4 cycles of being taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 14 26
+
+   * - Frame (9x9 windows, 4 rounds)
+     - Formula
+     - Measured
+     - Measured by
+   * - 64 ions, 6 neighbours each
+     - 16,981
+     - 16,981
+     - ``make test-fit.review``
+   * - 32 ions in a chain, 2 neighbours each
+     - 4,121
+     - 4,121
+     - ``make test-fit.review``
+
+Against the specification's rates, the 64-ion frame needs 16,128 cycles of
+streaming and 853 cycles of barriers and search, and the 32-ion frame,
+budgeted at about 3,700 cycles, takes 4,121.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 25 40
+
+   * - Store
+     - Size
+     - Contents
+   * - Window buffer (``pxt_ram_sp``)
+     - 2 x 576 x 153 bits
+     - One word per window row (9 pixels and their valid bits), 64 ions of
+       up to 9 rows a half
+   * - Pass-through table (``pxt_ram_1r1w``)
+     - 2 x 64 x 98 bits
+     - Species, scores, best score and margin
+   * - Initial-estimate table (``pxt_ram_1r1w``)
+     - 2 x 64 x 87 bits
+     - Round 0 parameters of every ion
+   * - Position table (flops)
+     - 2 x 64 x 18 bits
+     - Window centres and species, compared in parallel by the neighbour
+       search
+   * - Neighbour lists (flops)
+     - 64 x 40 bits
+     - Six ion indices, a count and the crowded flag per ion
+   * - Round tables (``pxt_ram_1r1w``)
+     - 2 x 64 x 87 bits
+     - Parameters of the odd and even rounds
+   * - Flags (flops)
+     - 64 x 2 bits
+     - ``converged`` and ``clipped`` of the last round
+   * - Column-factor sets (flops)
+     - 4 x about 2,500 bits
+     - Model parameters and column factors of the ions about to stream
+
+The neighbour search compares the centre of one ion with all 64 centres of
+the frame in one cycle and then takes the nearest remaining candidate every
+three cycles through a minimum tree of three registered levels. Round 1 reads the initial estimates,
+round ``r`` reads the round table of parity ``r-1`` and writes the other one,
+and the output reads the table of round ``R``.
+
+Verification
+------------
+
+The testbench, float64 model and accuracy measurement in ``dv/units/fit``
+were written from this chapter without reading the RTL. The checker
+``pxt_fitter_chk`` is bound to the unit. It checks that the ion beat holds
+until taken, that no control output or beat is unknown, that each frame
+gives one SOF beat, at most 64 ion beats and one EOF beat in order, that an
+aborted frame gives no ion beat, that every ion lies inside the frame window
+and that solver results arrive only inside a round, one per ion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - ``make test-fit.unit``
+     - 13 of 13 testcases pass
+   * - ``make test-fit.review``
+     - 3 of 3 testcases pass, including the cycle formula of `Timing`_
+   * - ``make test-fit.accuracy_ci``
+     - Passes, with the figures of `Formats and accuracy`_
+   * - ``make synth-pxt_fitter``
+     - 392,886 cells, 78,310 um² of which 18,850 um² of macros, layout
+       estimate +7 ps (met), ideal-clock slack -194 ps (marginal) on a
+       partial product of the solver fed by a delay line of high fan-out

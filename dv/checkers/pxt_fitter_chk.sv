@@ -1,0 +1,109 @@
+// Fitter checker
+
+module pxt_fitter_chk
+  import pxt_pkg::*;
+(
+    input logic                        clk,
+    // The reset clears the checker's flops and disables its properties
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                        rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic                        match_fit_ready,
+    input logic                        fit_track_valid,
+    input logic                        fit_track_ready,
+    input pxt_ion_beat_t               fit_track_beat,
+    input logic                        upd_valid,
+    input logic                        engine_in_round,
+    input logic          [IonCntW-1:0] engine_count,
+    input logic          [IonCntW-1:0] engine_updates
+);
+
+  logic             beat_accept;
+  logic             in_frame_q;
+  logic             aborted_frame;
+  logic [IonCntW:0] items_q;
+  logic [ PosW-1:0] max_x;
+  logic [ PosW-1:0] max_y;
+
+  assign beat_accept = fit_track_valid && fit_track_ready;
+  assign aborted_frame = fit_track_beat.ctx.status.aborted;
+  assign max_x = PosW'(fit_track_beat.ctx.cfg.win_width - 1'b1) << PosFracW;
+  assign max_y = PosW'(fit_track_beat.ctx.cfg.win_height - 1'b1) << PosFracW;
+
+  // Output beat holds until taken
+  a_track_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fit_track_valid && !fit_track_ready |=> fit_track_valid && $stable(
+      fit_track_beat
+  ))
+  else $error("pxt_fitter_chk: ion beat changed before ready");
+
+  a_ctrl_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {match_fit_ready, fit_track_valid}
+  ))
+  else $error("pxt_fitter_chk: X on a control output");
+
+  a_beat_known :
+  assert property (@(posedge clk) disable iff (!rst_n) fit_track_valid |-> !$isunknown(
+      fit_track_beat
+  ))
+  else $error("pxt_fitter_chk: X on an ion beat");
+
+  // Fitted positions lie inside the frame window
+  a_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fit_track_valid && fit_track_beat.kind == BeatItem |->
+      fit_track_beat.ion.x <= max_x && fit_track_beat.ion.y <= max_y &&
+      !fit_track_beat.ion.flags.unfitted)
+  else
+    $error(
+        "pxt_fitter_chk: ion at (%0d, %0d) outside the window",
+        fit_track_beat.ion.x,
+        fit_track_beat.ion.y
+    );
+
+  // Solver results arrive only inside a round, at most one per ion
+  a_update_in_round :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_valid |-> engine_in_round && engine_updates < engine_count)
+  else $error("pxt_fitter_chk: solver result outside a round or beyond the ion count");
+
+  // Each frame: one SOF, at most 64 ions (none when aborted), one EOF
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_frame_q <= 1'b0;
+      items_q    <= '0;
+    end else if (beat_accept) begin
+      case (fit_track_beat.kind)
+        BeatSof: begin
+          if (in_frame_q) begin
+            $error("pxt_fitter_chk: SOF beat inside a frame");
+          end
+          in_frame_q <= 1'b1;
+          items_q    <= '0;
+        end
+        BeatItem: begin
+          if (!in_frame_q) begin
+            $error("pxt_fitter_chk: ion beat outside a frame");
+          end
+          if (items_q >= (IonCntW + 1)'(MaxIons)) begin
+            $error("pxt_fitter_chk: more than %0d ions in a frame", MaxIons);
+          end
+          items_q <= items_q + 1'b1;
+        end
+        BeatEof: begin
+          if (!in_frame_q) begin
+            $error("pxt_fitter_chk: EOF beat outside a frame");
+          end
+          if (aborted_frame && items_q != '0) begin
+            $error("pxt_fitter_chk: aborted frame with %0d ions", items_q);
+          end
+          in_frame_q <= 1'b0;
+        end
+        default: $error("pxt_fitter_chk: unknown beat kind");
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,167 @@
+# Fitter model checks
+
+import os
+import sys
+
+import numpy as np
+import pytest
+from scipy.optimize import least_squares
+
+import fit_model as fm
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "units", "fit"))
+import fit_frames as ff  # noqa: E402
+
+GRID = [(sigma, photons, background)
+        for sigma in (1.2, 1.6, 2.0)
+        for photons in (500, 2000, 5000)
+        for background in (2, 20)]
+
+
+def scipy_fit(ion, window, cfg):
+    """Least-squares fit of the same model over the valid pixels, by SciPy."""
+    size = cfg.tmpl_size[ion.species]
+    sigma = cfg.sigma(ion.species)
+    pix, valid = window
+    grid_x, grid_y = fm.window_grid(ion.x, ion.y, size)
+    mask = valid[:size, :size]
+    data = pix[:size, :size][mask] / 16.0
+    px = grid_x[mask]
+    py = grid_y[mask]
+
+    def residual(p):
+        return p[3] + p[2] * fm.gaussian(px, py, p[0], p[1], sigma) - data
+
+    start = fm.initial_params(ion)
+    fit = least_squares(residual, start, method="lm", xtol=1e-14, ftol=1e-14, gtol=1e-14)
+    return fit.x
+
+
+def isolated(seed, sigma, photons, background, x=None, y=None, width=32, height=24):
+    rng = np.random.default_rng(seed)
+    if x is None:
+        x = width / 2 + rng.uniform(-0.5, 0.5)
+    if y is None:
+        y = height / 2 + rng.uniform(-0.5, 0.5)
+    return ff.make_scene(rng, width, height, [x], [y], [photons], [0], (sigma,), background,
+                         fit_iters=4)
+
+
+# Converged fit against SciPy
+
+@pytest.mark.parametrize("case", range(len(GRID)))
+def test_converged_fit_matches_scipy(case):
+    sigma, photons, background = GRID[case]
+    for seed in range(4):
+        scene = isolated(700 + 10 * case + seed, sigma, photons, background)
+        ours = fm.fit_frame(scene.ions, scene.windows, scene.cfg, rounds=40)[0]
+        ref = scipy_fit(scene.ions[0], scene.windows[0], scene.cfg)
+        assert abs(ours.x - ref[0]) < 1e-6 and abs(ours.y - ref[1]) < 1e-6, (ours, ref)
+        assert ours.amplitude == pytest.approx(ref[2], rel=1e-6)
+        assert ours.background == pytest.approx(ref[3], rel=1e-6, abs=1e-6)
+        assert ours.converged and not ours.clipped and not ours.singular
+
+
+def test_four_rounds_near_converged():
+    worst = 0.0
+    for case, (sigma, photons, background) in enumerate(GRID):
+        scene = isolated(900 + case, sigma, photons, background)
+        four = fm.fit_frame(scene.ions, scene.windows, scene.cfg)[0]
+        many = fm.fit_frame(scene.ions, scene.windows, scene.cfg, rounds=40)[0]
+        worst = max(worst, abs(four.x - many.x), abs(four.y - many.y))
+    assert worst < 1.0 / 256
+
+
+def test_clipped_window_matches_scipy():
+    scene = isolated(11, 1.4, 3000, 10, x=0.4, y=22.3)
+    pix, valid = scene.windows[0]
+    assert not valid.all()
+    ours = fm.fit_frame(scene.ions, scene.windows, scene.cfg, rounds=40)[0]
+    ref = scipy_fit(scene.ions[0], scene.windows[0], scene.cfg)
+    assert abs(ours.x - ref[0]) < 1e-6 and abs(ours.y - ref[1]) < 1e-6
+
+
+def test_saturated_pixels_excluded():
+    rng = np.random.default_rng(12)
+    scene = ff.make_scene(rng, 32, 24, [16.2], [11.7], [3000], [0], (1.5,), 8,
+                          saturate=[(17, 12), (16, 11)])
+    pix, valid = scene.windows[0]
+    assert valid.sum() == 79
+    ours = fm.fit_frame(scene.ions, scene.windows, scene.cfg, rounds=40)[0]
+    ref = scipy_fit(scene.ions[0], scene.windows[0], scene.cfg)
+    assert abs(ours.x - ref[0]) < 1e-6 and abs(ours.y - ref[1]) < 1e-6
+
+
+# Parts of the algorithm
+
+def test_ldl_solve_matches_numpy():
+    rng = np.random.default_rng(13)
+    for _ in range(50):
+        a = rng.normal(size=(4, 4))
+        matrix = a @ a.T + 0.1 * np.eye(4)
+        rhs = rng.normal(size=4)
+        solution, ratio = fm.ldl_solve(matrix, rhs)
+        assert np.allclose(solution, np.linalg.solve(matrix, rhs))
+        assert ratio > 0
+    assert fm.ldl_solve(np.zeros((4, 4)), np.ones(4))[0] is None
+    # Two equal columns leave a zero pivot
+    near = np.array([[4.0, 2.0, 2.0, 0.0], [2.0, 3.0, 3.0, 0.0], [2.0, 3.0, 3.0, 0.0],
+                     [0.0, 0.0, 0.0, 1.0]])
+    assert fm.ldl_solve(near, np.ones(4))[0] is None
+
+
+def test_single_valid_pixel_is_singular():
+    scene = isolated(14, 1.5, 2000, 5)
+    pix, valid = scene.windows[0]
+    keep = np.zeros_like(valid)
+    keep[4, 4] = True
+    result = fm.fit_frame(scene.ions, [(pix * keep, keep)], scene.cfg)[0]
+    assert result.singular and not result.converged and not result.clipped
+    assert (result.x_q8, result.y_q8) == (scene.ions[0].x * 256, scene.ions[0].y * 256)
+
+
+def test_initial_estimates_and_limits():
+    ion = fm.FitIon(species=0, x=3, y=4, amplitude=0, background=-0x8000)
+    assert list(fm.initial_params(ion)) == [3.0, 4.0, 1.0, -2048.0]
+    ion = fm.FitIon(species=0, x=3, y=4, amplitude=0x7FFF, background=0x7FFF)
+    assert list(fm.initial_params(ion)) == [3.0, 4.0, 0x7FFF / 16, 0x7FFF / 16]
+    assert [fm.FitConfig(fit_iters=n).rounds for n in range(8)] == [1, 1, 2, 3, 4, 4, 4, 4]
+    assert fm.FitConfig(psf_code=(3, 8, 9, 32)).sigma(0) == 0.5
+    assert fm.FitConfig(psf_code=(3, 8, 9, 32)).sigma(3) == 2.0
+
+
+def test_neighbour_rule():
+    cfg = fm.FitConfig(psf_code=(16, 32, 16, 16))
+    centre = fm.FitIon(species=0, x=20, y=10, amplitude=100, background=0)
+    ring = [fm.FitIon(species=0, x=20 + dx, y=10 + dy, amplitude=100, background=0)
+            for dx, dy in ((1, 0), (-1, 0), (0, 2), (0, -2), (2, 1), (-2, -1), (2, 2), (0, 3))]
+    far = fm.FitIon(species=0, x=24, y=10, amplitude=100, background=0)
+    wide = fm.FitIon(species=1, x=30, y=10, amplitude=100, background=0)
+    lists, crowded = fm.find_neighbours([centre] + ring + [far, wide], cfg)
+    assert crowded[0] and not crowded[9]
+    assert lists[0] == [1, 2, 3, 4, 5, 6]
+    # Species 0 reaches exactly 3 pixels and species 1 reaches 6
+    lists, crowded = fm.find_neighbours([centre, ring[7], far, wide], cfg)
+    assert lists[0] == [1] and lists[1] == [0]
+    assert lists[2] == [3] and lists[3] == []
+
+
+def test_step_clip_and_clamp():
+    scene = isolated(15, 1.5, 4000, 5, x=12.0, y=12.0)
+    ion = scene.ions[0]
+    ion.x += 2
+    scene.windows[0] = ff.cut_window(scene.codes, ion.x, ion.y, 9)
+    one = fm.FitConfig(**{**scene.cfg.__dict__, "fit_iters": 1})
+    result = fm.fit_frame(scene.ions, scene.windows, one)[0]
+    assert result.clipped and result.step[0] < -1.0
+    assert result.x == pytest.approx(13.0)
+    # Four rounds: the last step is small, so the clip is no longer reported
+    result = fm.fit_frame(scene.ions, scene.windows, scene.cfg)[0]
+    assert not result.clipped and abs(result.x - 12.0) < 0.1
+
+    # An ion beyond the right edge is held at W - 1 and reported clipped
+    edge = isolated(16, 1.5, 4000, 5, x=31.6, y=12.0, width=32)
+    result = fm.fit_frame(edge.ions, edge.windows, edge.cfg)[0]
+    assert result.x == 31.0 and result.x_q8 == 31 * 256 and result.clipped
+    assert fm.to_q8(5.5) == 1408 and fm.to_q8(5.5 - 1 / 512) == 1408
+    assert fm.to_q8(5.5 - 1.01 / 512) == 1407

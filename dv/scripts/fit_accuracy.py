@@ -1,0 +1,53 @@
+#!/usr/bin/env python3
+"""Fitter position accuracy over the full parameter grid"""
+
+import argparse
+import json
+import os
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+ROW = "fit.accuracy_ci"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--ions", type=int, default=6000,
+                        help="ions to compare instead of the CI subset (default 6000)")
+    args = parser.parse_args()
+
+    # Run the CI row with more ions, in its own build folder
+    env = dict(os.environ, PXT_FIT_ACCURACY_IONS=str(args.ions))
+    env.setdefault("PXT_TEST_TIMEOUT", "3600")
+    print(f"fit accuracy: {args.ions} ions in row {ROW}", flush=True)
+    subprocess.run([sys.executable, os.path.join(ROOT, "tools", "run_test.py"), ROW],
+                   cwd=ROOT, env=env, check=True)
+    verdict = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "check_results.py"), ROW],
+                             cwd=ROOT)
+
+    # Print the figures that the test wrote
+    figures = os.path.join(ROOT, "build", "tests", ROW, "accuracy.json")
+    if not os.path.isfile(figures):
+        print(f"fit accuracy: no figures in {os.path.relpath(figures, ROOT)}")
+        return 1
+    with open(figures, encoding="utf-8") as fh:
+        result = json.load(fh)
+    print(f"ions                          {result['ions']}")
+    print(f"within 1/64 pixel of model    {100 * result['within_fraction']:.3f}% "
+          f"({result['outside']} outside)")
+    print(f"largest difference x, y       {result['max_dx']:.5f}, {result['max_dy']:.5f} pixel")
+    print(f"RMS against truth, fitter     {result['rms_fitter_x']:.4f}, "
+          f"{result['rms_fitter_y']:.4f} pixel")
+    print(f"RMS against truth, model      {result['rms_model_x']:.4f}, "
+          f"{result['rms_model_y']:.4f} pixel")
+    print(f"ratio x, y                    {result['rms_ratio_x']:.4f}, "
+          f"{result['rms_ratio_y']:.4f}")
+    if result["ions"] < 5000 and args.ions >= 5000:
+        print("fit accuracy: fewer than 5,000 ions compared")
+        return 1
+    return verdict.returncode
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,314 @@
+"""Fitter testbench driver, monitor and checks"""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, FallingEdge, First, RisingEdge, Timer
+from cocotb.utils import get_sim_time
+
+import fit_beats as fb
+from fit_model import fit_frame
+
+PERIOD_NS = 3
+
+# One Q10.8 code is 1/256 pixel, so 4 codes is the 1/64 pixel bound
+POS_TOLERANCE = 4
+
+_shared = {"clock": None, "bench": None}
+
+
+def cycle_now():
+    return int(get_sim_time(unit="ns")) // PERIOD_NS
+
+
+class FitBench:
+    def __init__(self, dut, seed, converge_code=0x10):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.p_valid = 1.0
+        self.p_ready = 1.0
+        self.converge_code = converge_code
+        self.pending = []
+        self.beats_out = []
+        self.last_in_cycle = None
+        self.in_taken = 0
+        self.eofs = 0
+        self.loop_task = None
+        self.queued = Event()
+        self.eof_seen = Event()
+
+    async def start(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.match_fit_valid.value = 0
+        dut.match_fit_beat.value = 0
+        dut.fit_track_ready.value = 0
+        self.set_live(self.converge_code)
+        clock = _shared["clock"]
+        if clock is None or clock.done():
+            _shared["clock"] = Clock(dut.clk, PERIOD_NS, unit="ns").start()
+
+        # Stop an earlier bench of the same test, which would drive the same ports
+        earlier = _shared["bench"]
+        if earlier is not None and earlier is not self and earlier.loop_task is not None:
+            earlier.loop_task.cancel()
+            earlier.loop_task = None
+        _shared["bench"] = self
+        await self.reset()
+
+    @property
+    def cycle(self):
+        return cycle_now()
+
+    def set_live(self, converge_code):
+        """Drive FIT_CONVERGE, the one live parameter that the fitter uses."""
+        self.converge_code = converge_code
+        self.dut.regs_fit_live.value = live_word(converge_code)
+
+    async def reset(self, cycles=3):
+        dut = self.dut
+        await self.stop()
+        dut.match_fit_valid.value = 0
+        dut.fit_track_ready.value = 0
+        dut.rst_n.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await FallingEdge(dut.clk)
+        self.restart()
+
+    async def stop(self):
+        """Stop driving at a falling edge, dropping every beat not yet taken."""
+        if self.loop_task is not None:
+            self.loop_task.cancel()
+            self.loop_task = None
+        await FallingEdge(self.dut.clk)
+        self.dut.match_fit_valid.value = 0
+
+    def restart(self):
+        self.pending = []
+        self.beats_out = []
+        self.eofs = 0
+        self.loop_task = cocotb.start_soon(self.loop())
+
+    def send(self, beats):
+        self.pending.extend(beats)
+        self.queued.set()
+
+    async def idle(self):
+        """Skip the cycles in which nothing is offered and no beat is out."""
+        dut = self.dut
+        dut.fit_track_ready.value = 1 if self.rng.random() < self.p_ready else 0
+        dut.match_fit_valid.value = 0
+        self.queued.clear()
+        if int(dut.fit_track_valid.value):
+            return
+        await First(RisingEdge(dut.fit_track_valid), self.queued.wait())
+        await FallingEdge(dut.clk)
+
+    async def loop(self):
+        """Drive input beats with random gaps and take output beats with random ready.
+
+        Inputs change on the falling edge and handshakes are sampled on the
+        rising edge."""
+        dut = self.dut
+        offered = False
+        held = None
+        while True:
+            if not offered and not self.pending and held is None:
+                await self.idle()
+            if not offered and self.pending and self.rng.random() < self.p_valid:
+                dut.match_fit_beat.value = self.pending[0]
+                dut.match_fit_valid.value = 1
+                offered = True
+            dut.fit_track_ready.value = 1 if self.rng.random() < self.p_ready else 0
+            await RisingEdge(dut.clk)
+            cycle = cycle_now()
+            if offered and int(dut.match_fit_ready.value):
+                self.pending.pop(0)
+                self.in_taken += 1
+                self.last_in_cycle = cycle
+                offered = False
+            out_valid = int(dut.fit_track_valid.value)
+            if held is not None:
+                assert out_valid and self.out_beat(cycle) == held, (
+                    f"cycle {cycle}: ion beat dropped or changed before it was taken")
+                held = None
+            if out_valid and not int(dut.fit_track_ready.value):
+                held = self.out_beat(cycle)
+            if out_valid and int(dut.fit_track_ready.value):
+                beat = fb.decode_ion_beat(self.out_beat(cycle))
+                beat["cycle"] = cycle
+                self.beats_out.append(beat)
+                if beat["kind"] == fb.BEAT_EOF:
+                    self.eofs += 1
+                    self.eof_seen.set()
+            await FallingEdge(dut.clk)
+            if not offered:
+                dut.match_fit_valid.value = 0
+
+    def out_beat(self, cycle):
+        value = self.dut.fit_track_beat.value
+        assert value.is_resolvable, f"cycle {cycle}: X or Z in the ion beat on offer: {value}"
+        return int(value)
+
+    async def wait_frames(self, count, limit=60000):
+        """Wait until count EOF beats have left the fitter since the last take."""
+        start = cycle_now()
+        while self.eofs < count:
+            self.eof_seen.clear()
+            await First(self.eof_seen.wait(), Timer(PERIOD_NS * 4096, unit="ns"))
+            assert cycle_now() - start < limit, (
+                f"fitter stuck: {len(self.beats_out)} beats out, {len(self.pending)} beats "
+                f"not taken after {cycle_now() - start} cycles")
+
+    def take_frames(self):
+        """Split the output beats into frames (SOF .. EOF) and clear them."""
+        frames = []
+        current = None
+        for beat in self.beats_out:
+            if beat["kind"] == fb.BEAT_SOF:
+                assert current is None, "SOF beat inside a frame"
+                current = {"sof": beat, "ions": []}
+            elif beat["kind"] == fb.BEAT_ITEM:
+                assert current is not None, "ion beat outside a frame"
+                current["ions"].append(beat)
+            elif beat["kind"] == fb.BEAT_EOF:
+                assert current is not None, "EOF beat without SOF"
+                current["eof"] = beat
+                frames.append(current)
+                current = None
+            else:
+                raise AssertionError(f"beat kind {beat['kind']}")
+        self.beats_out = [] if current is None else self.beats_out[-(1 + len(current["ions"])):]
+        self.eofs -= len(frames)
+        return frames
+
+
+def live_word(converge_code):
+    """pxt_live_t with converge_threshold set, everything else zero."""
+    return converge_code & 0xFFFF
+
+
+def expected_frame(scene, frame_num, status=None):
+    """Context word and model results of one scene."""
+    ctx = fb.make_ctx(frame_num, scene.cfg, scene.species_count, status=status)
+    results = fit_frame(scene.ions, scene.windows, scene.cfg)
+    return ctx, results
+
+
+class FrameCheck:
+    """Compares output frames with the model and keeps the position errors.
+
+    The fixed-point fit may decide a flag or a singular system differently
+    from float64 only where the model's compared quantity lies within
+    2^-10 of its limit, or within a factor of 2 of the pivot limit. Such
+    flags are not compared, and an ion with a pivot that close in any round
+    is not compared at all.
+    """
+
+    def __init__(self, log):
+        self.log = log
+        self.errors = []
+        self.failures = []
+        self.position_failures = []
+        self.flags_skipped = 0
+        self.ions_skipped = 0
+        self.ions = 0
+
+    def check(self, label, got, scene, ctx, results, eof_ctx=None):
+        if got["sof"]["ctx"] != ctx:
+            self.failures.append(f"{label}: SOF context {got['sof']['ctx']:#x}, expected {ctx:#x}")
+        eof_ctx = ctx if eof_ctx is None else eof_ctx
+        if any(r.crowded for r in results):
+            eof_ctx = fb.with_status(eof_ctx, crowded=1)
+        if got["eof"]["ctx"] != eof_ctx:
+            self.failures.append(f"{label}: EOF status {fb.ctx_status(got['eof']['ctx'])}, "
+                                 f"expected {fb.ctx_status(eof_ctx)}")
+        if len(got["ions"]) != len(results):
+            self.failures.append(f"{label}: {len(got['ions'])} ions out, {len(results)} expected")
+            return
+        for i, (beat, ion, res) in enumerate(zip(got["ions"], scene.ions, results)):
+            self.ions += 1
+            where = f"{label} ion {i} at ({ion.x}, {ion.y})"
+            self.check_ion(where, beat, ctx, ion, res, scene, i)
+
+    def check_ion(self, where, beat, ctx, ion, res, scene, i):
+        out = beat["ion"]
+        cfg = scene.cfg
+        if beat["ctx"] != ctx:
+            self.failures.append(f"{where}: context differs")
+        for name in ("species", "best_score", "margin", "scores"):
+            want = getattr(ion, name)
+            if out[name] != want:
+                self.failures.append(f"{where}: {name} {out[name]}, expected {want}")
+        flags = out["flags"]
+        if flags["unfitted"] != 0:
+            self.failures.append(f"{where}: unfitted set")
+        if flags["crowded"] != int(res.crowded):
+            self.failures.append(f"{where}: crowded {flags['crowded']}, expected {int(res.crowded)}")
+        if out["x"] > (cfg.win_width - 1) * 256 or out["y"] > (cfg.win_height - 1) * 256:
+            self.failures.append(f"{where}: position ({out['x']}, {out['y']}) outside the window")
+        if not pivots_decided(res):
+            self.ions_skipped += 1
+            return
+
+        for name, decided in (("converged", converged_decided(res, cfg)),
+                              ("clipped", clipped_decided(res, cfg))):
+            if not decided:
+                self.flags_skipped += 1
+            elif flags[name] != int(getattr(res, name)):
+                self.failures.append(f"{where}: {name} {flags[name]}, expected "
+                                     f"{int(getattr(res, name))} (model step {res.step})")
+
+        # Compare positions with the unrounded model
+        dx = out["x"] - res.x * 256.0
+        dy = out["y"] - res.y * 256.0
+        self.errors.append((dx, dy, out["x"], out["y"], res, scene.truth_x[i], scene.truth_y[i]))
+        if abs(dx) > POS_TOLERANCE or abs(dy) > POS_TOLERANCE:
+            self.position_failures.append(
+                f"{where}: position ({out['x'] / 256:.4f}, {out['y'] / 256:.4f}), model "
+                f"({res.x:.4f}, {res.y:.4f}), truth ({scene.truth_x[i]:.3f}, "
+                f"{scene.truth_y[i]:.3f})")
+
+    def report(self, strict=True):
+        self.log.info("checked %d ions: %d problems, %d positions off by more than 1/64 pixel, "
+                      "%d flags and %d ions too close to a limit to compare", self.ions,
+                      len(self.failures), len(self.position_failures), self.flags_skipped,
+                      self.ions_skipped)
+        for line in (self.failures + self.position_failures)[:20]:
+            self.log.error(line)
+        if strict:
+            problems = self.failures + self.position_failures
+            assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+
+LIMIT_MARGIN = 2.0 ** -10
+
+
+def near(value, limit):
+    return abs(value - limit) < LIMIT_MARGIN
+
+
+def pivots_decided(res):
+    """False when a round's least pivot ratio is within a factor of 2 of 2^-12."""
+    return not any(2.0 ** -13 <= ratio <= 2.0 ** -11 for _, ratio in res.history)
+
+
+def converged_decided(res, cfg):
+    if res.singular:
+        return True
+    threshold = cfg.converge_threshold
+    return not (near(abs(res.step[0]), threshold) or near(abs(res.step[1]), threshold))
+
+
+def clipped_decided(res, cfg):
+    if res.singular:
+        return True
+    x_max = cfg.win_width - 1.0
+    y_max = cfg.win_height - 1.0
+    return not (near(abs(res.step[0]), 1.0) or near(abs(res.step[1]), 1.0)
+                or near(res.moved[0], 0.0) or near(res.moved[0], x_max)
+                or near(res.moved[1], 0.0) or near(res.moved[1], y_max))

@@ -1,0 +1,105 @@
+// Fitter definitions
+
+package pxt_fit_pkg;
+
+  import pxt_pkg::*;
+
+  // Windows and tables
+  localparam int unsigned MaxNbrs = 6;
+  localparam int unsigned NbrCntW = 3;
+  localparam int unsigned MaxModels = MaxNbrs + 1;
+  localparam int unsigned ModelW = 3;
+  localparam int unsigned WinRowsHalf = MaxIons * MaxTmplSize;
+  localparam int unsigned WinAddrW = $clog2(WinRowsHalf);
+  localparam int unsigned RowWordW = MaxTmplSize * (PixW + 1);
+  localparam int unsigned NumSets = 4;
+  localparam int unsigned SetW = 2;
+
+  // Parameter formats: position signed Q11.14, amplitude unsigned Q13.6,
+  // background signed Q12.6
+  localparam int unsigned FitPosW = 25;
+  localparam int unsigned FitPosFrac = 14;
+  localparam int unsigned AmpW = 19;
+  localparam int unsigned BgW = 18;
+  localparam logic [AmpW-1:0] AmpMin = 19'd64;
+  localparam logic [AmpW-1:0] AmpMax = {AmpW{1'b1}};
+  localparam int unsigned InvSigW = 18;
+
+  // Separable factors: g and its products, 17 fraction bits
+  localparam int unsigned GW = 18;
+  localparam int unsigned GFrac = 17;
+  localparam int unsigned UW = 19;
+  localparam int unsigned UFrac = 14;
+
+  // Pixel-domain values in Q15.8
+  localparam int unsigned ValW = 24;
+  localparam int unsigned ValFrac = 8;
+
+  // Normal equations: shape sums Q8.24, residual sums Q20.11
+  localparam int unsigned AccW = 32;
+  localparam int unsigned ShapeFrac = 24;
+  localparam int unsigned ResFrac = 11;
+
+  // Model indices stop at the own model, so that no table read passes its end
+  function automatic logic [ModelW-1:0] model_index(input logic [ModelW-1:0] model);
+    return (model > ModelW'(MaxModels - 1)) ? ModelW'(MaxModels - 1) : model;
+  endfunction
+
+  function automatic logic [ModelW-1:0] nbr_index(input logic [ModelW-1:0] model);
+    return (model > ModelW'(MaxNbrs - 1)) ? ModelW'(MaxNbrs - 1) : model;
+  endfunction
+
+  typedef struct packed {
+    logic signed [FitPosW-1:0] x;
+    logic signed [FitPosW-1:0] y;
+    logic [AmpW-1:0]           amp;
+    logic signed [BgW-1:0]     bg;
+  } pxt_fit_param_t;
+
+  typedef struct packed {
+    logic [GW-1:0]      g;
+    logic signed [GW:0] gu;
+    logic signed [GW:0] g2;
+    logic signed [GW:0] g2u;
+    logic signed [GW:0] g2u2;
+  } pxt_fit_factor_t;
+
+  typedef struct packed {
+    logic [SpeciesW-1:0]      species;
+    pxt_scores_t              scores;
+    logic signed [ScoreW-1:0] best_score;
+    logic [ScoreW-1:0]        margin;
+  } pxt_fit_info_t;
+
+  typedef struct packed {
+    logic [NbrCntW-1:0]              count;
+    logic                            crowded;
+    logic [MaxNbrs-1:0][IonIdxW-1:0] ion;
+  } pxt_fit_nbrs_t;
+
+  // Normal equations of one ion, in the order x, y, amplitude, background
+  typedef struct packed {
+    logic signed [AccW-1:0] hxx;
+    logic signed [AccW-1:0] hxy;
+    logic signed [AccW-1:0] hyy;
+    logic signed [AccW-1:0] hxa;
+    logic signed [AccW-1:0] hya;
+    logic signed [AccW-1:0] hxb;
+    logic signed [AccW-1:0] hyb;
+    logic signed [AccW-1:0] haa;
+    logic signed [AccW-1:0] hab;
+    logic signed [AccW-1:0] hbb;
+    logic signed [AccW-1:0] bx;
+    logic signed [AccW-1:0] by;
+    logic signed [AccW-1:0] ba;
+    logic signed [AccW-1:0] bb;
+  } pxt_fit_sys_t;
+
+  // Own parameters that travel with a system to the update
+  typedef struct packed {
+    logic [IonIdxW-1:0] ion;
+    pxt_fit_param_t     param;
+    logic [InvSigW-1:0] inv_sigma;
+  } pxt_fit_own_t;
+
+endpackage

@@ -1,0 +1,611 @@
+// Fitter
+
+module pxt_fitter
+  import pxt_pkg::*;
+  import pxt_fit_pkg::*;
+(
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          match_fit_valid,
+    output logic          match_fit_ready,
+    input  pxt_fit_beat_t match_fit_beat,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Shared struct, of which the fitter reads one field
+    input  pxt_live_t     regs_fit_live,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          fit_track_valid,
+    input  logic          fit_track_ready,
+    output pxt_ion_beat_t fit_track_beat
+);
+
+  localparam int unsigned TableAddrW = IonIdxW + 1;
+  localparam int unsigned OutDepth = 4;
+
+  typedef enum logic [1:0] {
+    HalfEmpty,
+    HalfFilling,
+    HalfFull
+  } half_state_e;
+
+  typedef enum logic [2:0] {
+    EngIdle,
+    EngStart,
+    EngRound,
+    EngBarrier,
+    EngOutput,
+    EngDrain
+  } engine_state_e;
+
+  typedef struct packed {
+    pxt_beat_e kind;
+    pxt_ion_t  ion;
+  } out_entry_t;
+
+  // Input side: two halves, filled in turn
+  logic accept_q;
+  half_state_e [1:0] half_state_q;
+  logic fill_half_q;
+  logic [1:0][IonCntW-1:0] half_count_q;
+  pxt_frame_ctx_t [1:0] ctx_sof_q;
+  pxt_frame_ctx_t [1:0] ctx_eof_q;
+  logic [1:0][MaxIons-1:0][XW-1:0] cx_q;
+  logic [1:0][MaxIons-1:0][YW-1:0] cy_q;
+  logic [1:0][MaxIons-1:0][SpeciesW-1:0] species_q;
+  logic take;
+  logic take_row;
+  logic [IonCntW-1:0] fill_count;
+  pxt_fit_param_t init_param;
+  pxt_fit_info_t init_info;
+
+  assign match_fit_ready = accept_q && (half_state_q[fill_half_q] != HalfFull);
+  assign take = match_fit_valid && match_fit_ready;
+  assign fill_count = half_count_q[fill_half_q];
+  assign take_row = take && (match_fit_beat.kind == BeatItem) &&
+      (half_state_q[fill_half_q] == HalfFilling) && (fill_count < IonCntW'(MaxIons));
+
+  // Hold the input off for the first cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q <= 1'b0;
+    end else begin
+      accept_q <= 1'b1;
+    end
+  end
+
+  logic release_half;
+  logic fit_half_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_state_q <= {HalfEmpty, HalfEmpty};
+      fill_half_q  <= 1'b0;
+      half_count_q <= '0;
+    end else begin
+      if (take) begin
+        case (match_fit_beat.kind)
+          BeatSof: begin
+            half_state_q[fill_half_q] <= HalfFilling;
+            half_count_q[fill_half_q] <= '0;
+          end
+          BeatItem: begin
+            if (take_row && match_fit_beat.row.last) begin
+              half_count_q[fill_half_q] <= fill_count + 1'b1;
+            end
+          end
+          BeatEof: begin
+            if (half_state_q[fill_half_q] == HalfFilling) begin
+              half_state_q[fill_half_q] <= HalfFull;
+              fill_half_q <= !fill_half_q;
+            end
+          end
+          default: ;
+        endcase
+      end
+      if (release_half) begin
+        half_state_q[fit_half_q] <= HalfEmpty;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take && match_fit_beat.kind == BeatSof) begin
+      ctx_sof_q[fill_half_q] <= match_fit_beat.ctx;
+    end
+    if (take && match_fit_beat.kind == BeatEof) begin
+      ctx_eof_q[fill_half_q] <= match_fit_beat.ctx;
+    end
+    if (take_row && match_fit_beat.row.row == '0) begin
+      cx_q[fill_half_q][IonIdxW'(fill_count)]      <= match_fit_beat.ion.x;
+      cy_q[fill_half_q][IonIdxW'(fill_count)]      <= match_fit_beat.ion.y;
+      species_q[fill_half_q][IonIdxW'(fill_count)] <= match_fit_beat.ion.species;
+    end
+  end
+
+  // Initial estimates and the fields passed through
+  always_comb begin
+    logic signed [BgW-1:0] amp_q6;
+    amp_q6 = BgW'(match_fit_beat.ion.amplitude) <<< 2;
+    init_param.x = FitPosW'({match_fit_beat.ion.x, {FitPosFrac{1'b0}}});
+    init_param.y = FitPosW'({match_fit_beat.ion.y, {FitPosFrac{1'b0}}});
+    init_param.amp = (amp_q6 < BgW'(AmpMin)) ? AmpMin : AmpW'(amp_q6);
+    init_param.bg = BgW'(match_fit_beat.ion.background) <<< 2;
+    init_info.species = match_fit_beat.ion.species;
+    init_info.scores = match_fit_beat.ion.scores;
+    init_info.best_score = match_fit_beat.ion.best_score;
+    init_info.margin = match_fit_beat.ion.margin;
+  end
+
+  // Window rows, one RAM a half
+  logic [1:0] win_en;
+  logic [1:0] win_we;
+  logic [1:0][WinAddrW-1:0] win_addr;
+  logic [1:0][RowWordW-1:0] win_rdata;
+  logic [WinAddrW-1:0] fill_addr;
+  logic rows_rd_en;
+  logic [WinAddrW-1:0] rows_rd_addr;
+
+  assign fill_addr = WinAddrW'(fill_count) * WinAddrW'(MaxTmplSize) +
+      WinAddrW'(match_fit_beat.row.row);
+
+  for (genvar h = 0; h < 2; h++) begin : g_win
+    always_comb begin
+      if (fit_half_q == 1'(h) && half_state_q[h] == HalfFull) begin
+        win_en[h]   = rows_rd_en;
+        win_we[h]   = 1'b0;
+        win_addr[h] = rows_rd_addr;
+      end else begin
+        win_en[h]   = take_row && (fill_half_q == 1'(h));
+        win_we[h]   = 1'b1;
+        win_addr[h] = fill_addr;
+      end
+    end
+
+    pxt_ram_sp #(
+        .Depth(WinRowsHalf),
+        .Width(RowWordW)
+    ) u_win (
+        .clk  (clk),
+        .en   (win_en[h]),
+        .we   (win_we[h]),
+        .addr (win_addr[h]),
+        .wdata({match_fit_beat.row.valid, match_fit_beat.row.pix}),
+        .rdata(win_rdata[h])
+    );
+  end
+
+  // Initial estimates and pass-through fields, by half and ion
+  logic init_rd_en;
+  logic [IonIdxW-1:0] init_rd_ion;
+  pxt_fit_param_t init_rd_data;
+  logic info_rd_en;
+  logic [IonIdxW-1:0] info_rd_ion;
+  pxt_fit_info_t info_rd_data;
+
+  pxt_ram_1r1w #(
+      .Depth(2 * MaxIons),
+      .Width($bits(pxt_fit_param_t))
+  ) u_init (
+      .clk    (clk),
+      .wr_en  (take_row && match_fit_beat.row.row == '0),
+      .wr_addr({fill_half_q, IonIdxW'(fill_count)}),
+      .wr_data(init_param),
+      .rd_en  (init_rd_en),
+      .rd_addr({fit_half_q, init_rd_ion}),
+      .rd_data(init_rd_data)
+  );
+
+  pxt_ram_1r1w #(
+      .Depth(2 * MaxIons),
+      .Width($bits(pxt_fit_info_t))
+  ) u_info (
+      .clk    (clk),
+      .wr_en  (take_row && match_fit_beat.row.row == '0),
+      .wr_addr({fill_half_q, IonIdxW'(fill_count)}),
+      .wr_data(init_info),
+      .rd_en  (info_rd_en),
+      .rd_addr({fit_half_q, info_rd_ion}),
+      .rd_data(info_rd_data)
+  );
+
+  // Frame being fitted
+  engine_state_e state_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Frame context, of which the engine reads the configuration it needs
+  pxt_frame_ctx_t ctx_fit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [IonCntW-1:0] count_q;
+  logic [FitIterW-1:0] rounds_q;
+  logic [FitIterW-1:0] round_q;
+  logic [IonCntW-1:0] updates_q;
+  logic [15:0] converge_q;
+  logic [MaxSpecies-1:0][InvSigW-1:0] inv_sigma_q;
+  logic round_start;
+  logic nbr_start;
+  logic skip_fit;
+  logic [FitIterW-1:0] iters;
+
+  assign ctx_fit = ctx_sof_q[fit_half_q];
+  assign skip_fit = ctx_eof_q[fit_half_q].status.aborted || half_count_q[fit_half_q] == '0;
+  assign iters = (ctx_fit.cfg.fit_iters == '0) ? FitIterW'(1) :
+      (ctx_fit.cfg.fit_iters > FitIterW'(4)) ? FitIterW'(4) : ctx_fit.cfg.fit_iters;
+
+  // Neighbour lists
+  logic list_valid;
+  logic [IonIdxW-1:0] list_ion;
+  pxt_fit_nbrs_t list;
+  logic [IonCntW-1:0] nbrs_done;
+  pxt_fit_nbrs_t [MaxIons-1:0] nbrs_q;
+  logic [MaxIons-1:0] crowded_q;
+
+  pxt_fit_nbr u_nbr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (nbr_start),
+      .ion_count (count_q),
+      .psf_width (ctx_fit.cfg.psf_width),
+      .cx        (cx_q[fit_half_q]),
+      .cy        (cy_q[fit_half_q]),
+      .species   (species_q[fit_half_q]),
+      .list_valid(list_valid),
+      .list_ion  (list_ion),
+      .list      (list)
+  );
+
+  always_ff @(posedge clk) begin
+    if (list_valid) begin
+      nbrs_q[list_ion] <= list;
+    end
+  end
+
+  // Count a list once it can be read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nbrs_done <= '0;
+    end else if (nbr_start) begin
+      nbrs_done <= '0;
+    end else if (list_valid) begin
+      nbrs_done <= nbrs_done + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crowded_q <= '0;
+    end else if (state_q == EngIdle) begin
+      crowded_q <= '0;
+    end else if (list_valid) begin
+      crowded_q[list_ion] <= list.crowded;
+    end
+  end
+
+  // Parameter tables: initial estimates for round 1, then by round parity
+  logic prep_rd_en;
+  logic [IonIdxW-1:0] prep_rd_ion;
+  pxt_fit_param_t prep_rd_data;
+  logic round_rd_en;
+  logic [TableAddrW-1:0] round_rd_addr;
+  pxt_fit_param_t round_rd_data;
+  logic upd_valid;
+  logic [IonIdxW-1:0] upd_ion;
+  pxt_fit_param_t upd_param;
+  logic upd_converged;
+  logic upd_clipped;
+  logic out_rd_en;
+  logic [IonIdxW-1:0] out_rd_ion;
+
+  assign init_rd_en   = prep_rd_en && (round_q == FitIterW'(1));
+  assign init_rd_ion  = prep_rd_ion;
+  assign prep_rd_data = (round_q == FitIterW'(1)) ? init_rd_data : round_rd_data;
+
+  always_comb begin
+    if (state_q == EngOutput) begin
+      round_rd_en   = out_rd_en;
+      round_rd_addr = {rounds_q[0], out_rd_ion};
+    end else begin
+      round_rd_en   = prep_rd_en && (round_q != FitIterW'(1));
+      round_rd_addr = {!round_q[0], prep_rd_ion};
+    end
+  end
+
+  pxt_ram_1r1w #(
+      .Depth(2 * MaxIons),
+      .Width($bits(pxt_fit_param_t))
+  ) u_round (
+      .clk    (clk),
+      .wr_en  (upd_valid),
+      .wr_addr({round_q[0], upd_ion}),
+      .wr_data(upd_param),
+      .rd_en  (round_rd_en),
+      .rd_addr(round_rd_addr),
+      .rd_data(round_rd_data)
+  );
+
+  logic [MaxIons-1:0] converged_q;
+  logic [MaxIons-1:0] clipped_q;
+
+  always_ff @(posedge clk) begin
+    if (upd_valid) begin
+      converged_q[upd_ion] <= upd_converged;
+      clipped_q[upd_ion]   <= upd_clipped;
+    end
+  end
+
+  // Column factors, row pipeline and solver
+  logic take_valid;
+  logic [SetW-1:0] take_set;
+  logic release_valid;
+  logic [SetW-1:0] release_set;
+  logic [NumSets-1:0] set_ready;
+  logic [NumSets-1:0][IonIdxW-1:0] set_ion;
+  logic [NumSets-1:0][ModelW-1:0] set_nbrs;
+  logic [NumSets-1:0][TmplSizeW-1:0] set_size;
+  logic [NumSets-1:0][11:0] set_row0;
+  logic [NumSets-1:0][MaxModels-1:0][FitPosW-1:0] set_model_y;
+  logic [NumSets-1:0][MaxModels-1:0][AmpW-1:0] set_model_amp;
+  logic [NumSets-1:0][MaxModels-1:0][InvSigW-1:0] set_model_inv;
+  pxt_fit_param_t [NumSets-1:0] set_own;
+  logic [NumSets-1:0][MaxModels-1:0][MaxTmplSize-1:0][GW-1:0] set_gx;
+  pxt_fit_factor_t [NumSets-1:0][MaxTmplSize-1:0] set_own_fx;
+  logic sys_valid;
+  pxt_fit_sys_t sys;
+  pxt_fit_own_t sys_own;
+
+  pxt_fit_prep u_prep (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .round_start  (round_start),
+      .ion_count    (count_q),
+      .tmpl_size    (ctx_fit.cfg.tmpl_size),
+      .inv_sigma    (inv_sigma_q),
+      .cx           (cx_q[fit_half_q]),
+      .cy           (cy_q[fit_half_q]),
+      .species      (species_q[fit_half_q]),
+      .nbrs         (nbrs_q),
+      .nbrs_done    (nbrs_done),
+      .param_rd_en  (prep_rd_en),
+      .param_rd_ion (prep_rd_ion),
+      .param_rd_data(prep_rd_data),
+      .take_valid   (take_valid),
+      .take_set     (take_set),
+      .release_valid(release_valid),
+      .release_set  (release_set),
+      .set_ready    (set_ready),
+      .set_ion      (set_ion),
+      .set_nbrs     (set_nbrs),
+      .set_size     (set_size),
+      .set_row0     (set_row0),
+      .set_model_y  (set_model_y),
+      .set_model_amp(set_model_amp),
+      .set_model_inv(set_model_inv),
+      .set_own      (set_own),
+      .set_gx       (set_gx),
+      .set_own_fx   (set_own_fx)
+  );
+
+  pxt_fit_rows u_rows (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .round_start  (round_start),
+      .ion_count    (count_q),
+      .set_ready    (set_ready),
+      .set_ion      (set_ion),
+      .set_nbrs     (set_nbrs),
+      .set_size     (set_size),
+      .set_row0     (set_row0),
+      .set_model_y  (set_model_y),
+      .set_model_amp(set_model_amp),
+      .set_model_inv(set_model_inv),
+      .set_own      (set_own),
+      .set_gx       (set_gx),
+      .set_own_fx   (set_own_fx),
+      .take_valid   (take_valid),
+      .take_set     (take_set),
+      .release_valid(release_valid),
+      .release_set  (release_set),
+      .win_rd_en    (rows_rd_en),
+      .win_rd_addr  (rows_rd_addr),
+      .win_rd_data  (win_rdata[fit_half_q]),
+      .sys_valid    (sys_valid),
+      .sys          (sys),
+      .sys_own      (sys_own)
+  );
+
+  pxt_fit_solve u_solve (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .sys_valid         (sys_valid),
+      .sys               (sys),
+      .sys_own           (sys_own),
+      .converge_threshold(converge_q),
+      .win_width         (ctx_fit.cfg.win_width),
+      .win_height        (ctx_fit.cfg.win_height),
+      .upd_valid         (upd_valid),
+      .upd_ion           (upd_ion),
+      .upd_param         (upd_param),
+      .upd_converged     (upd_converged),
+      .upd_clipped       (upd_clipped)
+  );
+
+  // Output: SOF, the ions in arrival order, EOF
+  logic out_push;
+  out_entry_t out_entry;
+  logic out_fifo_valid;
+  out_entry_t out_head;
+  logic [$clog2(OutDepth+1)-1:0] out_count;
+  logic [2:0] out_inflight;
+  logic [IonCntW-1:0] out_next_q;
+  logic out_sof_sent_q;
+  logic out_eof_sent_q;
+  logic out_rd_q;
+  logic [IonIdxW-1:0] out_rd_ion_q;
+  logic out_room;
+  logic out_pop;
+  logic push_sof;
+  logic push_eof;
+  // Reads are issued only while the queue has room, so it never refuses
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic out_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign out_room = (32'(out_count) + 32'(out_inflight)) < OutDepth;
+  assign push_sof = (state_q == EngOutput) && !out_sof_sent_q && out_room;
+  assign out_rd_en = (state_q == EngOutput) && out_sof_sent_q && !push_sof &&
+      (out_next_q < count_q) && out_room;
+  assign out_rd_ion = IonIdxW'(out_next_q);
+  assign info_rd_en = out_rd_en;
+  assign info_rd_ion = out_rd_ion;
+  assign push_eof = (state_q == EngOutput) && out_sof_sent_q && (out_next_q == count_q) &&
+      !out_rd_q && !out_eof_sent_q && out_room && (out_inflight == '0);
+  assign out_inflight = {2'b0, out_rd_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_next_q     <= '0;
+      out_sof_sent_q <= 1'b0;
+      out_eof_sent_q <= 1'b0;
+      out_rd_q       <= 1'b0;
+      out_rd_ion_q   <= '0;
+    end else begin
+      out_rd_q <= out_rd_en;
+      if (out_rd_en) begin
+        out_rd_ion_q <= out_rd_ion;
+        out_next_q   <= out_next_q + 1'b1;
+      end
+      if (push_sof) begin
+        out_sof_sent_q <= 1'b1;
+      end
+      if (push_eof) begin
+        out_eof_sent_q <= 1'b1;
+      end
+      if (state_q != EngOutput) begin
+        out_next_q     <= '0;
+        out_sof_sent_q <= 1'b0;
+        out_eof_sent_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    out_push  = push_sof || push_eof || out_rd_q;
+    out_entry = '0;
+    if (push_sof) begin
+      out_entry.kind = BeatSof;
+    end else if (push_eof) begin
+      out_entry.kind = BeatEof;
+    end else begin
+      out_entry.kind                = BeatItem;
+      out_entry.ion.x               = PosW'((round_rd_data.x + FitPosW'(32)) >>> 6);
+      out_entry.ion.y               = PosW'((round_rd_data.y + FitPosW'(32)) >>> 6);
+      out_entry.ion.species         = info_rd_data.species;
+      out_entry.ion.best_score      = info_rd_data.best_score;
+      out_entry.ion.margin          = info_rd_data.margin;
+      out_entry.ion.scores          = info_rd_data.scores;
+      out_entry.ion.flags.unfitted  = 1'b0;
+      out_entry.ion.flags.converged = converged_q[out_rd_ion_q];
+      out_entry.ion.flags.clipped   = clipped_q[out_rd_ion_q];
+      out_entry.ion.flags.crowded   = crowded_q[out_rd_ion_q];
+    end
+  end
+
+  pxt_fifo #(
+      .Width($bits(out_entry_t)),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_push),
+      .in_ready (out_in_ready),
+      .in_data  (out_entry),
+      .out_valid(out_fifo_valid),
+      .out_ready(fit_track_ready),
+      .out_data (out_head),
+      .count    (out_count)
+  );
+
+  logic frame_crowded;
+  assign frame_crowded = |crowded_q;
+
+  always_comb begin
+    fit_track_valid = out_fifo_valid;
+    fit_track_beat.kind = out_head.kind;
+    fit_track_beat.ion = out_head.ion;
+    fit_track_beat.ctx = ctx_sof_q[fit_half_q];
+    if (out_head.kind == BeatEof) begin
+      fit_track_beat.ctx = ctx_eof_q[fit_half_q];
+      fit_track_beat.ctx.status.crowded = ctx_eof_q[fit_half_q].status.crowded ||
+          (!ctx_eof_q[fit_half_q].status.aborted && frame_crowded);
+    end
+  end
+
+  assign out_pop = fit_track_valid && fit_track_ready;
+  assign release_half = out_pop && (out_head.kind == BeatEof);
+
+  // Frame sequence: neighbours, rounds with a barrier after each, output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q     <= EngIdle;
+      fit_half_q  <= 1'b0;
+      count_q     <= '0;
+      rounds_q    <= '0;
+      round_q     <= '0;
+      updates_q   <= '0;
+      converge_q  <= '0;
+      round_start <= 1'b0;
+      nbr_start   <= 1'b0;
+    end else begin
+      round_start <= 1'b0;
+      nbr_start   <= 1'b0;
+      if (upd_valid) begin
+        updates_q <= updates_q + 1'b1;
+      end
+      case (state_q)
+        EngIdle: begin
+          if (half_state_q[fit_half_q] == HalfFull) begin
+            count_q    <= skip_fit ? '0 : half_count_q[fit_half_q];
+            rounds_q   <= iters;
+            converge_q <= regs_fit_live.converge_threshold;
+            state_q    <= skip_fit ? EngOutput : EngStart;
+          end
+        end
+        EngStart: begin
+          nbr_start   <= 1'b1;
+          round_start <= 1'b1;
+          round_q     <= FitIterW'(1);
+          updates_q   <= '0;
+          state_q     <= EngRound;
+        end
+        EngRound: begin
+          if (updates_q == count_q) begin
+            state_q <= EngBarrier;
+          end
+        end
+        EngBarrier: begin
+          if (round_q == rounds_q) begin
+            state_q <= EngOutput;
+          end else begin
+            round_start <= 1'b1;
+            round_q     <= round_q + 1'b1;
+            updates_q   <= '0;
+            state_q     <= EngRound;
+          end
+        end
+        EngOutput: begin
+          if (release_half) begin
+            fit_half_q <= !fit_half_q;
+            state_q    <= EngIdle;
+          end
+        end
+        default: state_q <= EngIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == EngIdle) begin
+      for (int s = 0; s < MaxSpecies; s++) begin
+        inv_sigma_q[s] <= pxt_fit_tables_pkg::inv_sigma(ctx_fit.cfg.psf_width[s]);
+      end
+    end
+  end
+
+endmodule

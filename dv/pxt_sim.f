@@ -27,7 +27,6 @@ dv/checkers/binds/pxt_common_binds.sv
 dv/checkers/binds/pxt_ingest_binds.sv
 dv/checkers/binds/pxt_frame_store_binds.sv
 dv/checkers/binds/pxt_detector_binds.sv
-dv/checkers/binds/pxt_ion_bypass_binds.sv
 dv/checkers/binds/pxt_track_binds.sv
 dv/checkers/binds/pxt_assign_binds.sv
 dv/checkers/binds/pxt_result_binds.sv

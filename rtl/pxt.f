@@ -95,7 +95,6 @@ rtl/store/pxt_frame_store.sv
 rtl/detect/pxt_detector.sv
 rtl/match/pxt_matcher.sv
 rtl/fit/pxt_fitter.sv
-rtl/top/pxt_ion_bypass.sv
 rtl/track/pxt_track.sv
 rtl/perm/pxt_perm.sv
 rtl/assign/pxt_assign.sv

@@ -39,8 +39,6 @@ module pxt_top
     input  logic [         1:0] m_axi_bresp,
 
     // AXI4 manager, read
-    // verilator lint_off UNUSEDSIGNAL
-    // The read channel serves the calibration fetch, which is not built yet
     output logic                m_axi_arvalid,
     input  logic                m_axi_arready,
     output logic [  AxiIdW-1:0] m_axi_arid,
@@ -58,7 +56,6 @@ module pxt_top
     input  logic [AxiDataW-1:0] m_axi_rdata,
     input  logic [         1:0] m_axi_rresp,
     input  logic                m_axi_rlast,
-    // verilator lint_on UNUSEDSIGNAL
 
     // APB
     input  logic                psel,
@@ -89,8 +86,22 @@ module pxt_top
   logic                                            regs_ingest_commit_pending;
   logic                                            ingest_regs_capture;
   logic                                            ingest_regs_frame_active;
+  logic                                            ingest_regs_frame_start;
+  logic                                            ingest_regs_frame_set;
   pxt_live_t                                       regs_all_live;
   logic            [       MaxIons-1:0][CostW-1:0] regs_track_gate;
+  logic            [      AxiAddrW-1:0]            regs_cal_offset_base;
+  logic            [      AxiAddrW-1:0]            regs_cal_gain_base;
+  logic            [                15:0]          regs_cal_stride;
+  logic            [      AxiAddrW-1:0]            regs_cal_bad_base;
+  logic            [                15:0]          regs_cal_bad_count;
+  logic                                            regs_match_tmpl_valid;
+  logic                                            match_regs_tmpl_ready;
+  pxt_tmpl_req_t                                   regs_match_tmpl_req;
+  logic                                            match_regs_tmpl_rvalid;
+  logic            [     TmplCoefW-1:0]            match_regs_tmpl_rdata;
+  logic                                            match_regs_frame_done;
+  logic                                            match_regs_frame_set;
   logic            [      AxiAddrW-1:0]            regs_result_ring_base;
   logic            [      SlotIdxW-1:0]            regs_result_ring_slots;
   logic            [      SlotIdxW-1:0]            regs_result_ring_tail;
@@ -106,6 +117,12 @@ module pxt_top
   logic            [        WidthW-1:0]            ingest_store_width;
   logic            [       HeightW-1:0]            ingest_store_height;
   logic                                            ingest_store_abort;
+  logic                                            ingest_store_cal_error;
+  logic                                            cal_ingest_valid;
+  pxt_ingest_pkg::pxt_cal_pix_t                    cal_ingest_pix;
+  logic                                            ingest_cal_take;
+  logic                                            ingest_cal_abort;
+  logic                                            ingest_count_cal_error;
   logic                                            ingest_det_ctx_valid;
   logic                                            ingest_det_ctx_ready;
   pxt_frame_ctx_t                                  ingest_det_ctx;
@@ -127,12 +144,9 @@ module pxt_top
   logic            [         BankW-1:0]            det_store_release_bank;
   logic                                            match_store_req_valid;
   pxt_seg_req_t                                    match_store_req;
-  // verilator lint_off UNUSEDSIGNAL
-  // The matcher read port is idle until the template matcher is built
   logic                                            match_store_req_ready;
   logic                                            store_match_resp_valid;
   pxt_seg_resp_t                                   store_match_resp;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                            match_store_release;
   logic            [         BankW-1:0]            match_store_release_bank;
   pxt_bank_state_t [      NumBanks-1:0]            store_all_bank_state;
@@ -142,6 +156,9 @@ module pxt_top
   logic                                            det_match_ready;
   pxt_cand_beat_t                                  det_match_beat;
   logic                                            det_count_cand_overflow;
+  logic                                            match_fit_valid;
+  logic                                            match_fit_ready;
+  pxt_fit_beat_t                                   match_fit_beat;
   logic                                            fit_track_valid;
   logic                                            fit_track_ready;
   pxt_ion_beat_t                                   fit_track_beat;
@@ -158,6 +175,25 @@ module pxt_top
   pxt_match_t                                      assign_track_match;
   logic                                            track_count_ion_lost;
   logic                                            track_count_ion_overflow;
+
+  // Permutation search
+  logic                                            track_perm_job_valid;
+  logic                                            track_perm_job_ready;
+  pxt_perm_job_t                                   track_perm_job;
+  logic                                            track_perm_site_valid;
+  logic                                            track_perm_site_ready;
+  pxt_perm_site_t                                  track_perm_site;
+  logic                                            perm_track_answer_valid;
+  logic                                            perm_track_answer_ready;
+  pxt_perm_answer_t                                perm_track_answer;
+  logic                                            perm_result_event_valid;
+  pxt_event_t                                      perm_result_event;
+  logic                                            perm_result_report_valid;
+  logic                                            perm_result_report_ready;
+  pxt_event_t                                      perm_result_report;
+  logic                                            result_perm_reorder_merged;
+  logic                                            perm_count_reorder;
+  logic                                            perm_count_order_acquired;
 
   // Results
   logic                                            track_result_rec_valid;
@@ -184,9 +220,12 @@ module pxt_top
     all_regs_count.frame_accepted  = ingest_count_frame_accepted;
     all_regs_count.abort_cause     = ingest_count_abort_cause;
     all_regs_count.flagged_pixel   = ingest_count_flagged_pixel;
+    all_regs_count.cal_error       = ingest_count_cal_error;
     all_regs_count.cand_overflow   = det_count_cand_overflow;
     all_regs_count.ion_lost        = track_count_ion_lost;
     all_regs_count.ion_overflow    = track_count_ion_overflow;
+    all_regs_count.reorder         = perm_count_reorder;
+    all_regs_count.order_acquired  = perm_count_order_acquired;
     all_regs_count.record_written  = result_count_record_written;
     all_regs_count.record_overflow = result_count_record_overflow;
     all_regs_count.write_error     = result_count_write_error;
@@ -211,7 +250,21 @@ module pxt_top
       .regs_ingest_commit_pending(regs_ingest_commit_pending),
       .ingest_regs_capture       (ingest_regs_capture),
       .ingest_regs_frame_active  (ingest_regs_frame_active),
+      .ingest_regs_frame_start   (ingest_regs_frame_start),
+      .ingest_regs_frame_set     (ingest_regs_frame_set),
       .regs_all_live             (regs_all_live),
+      .regs_cal_offset_base      (regs_cal_offset_base),
+      .regs_cal_gain_base        (regs_cal_gain_base),
+      .regs_cal_stride           (regs_cal_stride),
+      .regs_cal_bad_base         (regs_cal_bad_base),
+      .regs_cal_bad_count        (regs_cal_bad_count),
+      .regs_match_tmpl_valid     (regs_match_tmpl_valid),
+      .match_regs_tmpl_ready     (match_regs_tmpl_ready),
+      .regs_match_tmpl_req       (regs_match_tmpl_req),
+      .match_regs_tmpl_rvalid    (match_regs_tmpl_rvalid),
+      .match_regs_tmpl_rdata     (match_regs_tmpl_rdata),
+      .match_regs_frame_done     (match_regs_frame_done),
+      .match_regs_frame_set      (match_regs_frame_set),
       .regs_track_gate           (regs_track_gate),
       .regs_result_ring_base     (regs_result_ring_base),
       .regs_result_ring_slots    (regs_result_ring_slots),
@@ -235,14 +288,21 @@ module pxt_top
       .regs_ingest_commit_pending (regs_ingest_commit_pending),
       .ingest_regs_capture        (ingest_regs_capture),
       .ingest_regs_frame_active   (ingest_regs_frame_active),
+      .ingest_regs_frame_start    (ingest_regs_frame_start),
+      .ingest_regs_frame_set      (ingest_regs_frame_set),
       .regs_ingest_live           (regs_all_live),
       .store_ingest_bank_free     (store_ingest_bank_free),
       .store_ingest_bank          (store_ingest_bank),
+      .cal_ingest_valid           (cal_ingest_valid),
+      .cal_ingest_pix             (cal_ingest_pix),
+      .ingest_cal_take            (ingest_cal_take),
+      .ingest_cal_abort           (ingest_cal_abort),
       .ingest_store_wr_valid      (ingest_store_wr_valid),
       .ingest_store_wr            (ingest_store_wr),
       .ingest_store_width         (ingest_store_width),
       .ingest_store_height        (ingest_store_height),
       .ingest_store_abort         (ingest_store_abort),
+      .ingest_store_cal_error     (ingest_store_cal_error),
       .ingest_det_ctx_valid       (ingest_det_ctx_valid),
       .ingest_det_ctx_ready       (ingest_det_ctx_ready),
       .ingest_det_ctx             (ingest_det_ctx),
@@ -250,9 +310,45 @@ module pxt_top
       .ingest_count_frame_accepted(ingest_count_frame_accepted),
       .ingest_count_abort_cause   (ingest_count_abort_cause),
       .ingest_count_flagged_pixel (ingest_count_flagged_pixel),
+      .ingest_count_cal_error     (ingest_count_cal_error),
       .ingest_result_err_valid    (ingest_result_err_valid),
       .ingest_result_err_code     (ingest_result_err_code),
       .ingest_result_err_frame    (ingest_result_err_frame)
+  );
+
+  pxt_cal_fetch u_cal_fetch (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .m_axi_arvalid          (m_axi_arvalid),
+      .m_axi_arready          (m_axi_arready),
+      .m_axi_arid             (m_axi_arid),
+      .m_axi_araddr           (m_axi_araddr),
+      .m_axi_arlen            (m_axi_arlen),
+      .m_axi_arsize           (m_axi_arsize),
+      .m_axi_arburst          (m_axi_arburst),
+      .m_axi_arlock           (m_axi_arlock),
+      .m_axi_arcache          (m_axi_arcache),
+      .m_axi_arprot           (m_axi_arprot),
+      .m_axi_arqos            (m_axi_arqos),
+      .m_axi_rvalid           (m_axi_rvalid),
+      .m_axi_rready           (m_axi_rready),
+      .m_axi_rid              (m_axi_rid),
+      .m_axi_rdata            (m_axi_rdata),
+      .m_axi_rresp            (m_axi_rresp),
+      .m_axi_rlast            (m_axi_rlast),
+      .regs_cal_cfg           (regs_ingest_cfg),
+      .regs_cal_live          (regs_all_live),
+      .regs_cal_commit_pending(regs_ingest_commit_pending),
+      .ingest_regs_capture    (ingest_regs_capture),
+      .regs_cal_offset_base   (regs_cal_offset_base),
+      .regs_cal_gain_base     (regs_cal_gain_base),
+      .regs_cal_stride        (regs_cal_stride),
+      .regs_cal_bad_base      (regs_cal_bad_base),
+      .regs_cal_bad_count     (regs_cal_bad_count),
+      .cal_ingest_valid       (cal_ingest_valid),
+      .cal_ingest_pix         (cal_ingest_pix),
+      .ingest_cal_take        (ingest_cal_take),
+      .ingest_cal_abort       (ingest_cal_abort)
   );
 
   pxt_frame_store u_frame_store (
@@ -265,6 +361,7 @@ module pxt_top
       .ingest_store_width      (ingest_store_width),
       .ingest_store_height     (ingest_store_height),
       .ingest_store_abort      (ingest_store_abort),
+      .ingest_store_cal_error  (ingest_store_cal_error),
       .det_store_req_valid     (det_store_req_valid),
       .det_store_req_ready     (det_store_req_ready),
       .det_store_req           (det_store_req),
@@ -303,22 +400,44 @@ module pxt_top
       .det_count_cand_overflow(det_count_cand_overflow)
   );
 
-  // Candidates pass to the track table as unfitted ions until the matcher and fitter are built
-  pxt_ion_bypass u_ion_bypass (
+  pxt_matcher u_matcher (
       .clk                     (clk),
       .rst_n                   (rst_sync_n),
       .det_match_valid         (det_match_valid),
       .det_match_ready         (det_match_ready),
       .det_match_beat          (det_match_beat),
+      .match_store_req_valid   (match_store_req_valid),
+      .match_store_req_ready   (match_store_req_ready),
+      .match_store_req         (match_store_req),
+      .store_match_resp_valid  (store_match_resp_valid),
+      .store_match_resp        (store_match_resp),
       .match_store_release     (match_store_release),
       .match_store_release_bank(match_store_release_bank),
-      .fit_track_valid         (fit_track_valid),
-      .fit_track_ready         (fit_track_ready),
-      .fit_track_beat          (fit_track_beat)
+      .store_match_bank_state  (store_all_bank_state),
+      .regs_match_live         (regs_all_live),
+      .regs_match_tmpl_valid   (regs_match_tmpl_valid),
+      .match_regs_tmpl_ready   (match_regs_tmpl_ready),
+      .regs_match_tmpl_req     (regs_match_tmpl_req),
+      .match_regs_tmpl_rvalid  (match_regs_tmpl_rvalid),
+      .match_regs_tmpl_rdata   (match_regs_tmpl_rdata),
+      .match_regs_frame_done   (match_regs_frame_done),
+      .match_regs_frame_set    (match_regs_frame_set),
+      .match_fit_valid         (match_fit_valid),
+      .match_fit_ready         (match_fit_ready),
+      .match_fit_beat          (match_fit_beat)
   );
 
-  assign match_store_req_valid = 1'b0;
-  assign match_store_req       = '0;
+  pxt_fitter u_fitter (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .match_fit_valid(match_fit_valid),
+      .match_fit_ready(match_fit_ready),
+      .match_fit_beat (match_fit_beat),
+      .regs_fit_live  (regs_all_live),
+      .fit_track_valid(fit_track_valid),
+      .fit_track_ready(fit_track_ready),
+      .fit_track_beat (fit_track_beat)
+  );
 
   pxt_track u_track (
       .clk                     (clk),
@@ -343,7 +462,38 @@ module pxt_top
       .track_result_event_valid(track_result_event_valid),
       .track_result_event      (track_result_event),
       .track_count_ion_lost    (track_count_ion_lost),
-      .track_count_ion_overflow(track_count_ion_overflow)
+      .track_count_ion_overflow(track_count_ion_overflow),
+      .track_perm_job_valid    (track_perm_job_valid),
+      .track_perm_job_ready    (track_perm_job_ready),
+      .track_perm_job          (track_perm_job),
+      .track_perm_site_valid   (track_perm_site_valid),
+      .track_perm_site_ready   (track_perm_site_ready),
+      .track_perm_site         (track_perm_site),
+      .perm_track_answer_valid (perm_track_answer_valid),
+      .perm_track_answer_ready (perm_track_answer_ready),
+      .perm_track_answer       (perm_track_answer)
+  );
+
+  pxt_perm u_perm (
+      .clk                       (clk),
+      .rst_n                     (rst_sync_n),
+      .track_perm_job_valid      (track_perm_job_valid),
+      .track_perm_job_ready      (track_perm_job_ready),
+      .track_perm_job            (track_perm_job),
+      .track_perm_site_valid     (track_perm_site_valid),
+      .track_perm_site_ready     (track_perm_site_ready),
+      .track_perm_site           (track_perm_site),
+      .perm_track_answer_valid   (perm_track_answer_valid),
+      .perm_track_answer_ready   (perm_track_answer_ready),
+      .perm_track_answer         (perm_track_answer),
+      .perm_result_event_valid   (perm_result_event_valid),
+      .perm_result_event         (perm_result_event),
+      .perm_result_report_valid  (perm_result_report_valid),
+      .perm_result_report_ready  (perm_result_report_ready),
+      .perm_result_report        (perm_result_report),
+      .result_perm_reorder_merged(result_perm_reorder_merged),
+      .perm_count_reorder        (perm_count_reorder),
+      .perm_count_order_acquired (perm_count_order_acquired)
   );
 
   pxt_assign u_assign (
@@ -371,6 +521,12 @@ module pxt_top
       .ingest_result_err_valid     (ingest_result_err_valid),
       .ingest_result_err_code      (ingest_result_err_code),
       .ingest_result_err_frame     (ingest_result_err_frame),
+      .perm_result_event_valid     (perm_result_event_valid),
+      .perm_result_event           (perm_result_event),
+      .perm_result_report_valid    (perm_result_report_valid),
+      .perm_result_report_ready    (perm_result_report_ready),
+      .perm_result_report          (perm_result_report),
+      .result_perm_reorder_merged  (result_perm_reorder_merged),
       .regs_result_ring_base       (regs_result_ring_base),
       .regs_result_ring_slots      (regs_result_ring_slots),
       .regs_result_ring_tail       (regs_result_ring_tail),
@@ -406,18 +562,5 @@ module pxt_top
   assign m_axi_awprot  = 3'b000;
   assign m_axi_awqos   = 4'd0;
   assign m_axi_wstrb   = '1;
-
-  // Read channel idle until the calibration fetch is built
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_arid    = '0;
-  assign m_axi_araddr  = '0;
-  assign m_axi_arlen   = '0;
-  assign m_axi_arsize  = 3'd3;
-  assign m_axi_arburst = 2'b01;
-  assign m_axi_arlock  = 1'b0;
-  assign m_axi_arcache = 4'b0011;
-  assign m_axi_arprot  = 3'b000;
-  assign m_axi_arqos   = 4'd0;
-  assign m_axi_rready  = 1'b0;
 
 endmodule

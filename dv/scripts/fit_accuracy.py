@@ -8,26 +8,33 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-ROW = "fit.accuracy_ci"
+sys.path.insert(0, os.path.join(ROOT, "tools"))
+import run_test  # noqa: E402
+
+CI_ROW = "fit.accuracy_ci"
+RUN_ID = "fit.accuracy"
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--ions", type=int, default=6000,
                         help="ions to compare instead of the CI subset (default 6000)")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds (default 3600)")
     args = parser.parse_args()
 
-    # Run the CI row with more ions, in its own build folder
-    env = dict(os.environ, PXT_FIT_ACCURACY_IONS=str(args.ions))
-    env.setdefault("PXT_TEST_TIMEOUT", "3600")
-    print(f"fit accuracy: {args.ions} ions in row {ROW}", flush=True)
-    subprocess.run([sys.executable, os.path.join(ROOT, "tools", "run_test.py"), ROW],
-                   cwd=ROOT, env=env, check=True)
-    verdict = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "check_results.py"), ROW],
+    # Run the CI row with more ions, in a build folder of its own
+    row = next(r for r in run_test.read_rows() if r["id"] == CI_ROW)
+    row = dict(row, id=RUN_ID,
+               extra=[w for w in row["extra"] if not w.startswith("timeout=")]
+               + [f"timeout={args.timeout}"])
+    os.environ["PXT_FIT_ACCURACY_IONS"] = str(args.ions)
+    print(f"fit accuracy: {args.ions} ions, row {CI_ROW} run as {RUN_ID}", flush=True)
+    run_test.run(row)
+    verdict = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "check_results.py"), RUN_ID],
                              cwd=ROOT)
 
     # Print the figures that the test wrote
-    figures = os.path.join(ROOT, "build", "tests", ROW, "accuracy.json")
+    figures = os.path.join(ROOT, "build", "tests", RUN_ID, "accuracy.json")
     if not os.path.isfile(figures):
         print(f"fit accuracy: no figures in {os.path.relpath(figures, ROOT)}")
         return 1

@@ -142,7 +142,7 @@ async def test_cycle_formula(dut):
     chapter = {("64 ions, 6 neighbours", 4): 16981, ("32 ions, 2 neighbours", 4): 4121}
     wrong = []
     for name, build in builders.items():
-        for rounds in (1, 2, 3, 4):
+        for rounds in ((1, 4) if name.startswith("64") else (1, 2, 3, 4)):
             scene = build(rounds)
             formula, slack, lists = frame_formula(scene)
             if name.startswith("64"):

@@ -53,6 +53,8 @@ help:
 	@echo "  mutants     every row of dv/mutants/mutants.tsv against its test"
 	@echo "  formal      every proof of dv/formal"
 	@echo "  coverage    line and branch coverage of every test row"
+	@echo "  accuracy    fitter position accuracy on the full parameter grid"
+	@echo "  reorder     reorder detection on 2,000 score sequences"
 	@echo "  synth       synthesis of the top and every unit, see doc/synthesis.rst"
 	@echo "  versions    tool versions"
 	@echo "  clean       remove build/"
@@ -128,6 +130,15 @@ mutants:
 .PHONY: formal
 formal:
 	@$(PYTHON) dv/formal/run_formal.py --jobs 2 --out build/formal
+
+# Targets of the specification measured at full size (not part of CI; CI
+# runs a subset of each through the rows fit.accuracy_ci and perm.reorder)
+.PHONY: accuracy reorder
+accuracy:
+	@$(PYTHON) dv/scripts/fit_accuracy.py --ions 6000
+
+reorder:
+	@$(PYTHON) dv/scripts/reorder_target.py --sequences 2000
 
 # Line and branch coverage of every test row on Verilator, report in
 # build/coverage/ (not part of CI). The line is marked recursive so that

@@ -17,7 +17,10 @@ enable or counter) or data (everything else). `shuf` with a fixed
 kind once, and a second shuf picks the operator of each drawn line, until
 the draw has its count of control and of data lines. Rows are only ever
 added: a draw whose files already have rows is refused. The catching test
-is the unit's row of dv/units/tests.list (TESTS).
+is the unit's row of dv/units/tests.list or dv/top/tests.list (TESTS).
+Draws after the main one leave reset branches out of the pool (the
+`if (!rst_n)` line and the statements under it), because every test catches
+a fault there.
 
 mutants.tsv: a comment line, then the columns id, kind, file, line, op,
 old, new, test, status, note. status is pending, killed, survived,
@@ -58,24 +61,41 @@ HEADER = ("# Deliberate test bugs for mutation testing: each row is a fault that
 DRAWS = {
     "main": {
         "files": ["rtl/ingest", "rtl/store", "rtl/detect", "rtl/track", "rtl/assign",
-                  "rtl/result", "rtl/regs", "rtl/top/pxt_ion_bypass.sv"],
+                  "rtl/result", "rtl/regs"],
         "control": 8,
         "data": 7,
     },
+    "match": {"files": ["rtl/match"], "control": 2, "data": 2, "skip_reset": True},
+    "fit": {"files": ["rtl/fit"], "control": 2, "data": 2, "skip_reset": True},
+    "perm": {"files": ["rtl/perm"], "control": 2, "data": 1, "skip_reset": True},
+    "km": {"files": ["rtl/assign/pxt_assign_km.sv", "rtl/assign/pxt_assign_argmin.sv"],
+           "control": 1, "data": 1, "skip_reset": True},
+    "cal": {"files": ["rtl/ingest/pxt_cal_fetch.sv", "rtl/ingest/pxt_cal_list.sv",
+                      "rtl/ingest/pxt_cal_read.sv", "rtl/ingest/pxt_ingest_replace.sv"],
+            "control": 2, "data": 1, "skip_reset": True},
 }
 
 # Catching test of each folder or file (a file entry wins over its folder)
 TESTS = {
     "rtl/ingest": "ingest.ingest",
-    "rtl/top/pxt_ion_bypass.sv": "ingest.bypass",
     "rtl/store": "store",
     "rtl/detect": "detect.unit",
     "rtl/track": "track.table",
     "rtl/assign": "assign.dp",
     "rtl/result": "result",
     "rtl/regs": "regs",
+    "rtl/match": "match.unit",
+    "rtl/fit": "fit.unit",
+    "rtl/perm": "perm.unit",
+    "rtl/assign/pxt_assign_km.sv": "assign.km",
+    "rtl/assign/pxt_assign_argmin.sv": "assign.km",
+    "rtl/ingest/pxt_cal_fetch.sv": "top.cal",
+    "rtl/ingest/pxt_cal_list.sv": "top.cal",
+    "rtl/ingest/pxt_cal_read.sv": "top.cal",
+    "rtl/ingest/pxt_ingest_replace.sv": "top.cal",
 }
-UNIT_LIST = "dv/units/tests.list"
+TEST_LISTS = ["dv/units/tests.list", "dv/top/tests.list"]
+RESET_IF = re.compile(r"^\s*if \(!rst_n\) begin")
 
 # name, pattern (first match on the line is replaced), replacement
 OPERATORS = [
@@ -168,7 +188,7 @@ def kind(statement, offset, op):
     return "data"
 
 
-def candidates(files, root):
+def candidates(files, root, skip_reset=False):
     """(kind, file, line, op, old, new) for every line of logic and operator."""
     out = []
     for rel in files:
@@ -177,8 +197,17 @@ def candidates(files, root):
         in_block_comment = False
         statement = ""
         depth = 0
+        reset_depth = 0
         for n, text in enumerate(lines, 1):
             code = text.split("//", 1)[0]
+
+            # Step over a reset branch up to the end that closes it
+            if skip_reset and (reset_depth or RESET_IF.match(code)):
+                for word in re.findall(r"\b(begin|end)\b", code):
+                    reset_depth += 1 if word == "begin" else -1
+                    if reset_depth == 0:
+                        break
+                continue
             if in_block_comment:
                 in_block_comment = "*/" not in code
                 continue
@@ -229,11 +258,12 @@ def shuf_order(items, src):
 
 def unit_test_ids(root):
     ids = set()
-    with open(os.path.join(root, UNIT_LIST), encoding="utf-8") as fh:
-        for line in fh:
-            cols = line.split("#", 1)[0].split()
-            if cols:
-                ids.add(cols[0])
+    for lst in TEST_LISTS:
+        with open(os.path.join(root, lst), encoding="utf-8") as fh:
+            for line in fh:
+                cols = line.split("#", 1)[0].split()
+                if cols:
+                    ids.add(cols[0])
     return ids
 
 
@@ -274,9 +304,9 @@ def draw(name):
     ids = unit_test_ids(ROOT)
     for rel in files:
         if catching_test(rel) not in ids:
-            raise SystemExit(f"{rel}: test {catching_test(rel)} is not in {UNIT_LIST}")
+            raise SystemExit(f"{rel}: test {catching_test(rel)} is not in {' or '.join(TEST_LISTS)}")
 
-    cands = candidates(files, ROOT)
+    cands = candidates(files, ROOT, spec.get("skip_reset", False))
     if not cands:
         raise SystemExit("no candidate line: are the unit files in place?")
     os.makedirs(BUILD, exist_ok=True)

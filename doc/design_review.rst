@@ -6,8 +6,7 @@ part in it. They worked concrete cases through it and reported the faults
 they could show. A second set of cases was found later by checking the
 design against the requirements. The table keeps each failing case, its
 severity, the fix and the test or run that covers it, named by its row in the
-tests lists and its testcase. "Not yet covered" means that no test exists for it in this
-tree, and :doc:`verification` lists the planned test.
+tests lists and its testcase.
 
 .. list-table::
    :header-rows: 1
@@ -41,7 +40,7 @@ tree, and :doc:`verification` lists the planned test.
      - high
      - State-changing events merge into pending registers of their kind.
        Only frame-done events are dropped and counted.
-     - ``top.review::result_stream_held_across_events``, ``top.events``, ``result::test_event_hold``
+     - ``top.review::result_stream_held_across_events``, ``top.events``, ``result::test_event_hold``, ``top.order::stream_held_across_reorders``
    * - 4
      - A write error on one burst of a record leaves the frame with neither
        a record nor a counted overflow.
@@ -54,55 +53,55 @@ tree, and :doc:`verification` lists the planned test.
      - high
      - The shadow set is captured at the frame boundary and the next start of
        frame and its prefetch use exactly that capture.
-     - Not yet covered (calibration fetch not built)
+     - ``top.cal::commit_origin_in_last_row``, ``top.cal::commit_origin_taken_at_abort``, ``top.cal::commit_origin_taken_at_mid_line_start``
    * - 6
      - After a clear the confirmed order is empty, so a later swap is never
        declared, and in 2D every start-up raises a false reorder.
      - high
      - Each site acquires its species after the programmed frames with
        margin and sends an order-acquired event.
-     - Not yet covered (permutation search not built)
+     - ``perm.unit::acquire_after_clear``, ``top.order::swap_in_linear_chain`` (from reset), ``top.order::mode_change_in_flight``
    * - 7
      - Neighbour subtraction in the fitter reads parameters that are being
        rewritten in the same round, so results depend on solver latency.
      - high
      - Initial-estimate table and two round tables by parity, with a barrier
        per round.
-     - Not yet covered (fitter not built)
+     - ``fit.review::test_chain_timing_independent`` (1, 2 and 32 ions at two-width spacing, with and without backpressure), ``fit.unit::test_close_pairs``
    * - 8
      - In 2D, a per-track argmax hypothesis turns one misread into a false
        reorder that changes species counts.
      - high
      - 2D hypotheses are single and paired exchanges among at most eight
        tracks whose best species changed.
-     - Not yet covered (permutation search not built)
+     - ``perm.unit::exchanges_2d``, ``perm.unit::candidate_limit_2d``, ``top.order::swap_in_2d_crystal``
    * - 9
      - Masked template sums for saturated or clipped windows on the MAC
        array triple matcher time.
      - high
      - Masked sums run in adder lanes beside the MAC array in the same
        passes.
-     - Not yet covered (matcher not built)
+     - ``match.cycles`` (clean, edge and saturated 64-candidate frames at the same cycles), ``match.unit::test_exact_scores``
    * - 10
      - One Q10.8 format for position, amplitude and background overflows at
        5,000 photons and width 1.2, and at a start position of 514.
      - high
      - Reported positions are clamped Q10.8 with a clipped flag, internal
        formats are wider.
-     - Not yet covered (fitter not built)
+     - ``fit.review::test_bright_narrow_and_edge``, ``fit.unit::test_edges``
    * - 11
      - Bad pixels at x = 100 and 101: one pixel of look-ahead averages pixel
        100 with the uncorrected pixel 101.
      - high
      - Eight-pixel look-ahead and the nearest good pixel on each side.
-     - Not yet covered (bad-pixel list not built)
+     - ``top.cal::maps_and_bad_pixels`` (pixels 100 and 101, runs past the look-ahead, both row ends), ``top.cal::maps_random_origins``
    * - 12
      - The box background needs the centre row as well as the entering and
        leaving rows, which the first port budget left out.
      - medium
      - The detector reads three rows per output row, and the port budget
        counts six detector reads per 32 cycles.
-     - ``top.perf::throughput_512x64`` (the matcher's reads are not built)
+     - ``top.perf::throughput_512x64``, ``top.measure::throughput_64_ions_2d`` (with the matcher's reads)
    * - 13
      - The camera switches to 64-line frames while the active height is 128.
        The next start aborts the frame in progress, and if only completed
@@ -117,15 +116,15 @@ tree, and :doc:`verification` lists the planned test.
        ion's site win every frame, which is declared as a reorder.
      - high
      - A swap is declared only when every site it changes had a measured
-       ion in that frame (:doc:`planned_units`).
-     - Not yet covered (permutation search not built)
+       ion in that frame (:doc:`permutation`, Eligibility).
+     - ``perm.unit::dark_beside_lost``, ``perm.unit::coasting_swap_ineligible``, ``top.order::dark_ion_beside_lost_ion``
    * - 15
      - Two close ions within each other's search both settle on the brighter
        peak, so one ion is never fitted.
      - high
      - Each candidate's best offset is chosen only among placements nearer
-       to it than to any other candidate (:doc:`planned_units`).
-     - Not yet covered (matcher not built)
+       to it than to any other candidate (:doc:`matcher`, Search).
+     - ``match.unit::test_close_candidates``, ``top.fit::close_pair_within_psf``
    * - 16
      - After a stall, pending events sent ahead of older queued events reach
        the sequencer out of order, and a merged reorder loses which sites
@@ -133,13 +132,13 @@ tree, and :doc:`verification` lists the planned test.
      - high
      - Pending registers enter the queue after the older entries and ahead
        of newer events. A merged reorder is followed by the full confirmed
-       order (:doc:`planned_units`).
-     - ``top.review::result_stream_held_across_events``, ``result::test_event_hold`` (the order report after a merged reorder is not built)
+       order (:doc:`permutation`, Order-report series).
+     - ``top.review::result_stream_held_across_events``, ``result::test_event_hold``, ``perm.unit::merged_reorder_series``, ``perm.unit::merged_same_cycle``, ``top.order::stream_held_across_reorders``
    * - 17
      - A track lost or started renumbers the later sites, but the confirmed
        order is not moved with them, so an unchanged chain looks reordered.
      - high
      - The track table reports each site removal and insertion, and a new
        site acquires its species alone (:doc:`tracking`,
-       :doc:`planned_units`).
-     - Not yet covered (permutation search not built)
+       :doc:`permutation`).
+     - ``perm.unit::remove_and_insert``, ``perm.unit::single_site_insert``

@@ -6,8 +6,7 @@ builds a cost for every pairing of a track with an ion of the frame, has the
 assignment engine choose the pairing of least cost, updates the tracks and
 writes the frame's record. In linear mode the tracks are sites of a chain
 along x, and the assignment keeps the chain order. In 2D mode the assignment
-is an exact Kuhn-Munkres solve, which is not built yet. Until then 2D frames
-are assigned as in linear mode.
+is an exact Kuhn-Munkres solve (see :doc:`assignment`).
 
 Everything in this chapter is bit exact. If you model it as written, your
 model gives the same record words and the same events as the hardware.
@@ -125,8 +124,10 @@ count as a processed frame for step 1.
 
    The sum is computed exactly (up to 42 bits) before the shift.
 
-5. Assign. The assignment engine finds the order-preserving matching of
-   least total cost (see `Dynamic program`_).
+5. Assign. In linear mode the assignment engine finds the order-preserving
+   matching of least total cost (see `Dynamic program`_). In 2D mode it finds
+   the partial matching of least total cost without the order constraint (see
+   :doc:`assignment`).
 
 6. Update. For a matched site, with ``r = meas - pred`` per axis:
 
@@ -193,7 +194,8 @@ gives the values that the track table puts in them.
    * - Tracks matched
      - Sites matched to an ion in step 5 (new tracks are not counted)
    * - Total cost
-     - ``D(S, N)`` of the dynamic program
+     - ``D(S, N)`` of the dynamic program in linear mode, and the total of
+       the answer as :doc:`assignment` defines it in 2D mode
    * - Present, coasting, new
      - Present for a site that has an ion in this frame (matched or new),
        coasting for a site that has none, new for a track started in step 7
@@ -226,8 +228,8 @@ the end of the answer and not as a site.
 
 The total cost does not cross this interface. The track table recomputes it
 from the answer as the sum of the costs of the matched pairs plus ``SKIP_SITE``
-for every unmatched site and ``SKIP_ION`` for every unmatched ion, which is
-``D(S, N)`` of the path that the engine chose.
+for every unmatched site and ``SKIP_ION`` for every unmatched ion. In linear
+mode this is ``D(S, N)`` of the path that the engine chose.
 
 Dynamic program
 ---------------

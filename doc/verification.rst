@@ -52,8 +52,6 @@ Unit tests
        frame numbers, conversion and saturation codes, back-to-back frames,
        no free bank, commit capture at the last line, at an abort and while
        idle, enable, reset in mid-frame
-   * - ``ingest.bypass``
-     - Candidate to unfitted ion conversion and the matcher-side bank release
    * - ``store``
      - Random aligned and unaligned reads against a model, read and write
        collisions, watermark waits, an abort while a matcher read waits
@@ -89,6 +87,44 @@ Unit tests
    * - ``regs``
      - Reset values, every register, refusals, interrupt, counters, commit
        capture including the same-cycle cases, APB in and after reset
+   * - ``regs.tables``
+     - Calibration registers (reset, read-back, refused values and strobes),
+       template reads and writes through a matcher stand-in with held ready
+       and late answers, unmapped cells, the set that a commit makes
+       inactive, refusal while a frame in flight uses the set, reset with
+       frames in flight
+   * - ``assign.km``
+     - 2D answers against SciPy's ``linear_sum_assignment`` and a model of
+       the chapter's procedure, shapes 0 to 64 with S and N unequal,
+       forbidden entries and rows, ties, extreme skip costs, linear jobs
+       between 2D jobs, reset in mid-solve, and the cycle bound
+   * - ``match.unit``
+     - The matcher against the float64 model over every template size and
+       species count, clipped edges, saturated pixels, an abort, the 64-ion
+       cap, fit-stream backpressure, the template port, the close-candidate
+       case and reset
+   * - ``match.cycles``
+     - Cycles per candidate for every size and species count, and per
+       64-candidate frame with clean, edge and saturated windows
+   * - ``fit.unit``
+     - The fitter against the float64 model on random frames, close pairs,
+       edge ions, saturated pixels, crowded ions, 1 to 4 rounds, singular
+       systems, aborted frames, back-to-back frames, reset in mid-frame, the
+       64-ion limit, a long output hold and the convergence threshold
+   * - ``fit.random_start``
+     - ``fit.unit`` with every flop starting from a random value
+   * - ``fit.review``
+     - Chains of 1, 2 and 32 ions at two-width spacing with and without
+       backpressure, a bright narrow ion and edge ions, and the cycle formula
+   * - ``fit.accuracy_ci``
+     - The position-accuracy target on a subset of about 1,000 ions
+   * - ``perm.unit``
+     - Every frame's answer, events and order reports against a brute-force
+       search of up to 8 sites, linear and 2D, acquisition, site edits,
+       eligibility of swaps with dark or coasting sites, margin and streak,
+       merged reorders and order-report series, reset in mid-frame
+   * - ``perm.reorder``
+     - The reorder-detection target on 400 score sequences
 
 Top-level tests
 ---------------
@@ -141,6 +177,32 @@ compared word for word with the model. Windows are 64x16 to 128x32 with 2 to
    * - ``top.review_units_a``
      - A frame with more than 128 candidates that is then aborted, which must
        not count as a candidate overflow
+   * - ``top.fit``
+     - Fitted positions in records against the float64 model, one round,
+       mixed species, an edge ion with a clipped template, saturated pixels,
+       two ions within one PSF width
+   * - ``top.species``
+     - Template writes during traffic, species count and template sizes
+       changed by a commit while a frame is in flight
+   * - ``top.templates``
+     - Template read-back over APB, and writes accepted or refused while a
+       frame in flight uses the set
+   * - ``top.order``
+     - Planted swaps in a linear chain and in a 2D crystal, a zigzag
+       transition of a close pair, a dark ion beside a lost one, a mode
+       change in flight, and the result stream held across several reorders
+       with the order rebuilt from the events alone
+   * - ``top.2d``
+     - A 2D crystal of 8 ions with total costs checked against SciPy
+   * - ``top.cal``
+     - Offset and gain maps and bad-pixel lists against the model at random
+       origins, read errors under traffic and with aborts, a slow memory and
+       held read ready, a malformed frame with maps on, origin commits taken
+       at an abort and in the last row, reset with reads outstanding, map
+       enable and base changes
+   * - ``top.measure``
+     - The 32-ion latency on 512x64 frames in linear mode and the 64-ion
+       throughput on back-to-back 512x64 frames in 2D mode
 
 Mutation testing
 ----------------
@@ -265,52 +327,6 @@ row in a separate set of compares, because the remaining faulty compare only
 mattered on the last column, and ``detect.edges`` now finds local maxima on
 the last column below zero. ``make mutants`` takes about 70 s with
 ``JOBS=8`` and about 2 minutes with ``JOBS=2``.
-
-Planned tests
--------------
-
-These cases belong to units that are not built yet. Each will become a test
-when its unit lands. The rules they check are in :doc:`planned_units`.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Unit
-     - Case
-   * - Template matcher
-     - Two equal ions of width 1.2 at (20, 20) and (23, 23) with 5x5
-       templates: each candidate keeps its own peak, both ions are fitted,
-       and with two species both get their own scores.
-   * - Template matcher
-     - Edge and saturated windows: masked sums give the same scores as a
-       float model, and every candidate costs species x 7 x rows cycles.
-   * - Fitter
-     - 1, 2 and 32 ions in a chain at two-width spacing against the float64
-       model, and 5,000 photons at width 1.2 on the window edge.
-   * - Permutation search
-     - Five sites confirmed A B A B A, ion 2 dark and ion 1 lost, with the
-       survivors settled at -1.44, -0.45, 0.45 and 1.44: no reorder is
-       declared in any frame.
-   * - Permutation search
-     - Swap (1, 2) then swap (2, 3) while the result stream is held: the
-       sequencer receives both in order, or a merged reorder followed by the
-       full confirmed order.
-   * - Permutation search
-     - A 2D track lost past its coast limit and a new ion of another species
-       in its place: the new track acquires its species alone, and no
-       reorder is declared. In linear mode, a site removed and one inserted
-       leave an unchanged chain unreordered.
-   * - Permutation search
-     - 2D planted exchanges among isolated misreads: only the exchanges are
-       declared, and species counts never change.
-   * - Calibration fetch
-     - A new window origin committed in the last row of a frame: row 0 of the
-       next frame is calibrated with the maps at the new origin, also when
-       the commit is captured at an abort.
-   * - Bad-pixel list
-     - Bad pixels at x = 100 and 101, runs longer than the look-ahead, and
-       bad pixels at the row ends.
 
 Formal proofs
 -------------

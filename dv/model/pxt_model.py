@@ -4,6 +4,8 @@ from dataclasses import dataclass
 
 import numpy as np
 
+import cal_model
+
 MASK32 = 0xFFFFFFFF
 
 # Register addresses
@@ -36,6 +38,11 @@ ASSIGN_SKIP = 0x0A4
 ACQUIRE = 0x0A8
 REORDER = 0x0AC
 FIT_CONVERGE = 0x0B0
+CAL_OFFSET_BASE = 0x0E0
+CAL_GAIN_BASE = 0x0E4
+CAL_STRIDE = 0x0E8
+CAL_BAD_BASE = 0x0EC
+CAL_BAD_COUNT = 0x0F0
 RING_BASE = 0x0C0
 RING_SLOTS = 0x0C4
 RING_HEAD = 0x0C8
@@ -44,6 +51,10 @@ GATE_BASE = 0x400
 GATE_COUNT = 64
 TMPL_BASE = 0x1000
 TMPL_END = 0x1FFF
+TMPL_SPECIES_STRIDE = 0x400
+TMPL_ROW_STRIDE = 0x40
+TMPL_MAX_SIZE = 9
+MAX_SPECIES = 4
 
 ID_VALUE = 0x50585431
 VERSION_VALUE = 0x00010000
@@ -290,6 +301,88 @@ def dp_assign(cost, skip_site, skip_ion, ions=None):
     return match, total[sites][ions]
 
 
+def km_entries(cost, skip_site, skip_ion, ions):
+    """Square problem of the 2D solve: n x n entries and the threshold T."""
+    sites = len(cost)
+    n = max(sites, ions)
+    threshold = int(skip_site) + int(skip_ion)
+    entries = [[0] * n for _ in range(n)]
+    for i in range(n):
+        for j in range(n):
+            if i < sites and j < ions:
+                c = int(cost[i][j])
+                entries[i][j] = threshold if c == COST_FORBIDDEN or c >= threshold else c
+            elif i < sites:
+                entries[i][j] = int(skip_site)
+            else:
+                entries[i][j] = int(skip_ion)
+    return entries, threshold
+
+
+def km_assign(cost, skip_site, skip_ion, ions):
+    """2D assignment by row insertion with shortest augmenting paths.
+
+    Follows the procedure of the assignment chapter step by step, tie rule
+    included, so the matching is the one the engine gives. Returns the ion
+    of each site (None when unmatched) and the total cost."""
+    cost = [[int(c) for c in row] for row in cost]
+    sites = len(cost)
+    if sites == 0:
+        return [], ions * int(skip_ion)
+    entries, threshold = km_entries(cost, skip_site, skip_ion, ions)
+    n = len(entries)
+    u = [0] * n
+    v = [0] * n
+    holder = [None] * n
+    for r in range(n):
+        used = [False] * n
+        dist = [0] * n
+        via = [0] * n
+
+        def scan(row, distance, first):
+            for j in range(n):
+                if used[j]:
+                    continue
+                t = distance + entries[row][j] - u[row] - v[j]
+                if first or t < dist[j]:
+                    dist[j] = t
+                    via[j] = row
+
+        scan(r, 0, True)
+        while True:
+            j1 = min((j for j in range(n) if not used[j]),
+                     key=lambda j: (dist[j], holder[j] is not None, j))
+            if holder[j1] is None:
+                break
+            used[j1] = True
+            scan(holder[j1], dist[j1], False)
+
+        # Potentials, then the augmenting path back to row r
+        best = dist[j1]
+        for j in range(n):
+            if used[j]:
+                v[j] -= best - dist[j]
+                u[holder[j]] += best - dist[j]
+        u[r] += best
+        j = j1
+        while True:
+            row = via[j]
+            previous = next((k for k in range(n) if used[k] and holder[k] == row), None)
+            holder[j] = row
+            if row == r or previous is None:
+                break
+            j = previous
+
+    match = [None] * sites
+    for j, row in enumerate(holder):
+        if row < sites and j < ions and entries[row][j] < threshold:
+            match[row] = j
+    matched = [(i, j) for i, j in enumerate(match) if j is not None]
+    total = (sum(cost[i][j] for i, j in matched) + int(skip_site) * (sites - len(matched))
+             + int(skip_ion) * (ions - len(matched)))
+    return match, total
+
+
 # Track table
 
 @dataclass
@@ -303,6 +396,7 @@ class Ion:
     converged: bool = False
     clipped: bool = False
     crowded: bool = False
+    scores: tuple = (0x8000,) * 4
 
 
 @dataclass
@@ -315,6 +409,7 @@ class Track:
     species: int = 0
     new: bool = False
     ion: Ion = None
+    origin: int = None
 
 
 @dataclass
@@ -345,6 +440,7 @@ class TrackResult:
     status: int
     ions: list
     costs: list
+    answer: object = None
 
 
 def ions_from_candidates(candidates):
@@ -359,18 +455,50 @@ def cost_value(ion, pred_x, pred_y, gate):
     return COST_FORBIDDEN if cost > gate else cost
 
 
+@dataclass
+class SearchParams:
+    acquire_margin: int = 0x0800
+    acquire_frames: int = 3
+    reorder_margin: int = 0x0800
+    reorder_frames: int = 2
+
+
 class Tracker:
-    """Linear-chain track table, one call of process() per accepted frame."""
+    """Track table with its assignment and permutation search, one call of process() per frame."""
 
     def __init__(self):
         self.reset()
 
     def reset(self):
+        import perm_model
+
         self.tracks = []
         self.previous_key = None
+        self.search = perm_model.PermSearch()
 
-    def process(self, frame_num, config, params, ions, status=0):
-        status &= ~(STATUS_ION_OVERFLOW | STATUS_TRACKS_CLEARED)
+    def search_frame(self, frame_num, config, search, cleared):
+        """Job and site beats of step 9, and the search's answer."""
+        import perm_model
+
+        job = perm_model.PermJob(frame_num=frame_num, mode=config.mode, clear=cleared,
+                                 sites=len(self.tracks), acquire_margin=search.acquire_margin,
+                                 acquire_frames=search.acquire_frames,
+                                 reorder_margin=search.reorder_margin,
+                                 reorder_frames=search.reorder_frames)
+        beats = []
+        for site, track in enumerate(self.tracks):
+            ion = track.ion
+            beat = perm_model.SiteBeat(site=site, origin=track.origin)
+            if ion is not None:
+                beat.present = True
+                beat.species = ion.species
+                beat.margin = ion.margin & 0xFFFF
+                beat.scores = tuple(score & 0xFFFF for score in ion.scores)
+            beats.append(beat)
+        return self.search.frame(job, beats)
+
+    def process(self, frame_num, config, params, ions, status=0, search=None):
+        status &= ~STATUS_TRACKS_CLEARED
         if len(ions) > MAX_IONS:
             status |= STATUS_ION_OVERFLOW
         ions = list(ions[:MAX_IONS])
@@ -397,7 +525,12 @@ class Tracker:
             [cost_value(ion, px, py, params.gates[i]) for ion in ions]
             for i, (px, py) in enumerate(predictions)
         ]
-        match, total_cost = dp_assign(costs, params.skip_site, params.skip_ion, len(ions))
+        if config.mode == 1:
+            match, total_cost = km_assign(costs, params.skip_site, params.skip_ion, len(ions))
+        else:
+            match, total_cost = dp_assign(costs, params.skip_site, params.skip_ion, len(ions))
+        for i, track in enumerate(self.tracks):
+            track.origin = i
 
         # Update matched sites, coast the others
         survivors = []
@@ -451,12 +584,15 @@ class Tracker:
         self.tracks = merged
 
         matched = sum(1 for j in match if j is not None)
-        words = self.record_words(frame_num, config, status, len(ions), matched, total_cost)
+        answer = self.search_frame(frame_num, config, search or SearchParams(),
+                                   bool(status & STATUS_TRACKS_CLEARED))
+        words = self.record_words(frame_num, config, status, len(ions), matched, total_cost, answer)
         return TrackResult(words=words, lost_sites=lost_sites, match=match,
                            total_cost=total_cost, matched=matched, status=status,
-                           ions=ions, costs=costs)
+                           ions=ions, costs=costs, answer=answer)
 
-    def record_words(self, frame_num, config, status, ion_total, matched, total_cost):
+    def record_words(self, frame_num, config, status, ion_total, matched, total_cost, answer=None):
+        """Record words; answer is the permutation search's answer for the frame."""
         held = len(self.tracks)
         header = [
             (frame_num & MASK32)
@@ -465,8 +601,8 @@ class Tracker:
             | (ion_total & 0xFF) << 48
             | (config.mode & 1) << 56,
             (status & 0xFF) | (matched & 0xFF) << 8 | (total_cost & 0xFFFFFF) << 16,
-            0,
-            0,
+            answer.word2 if answer else 0,
+            answer.word3 if answer else 0,
         ]
         x_limit = config.width * 256 - 1
         y_limit = config.height * 256 - 1
@@ -491,6 +627,8 @@ class Tracker:
             else:
                 flags |= FLAG_COASTING
             flags |= FLAG_NEW if track.new else 0
+            confirmed, confirmed_species = answer.site_flags(site) if answer else (0, 0)
+            flags |= FLAG_SPECIES_CONFIRMED if confirmed else 0
             entries += [
                 x | y << 32,
                 score
@@ -498,9 +636,292 @@ class Tracker:
                 | (site & 0x3F) << 32
                 | (track.species & 0x3) << 38
                 | flags << 40
-                | (track.coast & 0xFF) << 48,
+                | (track.coast & 0xFF) << 48
+                | (confirmed_species & 0x3) << 56,
             ]
         return header + entries
+
+
+# Matcher and fitter, float64 models and the tolerances of their chapters
+
+POSITION_TOLERANCE = 1.0 / 64
+SCORE_TOLERANCE = 2
+CHOICE_TOLERANCE = 4
+FLAG_MARGIN = 2.0 ** -10
+SCORE_ABSENT = 0x8000
+
+
+@dataclass
+class FittedIon:
+    """One accepted candidate after the float64 matcher and fitter."""
+    candidate: int
+    match: object
+    fit: object
+
+    def quantized(self):
+        m, f = self.match, self.fit
+        return Ion(x=f.x_q8, y=f.y_q8, species=m.species, score=m.best_score & 0xFFFF,
+                   margin=m.margin & 0xFFFF, unfitted=False, converged=f.converged,
+                   clipped=f.clipped, crowded=f.crowded,
+                   scores=tuple(score & 0xFFFF for score in m.scores))
+
+
+def _species_used(context):
+    return min(max(context.species_count, 1), MAX_SPECIES)
+
+
+def _size_used(size):
+    return 9 if size >= 9 else 7 if size >= 7 else 5
+
+
+def _match_config(context):
+    import match_model
+
+    return match_model.MatchConfig(species_count=_species_used(context),
+                                   tmpl_size=tuple(_size_used(k) for k in context.tmpl_sizes))
+
+
+def _fit_config(context):
+    import fit_model
+
+    return fit_model.FitConfig(psf_code=tuple(context.psf_widths),
+                               tmpl_size=tuple(_size_used(k) for k in context.tmpl_sizes),
+                               fit_iters=context.fit_iters,
+                               converge_code=context.converge_threshold,
+                               win_width=context.width, win_height=context.height)
+
+
+def _window(ion):
+    size = len(ion.rows)
+    pix = np.zeros((size, size), dtype=np.int64)
+    valid = np.zeros((size, size), dtype=bool)
+    for r, (bits, values) in enumerate(ion.rows):
+        pix[r] = values[:size]
+        valid[r] = np.asarray(bits[:size], dtype=bool)
+    return pix, valid
+
+
+def _fit(context, matched):
+    import fit_model
+
+    fit_ions = [fit_model.FitIon(species=m.species, x=m.x, y=m.y, amplitude=m.amplitude,
+                                 background=m.background, scores=tuple(m.scores),
+                                 best_score=m.best_score, margin=m.margin) for m in matched]
+    return fit_model.fit_frame(fit_ions, [_window(m) for m in matched], _fit_config(context))
+
+
+def fit_candidates(context, codes, candidates):
+    """Float64 matcher and fitter on one frame.
+
+    Returns the accepted ions as FittedIon, the ion overflow flag and the
+    matcher's result for every candidate."""
+    import match_model
+
+    templates = [np.asarray(t) for t in context.templates]
+    threshold = _signed(context.match_threshold, 16)
+    results, matched, overflow = match_model.match_frame(codes, candidates, templates,
+                                                         _match_config(context), threshold)
+    fits = _fit(context, matched)
+    fitted = [FittedIon(candidate=m.candidate, match=m, fit=f) for m, f in zip(matched, fits)]
+    return fitted, bool(overflow), results
+
+
+def ions_from_stream(frame):
+    """Ions and end-of-frame status seen on the ion stream for one frame."""
+    ions = []
+    for beat in frame.ions:
+        flags = beat["flags"]
+        ions.append(Ion(x=beat["x"], y=beat["y"], species=beat["species"],
+                        score=beat["best_score"], margin=beat["margin"],
+                        unfitted=bool(flags["unfitted"]), converged=bool(flags["converged"]),
+                        clipped=bool(flags["clipped"]), crowded=bool(flags["crowded"]),
+                        scores=tuple(beat["scores"])))
+    return ions, frame.status or {}
+
+
+def _q15(score):
+    return int(min(max(round(score * 32768), -32768), 32767))
+
+
+def _choices(context, codes, candidates, results, index):
+    """(species, dx, dy) placements within CHOICE_TOLERANCE of the float64 best."""
+    import match_model
+
+    height, width = np.shape(codes)
+    cand = results[index]
+    allowed = match_model.allowed_placements(candidates, index, height, width)
+    choices = []
+    limit = cand.best_score - CHOICE_TOLERANCE / 32768
+    for s, species in enumerate(cand.species):
+        scores = np.asarray(species.placements)
+        for dy in range(-3, 4):
+            for dx in range(-3, 4):
+                x, y = cand.x + dx, cand.y + dy
+                if not allowed[dy + 3, dx + 3] or not (0 <= x < width and 0 <= y < height):
+                    continue
+                if scores[dy + 3, dx + 3] >= limit:
+                    choices.append((s, dx, dy))
+    return choices
+
+
+def _chosen_ion(context, codes, cand, index, choice):
+    """The matcher's ion for a given species and offset of a candidate."""
+    import match_model
+
+    species, dx, dy = choice
+    x, y = cand.x + dx, cand.y + dy
+    centre = int(match_model.as_codes(codes)[y, x])
+    amplitude = 0 if centre in (32767, -32768) else max(min(centre - cand.background, 32767), -32768)
+    size = _size_used(context.tmpl_sizes[species])
+    return match_model.Ion(species=species, scores=[], best_score=0, margin=0, x=x, y=y,
+                           amplitude=amplitude, background=cand.background,
+                           rows=match_model.fit_rows(codes, x, y, size), score_float=0.0,
+                           candidate=index)
+
+
+def check_score_fields(context, seen):
+    """Rules that hold between the score fields of every ion seen."""
+    messages = []
+    species_count = _species_used(context)
+    for number, ion in enumerate(seen):
+        scores = [_signed(score, 16) for score in ion.scores]
+        if ion.unfitted:
+            messages.append(f"ion {number}: unfitted flag set")
+        if ion.species >= species_count:
+            messages.append(f"ion {number}: species {ion.species} with {species_count} loaded")
+            continue
+        for s in range(species_count, MAX_SPECIES):
+            if ion.scores[s] & 0xFFFF != SCORE_ABSENT:
+                messages.append(f"ion {number}: score of unloaded species {s} is {ion.scores[s]:#06x}")
+        best = scores[ion.species]
+        others = [scores[s] for s in range(species_count) if s != ion.species]
+        runner = max(others) if others else -32768
+        if _signed(ion.score, 16) != best:
+            messages.append(f"ion {number}: best score {ion.score:#06x}, "
+                            f"scores[{ion.species}] {best & 0xFFFF:#06x}")
+        if any(other > best for other in others):
+            messages.append(f"ion {number}: species {ion.species} is not the best of {scores[:species_count]}")
+        if ion.margin & 0xFFFF != min(best - runner, 0x7FFF):
+            messages.append(f"ion {number}: margin {ion.margin:#06x}, "
+                            f"scores give {min(best - runner, 0x7FFF):#06x}")
+    return messages
+
+
+def compare_ions(context, codes, candidates, results, seen, seen_status, deviations=None):
+    """Differences between the ions seen and the float64 models, as messages.
+
+    A candidate whose score code lies within SCORE_TOLERANCE of the
+    threshold may be accepted or not, and any placement within
+    CHOICE_TOLERANCE of the float64 best may be chosen. The frame is fitted
+    again with the ions the block accepted. The window centre of an ion is
+    not seen, so an ion that misses with the model's own placement is fitted
+    with each tied placement in turn, and the closest result counts. deviations, a list, receives the (x, y) offset
+    in pixels of every ion compared."""
+    messages = check_score_fields(context, seen)
+    species_count = _species_used(context)
+    threshold = _signed(context.match_threshold, 16)
+
+    # Align the ions seen with the candidates, in candidate order
+    chosen = []
+    position = 0
+    for index, cand in enumerate(results):
+        code = _q15(cand.best_score)
+        sure = code - SCORE_TOLERANCE >= threshold
+        maybe = not sure and code + SCORE_TOLERANCE >= threshold
+        if not (sure or maybe) or len(chosen) >= MAX_IONS:
+            continue
+        if position >= len(seen):
+            if sure:
+                messages.append(f"candidate {index} at ({cand.x}, {cand.y}) with score {code:#06x} "
+                                "is accepted by the model, but no ion was seen for it")
+            continue
+        ion = seen[position]
+        choices = [c for c in _choices(context, codes, candidates, results, index) if c[0] == ion.species]
+        distance = {c: max(abs(cand.x + c[1] - ion.x / 256), abs(cand.y + c[2] - ion.y / 256))
+                    for c in choices}
+        if maybe and not any(d <= 1.5 for d in distance.values()):
+            continue
+        position += 1
+        if not choices:
+            messages.append(f"ion {len(chosen)} (candidate {index} at ({cand.x}, {cand.y})): species "
+                            f"{ion.species}, the model's best is {cand.best_species} with no tie")
+            continue
+        for s in range(species_count):
+            want = _q15(cand.species[s].best.score)
+            got = _signed(ion.scores[s], 16)
+            if abs(got - want) > SCORE_TOLERANCE:
+                messages.append(f"ion {len(chosen)} (candidate {index}): score of species {s} "
+                                f"{got & 0xFFFF:#06x}, model {want & 0xFFFF:#06x}")
+        own = (cand.best_species, *cand.species[cand.best_species].best.offset)
+        if own not in choices:
+            species_best = cand.species[ion.species].best.offset
+            own = (ion.species, *species_best)
+        if own not in choices:
+            own = min(choices, key=lambda c: (distance[c], c))
+        chosen.append((index, own, ion, choices))
+    if position < len(seen):
+        messages.append(f"{len(seen) - position} ions seen beyond those the model can accept")
+    sure_count = sum(1 for cand in results if _q15(cand.best_score) - SCORE_TOLERANCE >= threshold)
+    any_count = sum(1 for cand in results if _q15(cand.best_score) + SCORE_TOLERANCE >= threshold)
+    flag = bool(seen_status.get("ion_overflow", 0))
+    if (sure_count > MAX_IONS and not flag) or (any_count <= MAX_IONS and flag):
+        messages.append(f"ion overflow {int(flag)} with {sure_count} to {any_count} accepted candidates")
+    if not chosen:
+        return messages
+
+    # Fit again with the model's own choices, and try the tied placements of
+    # any ion that then misses, keeping the one that the block's result fits best
+    def refit(picks):
+        return _fit(context, [_chosen_ion(context, codes, results[index], index, pick)
+                              for (index, _, _, _), pick in zip(chosen, picks)])
+
+    def miss(fit, ion):
+        return max(abs(ion.x / 256 - fit.x), abs(ion.y / 256 - fit.y))
+
+    picks = [own for _, own, _, _ in chosen]
+    fits = refit(picks)
+    for number, (_, own, ion, choices) in enumerate(chosen):
+        if miss(fits[number], ion) <= POSITION_TOLERANCE or len(choices) < 2:
+            continue
+        trials = []
+        for choice in choices:
+            trial = list(picks)
+            trial[number] = choice
+            trial_fits = refit(trial)
+            trials.append((miss(trial_fits[number], ion), choice, trial_fits))
+        _, picks[number], fits = min(trials, key=lambda item: item[0])
+    converge = context.converge_threshold / 256
+    x_limit, y_limit = context.width - 1, context.height - 1
+    for number, ((index, _, ion, _), fit) in enumerate(zip(chosen, fits)):
+        if deviations is not None:
+            deviations.append((ion.x / 256 - fit.x, ion.y / 256 - fit.y))
+        for axis, got, want in (("x", ion.x, fit.x), ("y", ion.y, fit.y)):
+            if abs(got / 256 - want) > POSITION_TOLERANCE:
+                messages.append(f"ion {number} (candidate {index}): {axis} {got / 256:.4f}, "
+                                f"model {want:.4f}, off by {abs(got / 256 - want):.4f} px")
+        if ion.crowded != fit.crowded:
+            messages.append(f"ion {number}: crowded {int(ion.crowded)}, model {int(fit.crowded)}")
+
+        # Flags may differ only where the model's quantity lies at its limit
+        ratio = fit.pivot_ratio
+        if 0.5 * 2.0 ** -12 <= ratio <= 2.0 * 2.0 ** -12:
+            continue
+        step = fit.step
+        if step is None:
+            if ion.converged or ion.clipped:
+                messages.append(f"ion {number}: singular last round in the model, flags "
+                                f"converged {int(ion.converged)} clipped {int(ion.clipped)}")
+            continue
+        near = any(abs(abs(step[k]) - converge) <= FLAG_MARGIN for k in (0, 1))
+        if ion.converged != fit.converged and not near:
+            messages.append(f"ion {number}: converged {int(ion.converged)}, model {int(fit.converged)} "
+                            f"(step {step[0]:.4f}, {step[1]:.4f})")
+        near = (any(abs(abs(step[k]) - 1.0) <= FLAG_MARGIN for k in (0, 1))
+                or any(abs(fit.moved[0] - edge) <= FLAG_MARGIN for edge in (0, x_limit))
+                or any(abs(fit.moved[1] - edge) <= FLAG_MARGIN for edge in (0, y_limit)))
+        if ion.clipped != fit.clipped and not near:
+            messages.append(f"ion {number}: clipped {int(ion.clipped)}, model {int(fit.clipped)}")
+    return messages
 
 
 # Events
@@ -617,6 +1038,10 @@ def _win_size_ok(value):
     return 16 <= (value & 0x3FF) <= 512 and 8 <= (value >> 16 & 0xFF) <= 128
 
 
+def _aligned8(value):
+    return value & 0x7 == 0
+
+
 def _box_ok(value):
     box = value & 0xF
     return box % 2 == 1 and 3 <= box <= 15
@@ -644,6 +1069,11 @@ LIVE_REGISTERS = {
     ACQUIRE: (0x00030800, 0xFFFFF, None),
     REORDER: (0x00020800, 0xFFFFF, None),
     FIT_CONVERGE: (0x0010, 0xFFFF, None),
+    CAL_OFFSET_BASE: (0, MASK32, _aligned8),
+    CAL_GAIN_BASE: (0, MASK32, _aligned8),
+    CAL_STRIDE: (0, 0xFFFF, _aligned8),
+    CAL_BAD_BASE: (0, MASK32, _aligned8),
+    CAL_BAD_COUNT: (0, 0xFFFF, None),
 }
 ACTIVE_OFFSET = ACT_MODE - SH_MODE
 
@@ -666,6 +1096,31 @@ class FrameContext:
     taps: int
     threshold: int
     params: TrackParams
+    species_count: int = 1
+    tmpl_sizes: tuple = (9, 9, 9, 9)
+    psf_widths: tuple = (0x18,) * 4
+    fit_iters: int = 1
+    tmpl_set: int = 0
+    templates: tuple = ()
+    match_threshold: int = 0x4000
+    converge_threshold: int = 0x0010
+    acquire_margin: int = 0x0800
+    acquire_frames: int = 3
+    reorder_margin: int = 0x0800
+    reorder_frames: int = 2
+    accept_key: tuple = (0, 0, 0)
+    cal: object = None
+
+
+def template_location(addr):
+    """(species, row, col) of a template table address, None when unmapped."""
+    offset = addr - TMPL_BASE
+    species = offset // TMPL_SPECIES_STRIDE
+    row = offset % TMPL_SPECIES_STRIDE // TMPL_ROW_STRIDE
+    col = offset % TMPL_ROW_STRIDE // 4
+    if row >= TMPL_MAX_SIZE or col >= TMPL_MAX_SIZE:
+        return None
+    return species, row, col
 
 
 class PxtModel:
@@ -691,9 +1146,26 @@ class PxtModel:
         self.count = {name: 0 for name in COUNTER_NAMES}
         self.write_errors_to_inject = 0
         self.tracker = Tracker()
+        self.search = None
         self.frame_log = []
         self._records = []
         self._events = []
+        self.beat_count = 0
+        self.raise_count = 0
+
+        # Templates: two sets of MAX_SPECIES 9x9 tables, undefined until written
+        self.templates = np.zeros((2, MAX_SPECIES, TMPL_MAX_SIZE, TMPL_MAX_SIZE), dtype=np.int64)
+        self.template_written = np.zeros(self.templates.shape, dtype=bool)
+        self.sets_in_flight = set()
+
+        # Frames accepted but not yet run past ingest, and where their ions come from
+        self.pending = []
+        self.ion_source = None
+
+        # Host memory holding the calibration maps and the bad-pixel list
+        self.cal_memory = None
+        self.ion_mismatches = []
+        self.position_deviations = []
 
         # Framing
         self.state = IDLE
@@ -711,24 +1183,33 @@ class PxtModel:
     def _raise_irq(self, bits):
         self.irq_status |= bits
 
-    def _event(self, kind, payload, frame_num):
-        self._events.append(make_event(kind, payload, frame_num))
+    def _next_key(self):
+        self.raise_count += 1
+        return (self.beat_count, self.raise_count, 0)
+
+    def _event(self, kind, payload, frame_num, key=None):
+        self._events.append((key or self._next_key(), make_event(kind, payload, frame_num)))
 
     def irq(self):
+        self.flush()
         return int(bool(self.irq_status & self.irq_enable))
 
     def counters(self):
+        self.flush()
         values = dict(self.count)
         values["CNT_FLAGGED_PIXELS"] = (values["CNT_FLAGGED_PIXELS"] + self._partial_flagged()) & MASK32
         return values
 
     def records(self):
         """Published records as (slot, frame_num, words)."""
-        return list(self._records)
+        self.flush()
+        return [(slot, frame_num, list(holder["words"])) for slot, frame_num, holder in self._records
+                if holder["words"] is not None]
 
     def events(self):
         """Events in the order they are raised, for a stream never held."""
-        return list(self._events)
+        self.flush()
+        return [event for _, event in sorted(self._events, key=lambda item: item[0])]
 
     def fail_record_writes(self, count=1):
         """Make the next count records end with a non-OKAY write response."""
@@ -749,6 +1230,8 @@ class PxtModel:
         data &= MASK32
         if addr & 3 or strb != 0xF:
             return True
+        if TMPL_BASE <= addr <= TMPL_END:
+            return self._write_template(addr, data)
         if addr in SHADOW_REGISTERS:
             _, mask, check = SHADOW_REGISTERS[addr]
             if check and not check(data):
@@ -772,6 +1255,7 @@ class PxtModel:
                     self._capture()
             return False
         if addr == IRQ_STATUS:
+            self.flush()
             self.irq_status &= ~data & IRQ_ALL
             return False
         if addr == IRQ_ENABLE:
@@ -798,10 +1282,39 @@ class PxtModel:
             return False
         return True
 
+    def _write_template(self, addr, data):
+        """A coefficient write into the inactive set, refused while a frame uses that set."""
+        where = template_location(addr)
+        if where is None:
+            return True
+        target = self.tmpl_set ^ 1
+        busy = set(self.sets_in_flight)
+        if self._in_frame():
+            busy.add(self.context.tmpl_set)
+        if target in busy:
+            self.refuse_template_write()
+            return True
+        species, row, col = where
+        self.templates[target, species, row, col] = _signed(data, 16)
+        self.template_written[target, species, row, col] = True
+        return False
+
+    def refuse_template_write(self):
+        self._bump("CNT_TMPL_REFUSED")
+        self._raise_irq(IRQ_TMPL_REFUSED)
+
     def read(self, addr):
         """APB read, returns (data, pslverr)."""
         if addr & 3:
             return 0, True
+        if TMPL_BASE <= addr <= TMPL_END:
+            where = template_location(addr)
+            if where is None:
+                return 0, True
+            species, row, col = where
+            return int(self.templates[self.tmpl_set ^ 1, species, row, col]) & MASK32, False
+        if addr in COUNTER_ADDRESSES or addr == IRQ_STATUS:
+            self.flush()
         if addr in SHADOW_REGISTERS:
             return self.shadow[addr], False
         if addr - ACTIVE_OFFSET in SHADOW_REGISTERS:
@@ -845,6 +1358,7 @@ class PxtModel:
         if isinstance(beats, np.ndarray):
             beats = beats.tolist()
         for tdata, tuser, tlast in beats:
+            self.beat_count += 1
             self._beat(int(tdata) & 0xFFFF, bool(tuser), bool(tlast))
 
     def _beat(self, tdata, tuser, tlast):
@@ -889,6 +1403,8 @@ class PxtModel:
             skip_ion=skip >> 16 & 0xFFFF,
             gates=tuple(self.gates),
         )
+        tmpl = self.active[SH_TMPL]
+        psf = self.active[SH_PSF]
         self.context = FrameContext(
             frame_num=self.next_frame_num,
             mode=mode & 1,
@@ -901,6 +1417,19 @@ class PxtModel:
             taps=live[DET_TAPS],
             threshold=threshold,
             params=params,
+            species_count=mode >> 16 & 0x7,
+            tmpl_sizes=tuple(tmpl >> (4 * k) & 0xF for k in range(MAX_SPECIES)),
+            psf_widths=tuple(psf >> (8 * k) & 0xFF for k in range(MAX_SPECIES)),
+            fit_iters=mode >> 24 & 0x7,
+            tmpl_set=self.tmpl_set,
+            templates=tuple(self.templates[self.tmpl_set].copy()),
+            match_threshold=live[MATCH_THRESHOLD],
+            converge_threshold=live[FIT_CONVERGE],
+            acquire_margin=live[ACQUIRE] & 0xFFFF,
+            acquire_frames=live[ACQUIRE] >> 16 & 0xF,
+            reorder_margin=live[REORDER] & 0xFFFF,
+            reorder_frames=live[REORDER] >> 16 & 0xF,
+            cal=cal_model.prepare(live, self.active, self.cal_memory),
         )
         self.next_frame_num = (self.next_frame_num + 1) & MASK32
         self._bump("CNT_FRAMES_SEEN")
@@ -915,10 +1444,15 @@ class PxtModel:
         last_column = self.column == context.width - 1
         if tlast and not last_column:
             self._abort(ERR_SHORT_LINE)
+            # A tuser pixel with tlast is written before its abort
+            if self.line == 0 and self.column == 0:
+                self._cal_row(context, 0)
             return
         if last_column and not tlast:
             self._abort(ERR_LONG_LINE)
             return
+        if self.column == 0:
+            self._cal_row(context, self.line)
         self.pixels[self.line, self.column] = tdata
         if not last_column:
             self.column += 1
@@ -939,7 +1473,17 @@ class PxtModel:
         if written is None or written.size == 0:
             return 0
         context = self.context
+        if context.cal is not None:
+            return flagged_count(context.cal.codes(self.pixels, written.size))
         return flagged_count(convert(written, context.offset, context.gain))
+
+    def _cal_row(self, context, row):
+        """Count a row that ingest calibrates with the global values after a read error."""
+        if context.cal is None or row not in context.cal.error_rows:
+            return
+        self._bump("CNT_CAL_ERRORS")
+        self._raise_irq(IRQ_CAL_ERROR)
+        self._event(EV_ERROR, ERR_CAL, context.frame_num)
 
     def _end_frame(self):
         self._bump("CNT_FLAGGED_PIXELS", self._partial_flagged())
@@ -961,39 +1505,101 @@ class PxtModel:
         self.column = 0
         self._bump("CNT_FRAMES_ACCEPTED")
         self._end_frame()
-        self._process(context, self.pixels)
+        context.accept_key = self._next_key()
+        raw = self.pixels
+        if context.cal is not None:
+            codes = context.cal.codes(raw).astype(np.int16)
+        else:
+            codes = convert(raw, context.offset, context.gain)
+        candidates, cand_overflow = detect(codes, context.box_width, context.taps,
+                                           context.threshold)
+        if cand_overflow:
+            self._bump("CNT_CAND_OVERFLOW")
+            self._raise_irq(IRQ_CAND_OVERFLOW)
+        holder = {"words": None}
+        self._publish(context, holder)
+        self.pending.append((context, codes, candidates, cand_overflow, holder))
+        self.flush(partial=True)
 
     # Frame processing
 
-    def _process(self, context, raw):
-        codes = convert(raw, context.offset, context.gain)
-        candidates, cand_overflow = detect(codes, context.box_width, context.taps,
-                                           context.threshold)
-        status = 0
-        if cand_overflow:
-            status |= STATUS_CAND_OVERFLOW
-            self._bump("CNT_CAND_OVERFLOW")
-            self._raise_irq(IRQ_CAND_OVERFLOW)
-        ions = ions_from_candidates(candidates)
-        if len(ions) > MAX_IONS:
+    def flush(self, partial=False):
+        """Run accepted frames through matcher, fitter, track table and search, in order.
+
+        With an ion source, a frame waits until its ions were seen on the ion
+        stream. partial stops at the first frame still waiting; otherwise a
+        frame without seen ions is an error."""
+        while self.pending:
+            context, codes, candidates, cand_overflow, holder = self.pending[0]
+            observed = None
+            if self.ion_source is not None:
+                observed = self.ion_source(context.frame_num)
+                if observed is None:
+                    if partial:
+                        return
+                    raise AssertionError(f"frame {context.frame_num}: accepted, but its ions never "
+                                         "left the fitter")
+            self.pending.pop(0)
+            self._process(context, codes, candidates, cand_overflow, holder, observed)
+
+    def close_generation(self):
+        """A reset discards the frames in flight: keep what was seen, drop the rest.
+
+        The records of dropped frames leave records() as well."""
+        self.flush(partial=True)
+        self.pending.clear()
+
+    def _process(self, context, codes, candidates, cand_overflow, holder, observed):
+        status = STATUS_CAND_OVERFLOW if cand_overflow else 0
+        if context.cal is not None and context.cal.error_rows:
+            status |= STATUS_CAL_ERROR
+        fitted, ion_overflow, results = fit_candidates(context, codes, candidates)
+        if observed is not None:
+            ions, seen_status = ions_from_stream(observed)
+            for message in compare_ions(context, codes, candidates, results, ions, seen_status,
+                                        self.position_deviations):
+                self.ion_mismatches.append((context.frame_num, message))
+            ion_overflow = bool(seen_status.get("ion_overflow", ion_overflow))
+        else:
+            ions = [fitted_ion.quantized() for fitted_ion in fitted]
+        if ion_overflow:
+            status |= STATUS_ION_OVERFLOW
+        if ion_overflow or len(ions) > MAX_IONS:
             self._bump("CNT_ION_OVERFLOW")
         config = TrackConfig(mode=context.mode, ion_count=context.ion_count,
                              width=context.width, height=context.height)
-        result = self.tracker.process(context.frame_num, config, context.params, ions, status)
-        for site in result.lost_sites:
+        search = SearchParams(acquire_margin=context.acquire_margin,
+                              acquire_frames=context.acquire_frames,
+                              reorder_margin=context.reorder_margin,
+                              reorder_frames=context.reorder_frames)
+        result = self.tracker.process(context.frame_num, config, context.params, ions, status,
+                                      search)
+        base, sequence, _ = context.accept_key
+        for number, site in enumerate(result.lost_sites):
             self._bump("CNT_IONS_LOST")
             self._raise_irq(IRQ_ION_LOST)
-            self._event(EV_ION_LOST, site, context.frame_num)
+            self._event(EV_ION_LOST, site, context.frame_num, key=(base, sequence, 1 + number))
+        for number, (kind, payload) in enumerate(result.answer.events):
+            if kind == EV_REORDER:
+                self._bump("CNT_REORDERS")
+                self._raise_irq(IRQ_REORDER)
+            elif kind == EV_ORDER_ACQUIRED:
+                self._raise_irq(IRQ_ORDER_ACQUIRED)
+            self._event(kind, payload, context.frame_num, key=(base, sequence, 100 + number))
+        holder["words"] = list(result.words)
         self.frame_log.append({
             "frame_num": context.frame_num,
             "codes": codes,
             "candidates": candidates,
             "cand_overflow": cand_overflow,
+            "fitted": fitted,
+            "ions": ions,
             "result": result,
         })
-        self._publish(context.frame_num, result.words)
 
-    def _publish(self, frame_num, words):
+    def _publish(self, context, holder):
+        frame_num = context.frame_num
+        base, sequence, _ = context.accept_key
         full = (self.ring_head + 1) % self.ring_slots == self.ring_tail
         if full:
             self._bump("CNT_RECORD_OVERFLOW")
@@ -1004,14 +1610,14 @@ class PxtModel:
             self._bump("CNT_WRITE_ERRORS")
             self._bump("CNT_RECORD_OVERFLOW")
             self._raise_irq(IRQ_WRITE_ERROR | IRQ_OVERFLOW)
-            self._event(EV_ERROR, ERR_WRITE, frame_num)
+            self._event(EV_ERROR, ERR_WRITE, frame_num, key=(base, sequence, 1000))
             return
         slot = self.ring_head
-        self._records.append((slot, frame_num, list(words)))
+        self._records.append((slot, frame_num, holder))
         self.ring_head = (self.ring_head + 1) % self.ring_slots
         self._bump("CNT_RECORDS")
         self._raise_irq(IRQ_FRAME_DONE)
-        self._event(EV_FRAME_DONE, slot, frame_num)
+        self._event(EV_FRAME_DONE, slot, frame_num, key=(base, sequence, 1000))
 
     def slot_address(self, slot):
         return self.ring_base + 2048 * slot

@@ -118,14 +118,25 @@ def reference_detect(codes, box_width, taps, threshold):
     return found[:128], len(found) > 128
 
 
-def fresh_model(width=64, height=16, ion_count=8, slots=16, threshold=48):
+def load_templates(model, species=1, size=9):
+    for k in range(species):
+        coefficients = frames.template_coefficients(size, frames.SPECIES_SIGMA[k])
+        for row in range(size):
+            for col in range(size):
+                addr = pm.TMPL_BASE + k * pm.TMPL_SPECIES_STRIDE + row * pm.TMPL_ROW_STRIDE + 4 * col
+                assert not model.write(addr, int(coefficients[row, col]) & 0xFFFF)
+
+
+def fresh_model(width=64, height=16, ion_count=8, slots=16, threshold=48, species=1, mode=0):
     model = pm.PxtModel()
     assert not model.write(pm.SH_WIN_SIZE, height << 16 | width)
-    assert not model.write(pm.SH_MODE, 0x01010000 | ion_count << 8)
+    assert not model.write(pm.SH_MODE, 0x01000000 | species << 16 | ion_count << 8 | mode)
     assert not model.write(pm.CAL_OFFSET, frames.CAMERA_OFFSET)
     assert not model.write(pm.DET_THRESHOLD, threshold)
     assert not model.write(pm.RING_SLOTS, slots)
+    load_templates(model, species)
     assert not model.write(pm.CTRL, pm.CTRL_ENABLE | pm.CTRL_COMMIT)
+    load_templates(model, species)
     return model
 
 
@@ -325,7 +336,8 @@ def test_scenes_deterministic_and_in_range():
         again, _ = frames.make_scene(name, n_frames=2)
         assert all(np.array_equal(a, b) for a, b in zip(first, again))
         assert first[0].dtype == np.uint16
-        assert 1.2 <= truth[0].sigma <= 2.0
+        sigmas = frames.ion_sigmas(truth[0])
+        assert np.all((1.2 <= sigmas) & (sigmas <= 2.0))
         assert 2.0 <= truth[0].background <= 20.0
         print(f"{name}: {first[0].shape}, {len(truth[0].x)} ions")
     saturated, _ = frames.make_scene("saturated", n_frames=1)
@@ -348,8 +360,9 @@ def test_register_resets():
     }
     for addr, value in expected.items():
         assert model.read(addr) == (value, False), hex(addr)
-    for addr in (0x018, 0x054, 0x074, 0x148, 0x500, 0x1000, 0x1FFC, 0x2000, 0x002):
+    for addr in (0x018, 0x054, 0x074, 0x148, 0x500, 0x1240, 0x1024, 0x1FFC, 0x2000, 0x002):
         assert model.read(addr) == (0, True), hex(addr)
+    assert model.read(0x1000) == (0, False)
 
 
 def test_register_refusals():
@@ -360,7 +373,7 @@ def test_register_refusals():
         (pm.SH_WIN_SIZE, 0x00400201), (pm.SH_WIN_SIZE, 0x00070080), (pm.SH_WIN_SIZE, 0x00810080),
         (pm.DET_BOX, 4), (pm.DET_BOX, 1), (pm.RING_BASE, 0x400), (pm.RING_SLOTS, 1),
         (pm.RING_TAIL, 2), (pm.ID, 0), (pm.STATUS, 0), (pm.ACT_MODE, 0x01010100),
-        (pm.RING_HEAD, 0), (0x100, 0), (0x1000, 0), (0x018, 0),
+        (pm.RING_HEAD, 0), (0x100, 0), (0x1240, 0), (0x018, 0),
     ]
     for addr, value in refused:
         before = model.read(addr)
@@ -509,11 +522,13 @@ def test_dark_ion_lost_and_found():
     assert model.counters()["CNT_IONS_LOST"] == 1
     for frame_num in (3, 4, 5):
         entry = records[frame_num][2][5 + 2 * 2]
-        assert entry >> 40 & 0xFF == pm.FLAG_COASTING and entry >> 48 & 0xFF == frame_num - 2
+        assert entry >> 40 & 0xFF == pm.FLAG_COASTING | pm.FLAG_SPECIES_CONFIRMED
+        assert entry >> 48 & 0xFF == frame_num - 2
     held = [words[0] >> 40 & 0xFF for _, _, words in records]
     assert held == [5, 5, 5, 5, 5, 5, 4, 4, 5, 5]
     entry = records[8][2][5 + 2 * 2]
-    assert entry >> 40 & 0xFF == pm.FLAG_PRESENT | pm.FLAG_NEW | pm.FLAG_UNFITTED
+    flags = pm.FLAG_PRESENT | pm.FLAG_NEW | pm.FLAG_UNFITTED | pm.FLAG_COASTING | pm.FLAG_EMPTY
+    assert entry >> 40 & flags == pm.FLAG_PRESENT | pm.FLAG_NEW
     print("dark ion coasted, was lost in frame 6 and came back as new in frame 8")
 
 
@@ -599,6 +614,7 @@ def test_ion_overflow():
     model = fresh_model(threshold=0)
     model.write(pm.DET_TAPS, 0xFF)
     model.write(pm.DET_BOX, 3)
+    model.write(pm.MATCH_THRESHOLD, 0x8000)
     model.push_frame(frame)
     candidates = model.frame_log[0]["candidates"]
     assert len(candidates) > 64
@@ -651,5 +667,310 @@ def test_every_scene_runs():
         counts = model.counters()
         assert counts["CNT_RECORDS"] == 3
         print(f"{name}: {len(model.frame_log[-1]['candidates'])} candidates, "
+              f"{len(model.frame_log[-1]['ions'])} ions, "
               f"{counts['CNT_FLAGGED_PIXELS']} flagged pixels")
-    assert counts["CNT_FLAGGED_PIXELS"] > 0
+        assert len(model.frame_log[-1]["ions"]) > 0
+        if name == "saturated":
+            assert counts["CNT_FLAGGED_PIXELS"] > 0
+
+
+# Kuhn-Munkres
+
+def km_objective(cost, skip_site, skip_ion, match):
+    matched = [(i, j) for i, j in enumerate(match) if j is not None]
+    return (sum(int(cost[i][j]) for i, j in matched) + skip_site * (len(cost) - len(matched))
+            + skip_ion * ((len(cost[0]) if len(cost) else 0) - len(matched)))
+
+
+def scipy_least_total(cost, skip_site, skip_ion, ions):
+    """Least total(M) by linear_sum_assignment on the augmented problem.
+
+    Sites may take a private dummy column at SKIP_SITE, ions a private dummy
+    row at SKIP_ION, and dummies pair with each other at no cost."""
+    from scipy.optimize import linear_sum_assignment
+
+    sites = len(cost)
+    big = 10 ** 9
+    size = sites + ions
+    square = np.zeros((size, size), dtype=np.int64)
+    square[:sites, :ions] = big
+    for i in range(sites):
+        for j in range(ions):
+            if cost[i][j] != pm.COST_FORBIDDEN:
+                square[i, j] = cost[i][j]
+    square[:sites, ions:] = big
+    for i in range(sites):
+        square[i, ions + i] = skip_site
+    square[sites:, :ions] = big
+    for j in range(ions):
+        square[sites + j, j] = skip_ion
+    rows, cols = linear_sum_assignment(square)
+    return int(square[rows, cols].sum())
+
+
+def test_km_assign_against_scipy():
+    rng = np.random.default_rng(2101)
+    cases = 0
+    for sites in range(0, 9):
+        for ions in range(0, 9):
+            for _ in range(12):
+                spread = int(rng.choice([4, 50, 600, 0xFFFE]))
+                cost = rng.integers(0, spread + 1, (sites, ions))
+                cost[rng.random((sites, ions)) < 0.25] = pm.COST_FORBIDDEN
+                skip_site = int(rng.integers(0, 0x400))
+                skip_ion = int(rng.integers(0, 0x400))
+                match, total = pm.km_assign(cost.tolist(), skip_site, skip_ion, ions)
+                used = [j for j in match if j is not None]
+                assert len(used) == len(set(used)) and all(0 <= j < ions for j in used)
+                assert all(cost[i][j] != pm.COST_FORBIDDEN for i, j in enumerate(match) if j is not None)
+                if sites:
+                    assert total == km_objective(cost.tolist(), skip_site, skip_ion, match)
+                assert total == scipy_least_total(cost.tolist(), skip_site, skip_ion, ions), (sites, ions)
+                cases += 1
+    print(f"{cases} 2D assignments equal to linear_sum_assignment's total cost")
+
+
+def test_km_assign_64_by_64():
+    rng = np.random.default_rng(2102)
+    cost = rng.integers(0, 0x2000, (64, 64))
+    cost[rng.random((64, 64)) < 0.1] = pm.COST_FORBIDDEN
+    match, total = pm.km_assign(cost.tolist(), 0x100, 0x100, 64)
+    assert total == scipy_least_total(cost.tolist(), 0x100, 0x100, 64)
+
+
+def test_tracker_2d_uses_kuhn_munkres():
+    # Two tracks that cross: the linear program cannot follow them, the 2D solve can
+    tracker = pm.Tracker()
+    config = pm.TrackConfig(mode=1, ion_count=2, width=64, height=32)
+    params = pm.TrackParams(alpha=0xFF, beta=0, skip_site=0x4000, skip_ion=0x4000)
+    tracker.process(0, config, params, [pm.Ion(x=10 * 256, y=8 * 256), pm.Ion(x=20 * 256, y=24 * 256)])
+    result = tracker.process(1, config, params, [pm.Ion(x=21 * 256, y=9 * 256),
+                                                  pm.Ion(x=11 * 256, y=23 * 256)])
+    assert result.match == [1, 0]
+    assert result.total_cost == scipy_least_total(result.costs, 0x4000, 0x4000, 2)
+
+
+# Permutation search
+
+def brute_linear_orders(entries):
+    """Distinct orders one adjacent swap, two adjacent swaps or one loss away."""
+    count = len(entries)
+    found = set()
+    for a in range(count - 1):
+        once = list(entries)
+        once[a], once[a + 1] = once[a + 1], once[a]
+        found.add(tuple(once))
+        for b in range(count - 1):
+            twice = list(once)
+            twice[b], twice[b + 1] = twice[b + 1], twice[b]
+            if b != a:
+                found.add(tuple(twice))
+    for a in range(count):
+        lost = list(entries[:a]) + list(entries[a + 1:]) + [pm_perm.UNCONFIRMED]
+        found.add(tuple(lost))
+    return found
+
+
+import perm_model as pm_perm  # noqa: E402
+
+
+def test_linear_hypotheses_cover_the_reachable_orders():
+    rng = np.random.default_rng(2201)
+    for count in range(0, 9):
+        for _ in range(10):
+            entries = [(1, int(c)) for c in rng.integers(0, 4, count)]
+            made = {tuple(h) for _, h in pm_perm.linear_orders(entries)}
+            assert made == brute_linear_orders(entries), count
+
+
+def test_search_declares_planted_swap():
+    search = pm_perm.PermSearch()
+    order = [0, 1, 0, 1]
+
+    def beats(species_at_sites):
+        out = []
+        for site, species in enumerate(species_at_sites):
+            scores = [0x1000] * 4
+            scores[species] = 0x7000
+            out.append(pm_perm.SiteBeat(site=site, origin=site, present=True, species=species,
+                                        margin=0x6000, scores=tuple(scores)))
+        return out
+
+    events = []
+    for frame_num in range(8):
+        seen = order if frame_num < 5 else [0, 0, 1, 1]
+        job = pm_perm.PermJob(frame_num=frame_num, mode=0, clear=frame_num == 0, sites=4)
+        answer = search.frame(job, beats(seen))
+        events += [(frame_num, kind, payload) for kind, payload in answer.events]
+    acquired = [e for e in events if e[1] == pm_perm.EV_ORDER_ACQUIRED]
+    reorders = [e for e in events if e[1] == pm_perm.EV_REORDER]
+    assert [e[0] for e in acquired] == [2]
+    assert reorders == [(6, pm_perm.EV_REORDER, pm_perm.reorder_payload(pm_perm.code_of(1, 1)))]
+    assert search.entries == [(1, 0), (1, 0), (1, 1), (1, 1)]
+
+
+def test_search_coasting_site_never_declared():
+    # Site 1 is lost and site 2 coasts: the swap of sites 1 and 2 is never eligible
+    search = pm_perm.PermSearch()
+    species = [0, 1, 0, 1, 0]
+    for frame_num in range(12):
+        beats = []
+        for site, kind in enumerate(species):
+            present = not (frame_num >= 5 and site in (1, 2))
+            scores = [0x0800] * 4
+            scores[kind] = 0x7000
+            beats.append(pm_perm.SiteBeat(site=site, origin=site, present=present,
+                                          species=kind if present else 0,
+                                          margin=0x6000 if present else 0,
+                                          scores=tuple(scores) if present else (0, 0, 0, 0)))
+        job = pm_perm.PermJob(frame_num=frame_num, mode=0, clear=frame_num == 0, sites=5)
+        answer = search.frame(job, beats)
+        assert not answer.declared
+        assert all(kind != pm_perm.EV_REORDER for kind, _ in answer.events)
+
+
+def test_order_report_series():
+    order = [(1, 2), (0, 0), (1, 1), (1, 3), (1, 0), (1, 1), (1, 2)]
+    payloads = pm_perm.report_payloads(order)
+    assert len(payloads) == 2
+    assert payloads[0] & 0x7 == 0b110 and payloads[0] >> 3 & 0x7 == 0
+    assert payloads[1] & 0x7 == 0b110 and payloads[1] >> 18 & 0xF == 1 and payloads[1] >> 22 & 1
+    assert not payloads[0] >> 22 & 1
+    assert pm_perm.report_payloads([]) == [1 << 22]
+
+
+# Templates and species
+
+def test_template_writes_go_to_the_inactive_set():
+    model = pm.PxtModel()
+    addr = pm.TMPL_BASE + 2 * pm.TMPL_SPECIES_STRIDE + 3 * pm.TMPL_ROW_STRIDE + 4 * 4
+    assert not model.write(addr, 0xFFFE)
+    assert model.read(addr) == (0xFFFFFFFE, False)
+    model.write(pm.CTRL, pm.CTRL_COMMIT)
+    assert model.read(pm.STATUS)[0] & 4
+    assert model.templates[1, 2, 3, 4] == -2 and model.read(addr) == (0, False)
+
+
+def test_template_write_refused_while_a_frame_uses_the_set():
+    model = fresh_model()
+    frame = flat_frame()
+    beats = frames.frame_beats(frame)
+    model.write(pm.CTRL, pm.CTRL_ENABLE | pm.CTRL_COMMIT)
+    model.push_beats(beats[:100])
+    # The commit waits for this frame, which uses the set the writes go to after it
+    addr = pm.TMPL_BASE
+    assert not model.write(addr, 5)
+    model.push_beats(beats[100:])
+    assert model.write(addr, 5) is False
+    model.sets_in_flight = {model.tmpl_set ^ 1}
+    assert model.write(addr, 6)
+    assert model.counters()["CNT_TMPL_REFUSED"] == 1 and model.irq_status & pm.IRQ_TMPL_REFUSED
+
+
+def test_species_chain_identified_and_acquired():
+    raw_frames, truths = frames.make_scene("species", n_frames=5)
+    model = fresh_model(width=128, height=32, ion_count=4, species=2)
+    model.write(pm.ACQUIRE, 0x00030400)
+    for raw in raw_frames:
+        model.push_frame(raw)
+    words = model.records()[-1][2]
+    species = [words[5 + 2 * n] >> 38 & 3 for n in range(4)]
+    confirmed = [words[5 + 2 * n] >> 56 & 3 for n in range(4)]
+    assert species == truths[-1].notes["species"] == confirmed
+    acquired = [pm.decode_event(e) for e in model.events() if e >> 60 == pm.EV_ORDER_ACQUIRED]
+    assert acquired and acquired[0][3] == 2
+    print(f"species {species}, order acquired in frame {acquired[0][3]}")
+
+
+def test_swap_chain_reorder_declared():
+    raw_frames, truths = frames.make_scene("swap")
+    model = fresh_model(width=128, height=32, ion_count=5, species=2)
+    model.write(pm.ACQUIRE, 0x00030400)
+    model.write(pm.REORDER, 0x00020400)
+    for raw in raw_frames:
+        model.push_frame(raw)
+    reorders = [pm.decode_event(e) for e in model.events() if e >> 60 == pm.EV_REORDER]
+    print("reorders", reorders)
+    assert len(reorders) == 1
+    kind, a = reorders[0][2] >> 21 & 7, reorders[0][2] >> 15 & 63
+    assert (kind, a) == (pm_perm.KIND_SWAP, 1)
+    words = model.records()[-1][2]
+    assert [words[5 + 2 * n] >> 56 & 3 for n in range(5)] == truths[-1].notes["species"]
+
+
+def test_dark_beside_lost_never_a_reorder():
+    raw_frames, _ = frames.make_scene("dark_lost")
+    model = fresh_model(width=128, height=32, ion_count=5, species=2)
+    model.write(pm.ACQUIRE, 0x00030400)
+    model.write(pm.REORDER, 0x00020000)
+    model.write(pm.TRACK_COAST, 3)
+    for raw in raw_frames:
+        model.push_frame(raw)
+    kinds = [e >> 60 for e in model.events()]
+    assert pm.EV_ION_LOST in kinds and pm.EV_REORDER not in kinds
+
+
+# Ions seen on the ion stream
+
+class SeenFrame:
+    def __init__(self, ions, status):
+        self.ions = ions
+        self.status = status
+
+
+def stream_frames(model):
+    """The model's own ions of every frame, in the ion monitor's form."""
+    seen = {}
+    for entry in model.frame_log:
+        beats = []
+        for ion in entry["ions"]:
+            beats.append({"x": ion.x, "y": ion.y, "species": ion.species, "best_score": ion.score,
+                          "margin": ion.margin, "scores": list(ion.scores),
+                          "flags": {"unfitted": int(ion.unfitted), "converged": int(ion.converged),
+                                    "clipped": int(ion.clipped), "crowded": int(ion.crowded)}})
+        seen[entry["frame_num"]] = SeenFrame(beats, {"ion_overflow": 0})
+    return seen
+
+
+def replay(raw_frames, seen, **options):
+    model = fresh_model(**options)
+    model.ion_source = seen.get
+    for raw in raw_frames:
+        model.push_frame(raw)
+    return model
+
+
+def test_seen_ions_checked_against_the_float_models():
+    raw_frames, _ = frames.make_scene("species", n_frames=3)
+    options = dict(width=128, height=32, ion_count=4, species=2)
+    own = fresh_model(**options)
+    for raw in raw_frames:
+        own.push_frame(raw)
+    seen = stream_frames(own)
+
+    # The model's own ions pass, and give the same records
+    same = replay(raw_frames, seen, **options)
+    assert same.records() == own.records() and not same.ion_mismatches
+    assert len(same.position_deviations) == 12
+
+    # A position 5/256 px off, a species swapped and a score 3 LSB off are each found
+    seen[1].ions[2]["x"] += 5
+    seen[2].ions[0]["species"] ^= 1
+    seen[0].ions[3]["scores"][0] = (seen[0].ions[3]["scores"][0] + 3) & 0xFFFF
+    wrong = replay(raw_frames, seen, **options)
+    messages = [f"{frame}: {text}" for frame, text in wrong.ion_mismatches]
+    print("\n".join(messages))
+    assert any(text.startswith("1: ion 2") and "x " in text for text in messages)
+    assert any(text.startswith("2: ion 0") and "species" in text for text in messages)
+    assert any(text.startswith("0: ion 3") and "score of species 0" in text for text in messages)
+
+
+def test_frame_without_seen_ions_is_an_error():
+    raw_frames, _ = frames.make_scene("chain", n_frames=1, n_ions=4, width=64, height=16)
+    model = replay(raw_frames, {})
+    try:
+        model.records()
+    except AssertionError as error:
+        assert "never left the fitter" in str(error)
+    else:
+        raise AssertionError("a frame without seen ions was not reported")

@@ -60,9 +60,11 @@ async def saturated_ion(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def crowded_frames(dut):
-    """No smoothing and a threshold at the noise: candidate and ion overflow on every frame"""
+    """No smoothing and thresholds at the noise: candidate and ion overflow on every frame"""
     seed = seed_from_env(105)
-    tb = await run_chain(dut, seed, 128, 32, 8, 3, extra=((REGS.DET_TAPS, 0xFF), (REGS.DET_THRESHOLD, 1)))
+    # Accept every candidate as an ion, whatever its template score
+    tb = await run_chain(dut, seed, 128, 32, 8, 3, extra=((REGS.DET_TAPS, 0xFF), (REGS.DET_THRESHOLD, 1),
+                                                          (REGS.MATCH_THRESHOLD, 0x8000)))
     cand = await tb.read_ok(REGS.CNT_CAND_OVERFLOW)
     ions = await tb.read_ok(REGS.CNT_ION_OVERFLOW)
     dut._log.info("CNT_CAND_OVERFLOW %d, CNT_ION_OVERFLOW %d", cand, ions)

@@ -8,6 +8,7 @@ from env.camera import malformed_beats
 from env.regs import REGS
 from env.scene import chain_frames
 from env.tb import PxtTb, seed_from_env
+from pxt_model import template_location
 
 REGISTERS = (
     "ID", "VERSION", "CTRL", "STATUS", "IRQ_STATUS", "IRQ_ENABLE",
@@ -32,9 +33,23 @@ def all_addresses():
     return addresses
 
 
+def template_defined(model, addr):
+    """A template coefficient holds a value only once it was written (the table is not reset)."""
+    if not REGS.TMPL_BASE <= addr <= REGS.TMPL_END:
+        return True
+    where = template_location(addr)
+    if where is None:
+        return True
+    species, row, col = where
+    return bool(model.template_written[model.tmpl_set ^ 1, species, row, col])
+
+
 async def compare_all(tb, label):
     tb.sync_model()
     for name, addr in all_addresses().items():
+        # A coefficient never written reads as whatever the RAM holds, X in simulation
+        if not template_defined(tb.model, addr):
+            continue
         value, error = await tb.read(addr)
         want, want_error = tb.model.read(addr)
         tb.checker.expect(int(bool(want_error)) == error, tb.cycle, f"{label}: read {name}: pslverr {error}, model {want_error}")

@@ -68,12 +68,17 @@ class ApbDriver:
             port.force_set(0)
 
     def abort(self, cycle):
-        """Reset arrived: end the transfer in flight without a response."""
-        if self.current is not None:
-            self.current.aborted = True
-            self.current.end_cycle = cycle
-            self.current.done.set()
-            self.current = None
+        """Reset arrived: end the transfer in flight, and drop those still queued, without a response.
+
+        A queued poll of the host would otherwise start in the first cycle
+        after the reset, ahead of the access that the test offers there."""
+        pending = ([self.current] if self.current is not None else []) + list(self.queue)
+        self.queue.clear()
+        self.current = None
+        for transfer in pending:
+            transfer.aborted = True
+            transfer.end_cycle = cycle
+            transfer.done.set()
         self.phase = "idle"
         self.sel.set(0)
         self.enable.set(0)

@@ -28,8 +28,9 @@ class AxiMemory:
 
     Write responses come back in order after a random latency. A response
     other than OKAY can be set per address range or per burst index; such a
-    burst leaves memory untouched. Reads are answered from memory, but every
-    read is logged as unexpected while reads_expected is False."""
+    burst leaves memory untouched. Reads are answered from memory, in order,
+    after read_latency cycles, with a response per word from read_errors, and
+    every read is logged as unexpected while reads_expected is False."""
 
     def __init__(self, dut, seed, checker, awready_probability=1.0, wready_probability=1.0,
                  b_latency=(0, 0)):
@@ -42,6 +43,15 @@ class AxiMemory:
         self.error_bursts = {}
         self.fail_next = deque()
         self.reads_expected = False
+        self.read_latency = (0, 0)
+        self.read_gap_probability = 0.0
+        self.arready_probability = awready_probability
+        self.arready_hold = (0, 0)
+        self.read_errors = {}
+        self.read_log = []
+        self.max_reads_outstanding = 8
+        self.stale_beats = 0
+        self.most_reads_outstanding = 0
         self.write_guard = None
         self.bytes = {}
         self.bursts = []
@@ -60,6 +70,9 @@ class AxiMemory:
         self.reads = deque()
         self.aw_held = None
         self.w_held = None
+        self.ar_held = None
+        self.arready_held_left = 0
+        self.stale = False
         self.awready = 0
         self.wready = 0
         self.bvalid = 0
@@ -87,6 +100,12 @@ class AxiMemory:
 
     def read_words(self, addr, count):
         return [self.read_word(addr + 8 * k) for k in range(count)]
+
+    def read_fails(self, addr):
+        return self.read_response(addr) != OKAY
+
+    def read_response(self, addr):
+        return self.read_errors.get(addr & ~7, OKAY)
 
     def fill(self, addr, count, pattern):
         for k in range(count):
@@ -148,20 +167,40 @@ class AxiMemory:
                 self.responses.popleft()
                 self.bvalid = 0
 
+        # rready may be high at any time, so only an address counts as a read
         arvalid = port["arvalid"].get()
         rready = port["rready"].get()
-        if (arvalid or rready) and not self.reads_expected:
+        if arvalid and not self.reads_expected:
             if len(self.unexpected_reads) < 10:
-                check.error(cycle, f"read channel active: arvalid={arvalid} rready={rready}")
+                check.error(cycle, f"read address while no read is expected: arvalid={arvalid}")
             self.unexpected_reads.append(cycle)
-        if arvalid and self.arready:
+        if arvalid:
             fields = {name: port[name].get() for name in AR_FIELDS}
-            self.reads.append([fields, 0])
+            if self.ar_held is not None:
+                check.expect(fields == self.ar_held, cycle, f"AR changed while waiting: {self.ar_held} -> {fields}")
+            self.check_ar(cycle, fields)
+            if self.arready:
+                latency = self.rng.randint(*self.read_latency)
+                self.reads.append([fields, 0, cycle + 1 + latency])
+                self.read_log.append((cycle, fields["araddr"], fields["arlen"]))
+                self.most_reads_outstanding = max(self.most_reads_outstanding, len(self.reads))
+                check.expect(len(self.reads) <= self.max_reads_outstanding, cycle,
+                             f"{len(self.reads)} read bursts outstanding")
+                self.ar_held = None
+            else:
+                self.ar_held = fields
+        else:
+            check.expect(self.ar_held is None, cycle, "arvalid dropped before arready")
+            self.ar_held = None
         if self.rvalid and rready == 1:
-            request = self.reads[0]
-            request[1] += 1
-            if request[1] > request[0]["arlen"]:
-                self.reads.popleft()
+            if self.stale:
+                self.stale = False
+                self.stale_beats -= 1
+            else:
+                request = self.reads[0]
+                request[1] += 1
+                if request[1] > request[0]["arlen"]:
+                    self.reads.popleft()
             self.rvalid = 0
 
     def check_aw(self, cycle, fields):
@@ -174,6 +213,18 @@ class AxiMemory:
         check.expect(addr % 128 == 0, cycle, f"awaddr {addr:#x} not on a 128-byte boundary")
         end = addr + 8 * (fields["awlen"] + 1) - 1
         check.expect(addr >> 12 == end >> 12, cycle, f"burst at {addr:#x} crosses 4 KiB")
+
+    def check_ar(self, cycle, fields):
+        check = self.checker
+        addr = fields["araddr"]
+        expect = {"arid": 0, "arsize": 3, "arburst": BURST_INCR, "arlock": 0, "arcache": 3, "arprot": 0, "arqos": 0}
+        for name, value in expect.items():
+            check.expect(fields[name] == value, cycle, f"{name}={fields[name]}, expected {value}")
+        check.expect(addr is not None and addr % 8 == 0, cycle, f"araddr {addr} not on an 8-byte word")
+        if addr is None or fields["arlen"] is None:
+            return
+        end = addr + 8 * (fields["arlen"] + 1) - 1
+        check.expect(addr >> 7 == end >> 7, cycle, f"read burst at {addr:#x}, {fields['arlen'] + 1} beats, crosses 128 bytes")
 
     def take_beat(self, cycle, beat):
         burst = self.pending_data[0]
@@ -208,13 +259,30 @@ class AxiMemory:
             port["bresp"].set(bresp)
         port["bvalid"].set(self.bvalid)
 
-        self.arready = int(self.rng.random() < self.awready_probability)
+        # arready is drawn each cycle, or held low for a drawn number of cycles
+        if self.arready_held_left:
+            self.arready_held_left -= 1
+            self.arready = 0
+        else:
+            self.arready = int(self.rng.random() < self.arready_probability)
+            if not self.arready and self.arready_hold[1]:
+                self.arready_held_left = self.rng.randint(*self.arready_hold)
         port["arready"].set(self.arready)
-        if not self.rvalid and self.reads:
-            fields, beat = self.reads[0]
+        # A beat with no read behind it, as from a burst the reset cut off
+        if not self.rvalid and not self.reads and self.stale_beats:
             self.rvalid = 1
-            port["rid"].set(fields["arid"])
-            port["rdata"].set(self.read_word(fields["araddr"] + 8 * beat))
+            self.stale = True
+            port["rid"].set(0)
+            port["rdata"].set(self.rng.getrandbits(64))
             port["rresp"].set(OKAY)
-            port["rlast"].set(int(beat == fields["arlen"]))
+            port["rlast"].set(1)
+        if not self.rvalid and self.reads and self.reads[0][2] <= cycle:
+            if not (self.read_gap_probability and self.rng.random() < self.read_gap_probability):
+                fields, beat, _ = self.reads[0]
+                addr = fields["araddr"] + 8 * beat
+                self.rvalid = 1
+                port["rid"].set(fields["arid"])
+                port["rdata"].set(self.read_word(addr))
+                port["rresp"].set(self.read_response(addr))
+                port["rlast"].set(int(beat == fields["arlen"]))
         port["rvalid"].set(self.rvalid)

@@ -16,17 +16,32 @@ from .tb import PxtTb
 
 
 async def bring_up(dut, seed, width, height, ions, ring_slots=64, poll_cycles=64, auto_free=True,
-                   watchdog_cycles=200_000, extra=(), **options):
-    """Clock, reset, ID check, configuration and a running host."""
+                   watchdog_cycles=200_000, extra=(), mode=0, species=1, sizes=None, templates=None,
+                   fit_iters=1, **options):
+    """Clock, reset, ID check, configuration with templates and a running host."""
     tb = PxtTb(dut, seed, watchdog_cycles=watchdog_cycles, **options)
     dut._log.info("seed %d", seed)
     await tb.start()
     ident = await tb.read_ok(REGS.ID)
     tb.checker.expect(ident == REGS.ID_VALUE, tb.cycle, f"ID {ident}, expected {REGS.ID_VALUE:#x}")
-    await tb.configure(width, height, ions, ring_slots=ring_slots, cal_offset=SCENE_SETUP["cal_offset"], extra=SCENE_REGISTERS + tuple(extra))
+    await tb.configure(width, height, ions, mode=mode, ring_slots=ring_slots, cal_offset=SCENE_SETUP["cal_offset"],
+                       extra=SCENE_REGISTERS + tuple(extra), species=species, sizes=sizes, templates=templates,
+                       fit_iters=fit_iters)
     host = RingHost(tb, poll_cycles=poll_cycles, auto_free=auto_free)
     host.start()
     return tb, host
+
+
+def log_ion_summary(tb):
+    """Print how far the ions seen lie from the float64 fit, over the whole run."""
+    model = tb.model
+    accepted = sum(len(entry["fitted"]) for entry in model.frame_log)
+    seen = sum(len(entry["ions"]) for entry in model.frame_log)
+    deviations = model.position_deviations
+    worst = max((max(abs(dx), abs(dy)) for dx, dy in deviations), default=0.0)
+    tb.log.info("%d frames, %d ions seen, %d accepted by the float64 model, %d positions compared, "
+                "largest offset %.5f px (limit %.5f)", len(model.frame_log), seen, accepted,
+                len(deviations), worst, 1 / 64)
 
 
 async def wait_camera(tb):
@@ -67,6 +82,8 @@ async def finish(tb, host, events="sourced"):
     tb.require_model()
     tb.sync_model()
     compare_records(tb, host.records, tb.model.records())
+    tb.ion_checks()
+    log_ion_summary(tb)
     names = masks = None
     if events == "exact":
         compare_events_exact(tb, tb.sink.events, tb.model.events())
@@ -74,7 +91,8 @@ async def finish(tb, host, events="sourced"):
         compare_events_sourced(tb, tb.sink.events, tb.model.events())
     elif events == "held":
         # The model never holds the stream, so drops are checked against the rules instead
-        dropped = check_events_held(tb, tb.sink.events, tb.model.events(), counters["CNT_EVENTS_DROPPED"])
+        dropped = check_events_held(tb, tb.sink.events, tb.model.events(), counters["CNT_EVENTS_DROPPED"],
+                                    history=tb.model.tracker.search.history)
         names = [name for name, _ in REGS.counters() if name != "CNT_EVENTS_DROPPED"]
         names += ["IRQ_STATUS", "RING_HEAD", "RING_TAIL", "STATUS"]
         masks = {"IRQ_STATUS": REGS.IRQ_ALL & ~REGS.IRQ_EVENT_DROPPED}

@@ -7,14 +7,14 @@ from pathlib import Path
 REPO_ROOT = Path(os.environ.get("PXT_ROOT", Path(__file__).resolve().parents[3]))
 HEADER = REPO_ROOT / "include" / "pxt_regs.h"
 
-_DEFINE = re.compile(r"^\s*#define\s+PXT_(\w+)(\((\w+)\))?\s+(.+?)\s*(/\*.*)?$")
+_DEFINE = re.compile(r"^\s*#define\s+PXT_(\w+)(\(([\w\s,]+)\))?\s+(.+?)\s*(/\*.*)?$")
 _UNSIGNED = re.compile(r"\b(0[xX][0-9a-fA-F]+|\d+)[uU]\b")
 
 
 class RegisterMap:
     """Every PXT_ macro of the header as an attribute without its prefix.
 
-    Function-like macros (GATE(n), TMPL_SIZE_SHIFT(n)) become callables."""
+    Function-like macros (GATE(n), TMPL(s, r, c)) become callables."""
 
     def __init__(self, path=HEADER):
         self.path = Path(path)

@@ -34,3 +34,25 @@ def dark_ion_frames(ions, count, width, height, seed, dark_index, dark_frames):
 def saturated_frames(ions, count, width, height, seed, bright=(1,)):
     images, _ = frames.saturated(n_ions=ions, bright=bright, n_frames=count, height=height, width=width, seed=seed)
     return images
+
+
+def scene(name, **options):
+    """Frames and ground truth of a named scene of the frame generator."""
+    return frames.make_scene(name, **options)
+
+
+def psf_word(sigmas):
+    """SH_PSF with the nearest Q4.4 code of each species' width."""
+    word = 0
+    for species, sigma in enumerate(sigmas):
+        word |= frames.psf_code(sigma) << REGS.PSF_WIDTH_SHIFT(species)
+    return word
+
+
+def species_psf_word(count):
+    """SH_PSF for the widths of the synthetic species."""
+    return psf_word(frames.SPECIES_SIGMA[:count] + (1.5,) * (4 - count))
+
+
+def truth_species(truth):
+    return list(truth.notes.get("species", []))

@@ -8,7 +8,7 @@ HEADER_WORDS = 4
 ENTRY_WORDS = 2
 MAX_RECORD_WORDS = 4 + 2 * 64
 EVENT_QUEUE_DEPTH = 8
-KIND_FRAME_DONE, KIND_ION_LOST, KIND_ERROR = 0, 3, 4
+KIND_FRAME_DONE, KIND_ORDER_ACQUIRED, KIND_REORDER, KIND_ION_LOST, KIND_ERROR, KIND_ORDER_REPORT = 0, 1, 2, 3, 4, 5
 ERROR_MISSING_START, ERROR_WRITE = 2, 5
 KIND_NAMES = {0: "frame done", 1: "order acquired", 2: "reorder", 3: "ion lost", 4: "error", 5: "order report"}
 
@@ -193,7 +193,55 @@ def compare_events_sourced(tb, seen, expected):
                 return
 
 
-def check_events_held(tb, seen, raised, dropped_counter):
+def report_series(events):
+    """Order-report series as (frame, [payloads]) in arrival order, with any error found."""
+    series = []
+    errors = []
+    current = None
+    for event in events:
+        if event >> 60 != KIND_ORDER_REPORT:
+            if current is not None:
+                errors.append(f"order-report series of frame {current[0]} broken by {describe_event(event)}")
+                current = None
+            continue
+        frame = event & 0xFFFFFFFF
+        payload = (event >> 32) & 0xFFFFFF
+        number = (payload >> 18) & 0xF
+        if (event >> 56) & 0xF:
+            errors.append(f"merged order report {describe_event(event)}")
+        if current is None:
+            current = (frame, [])
+        if number != len(current[1]) or frame != current[0]:
+            errors.append(f"order report {number} of frame {frame} after {len(current[1])} of frame {current[0]}")
+        current[1].append(payload)
+        if (payload >> 22) & 1:
+            series.append(current)
+            current = None
+    if current is not None:
+        errors.append(f"order-report series of frame {current[0]} never ended")
+    return series, errors
+
+
+def check_report_series(tb, seen, history):
+    """Every order-report series describes the confirmed order at the end of its frame.
+
+    history maps a frame number to the model's confirmed order [(conf, species), ...]."""
+    import perm_model
+
+    series, errors = report_series(seen)
+    for message in errors:
+        tb.checker.error(tb.cycle, message)
+    for frame, payloads in series:
+        if frame not in history:
+            tb.checker.error(tb.cycle, f"order reports of frame {frame}, which the model never processed")
+            continue
+        want = perm_model.report_payloads(history[frame])
+        tb.checker.expect(payloads == want, tb.cycle,
+                          f"order reports of frame {frame}: {[hex(p) for p in payloads]}, model {[hex(p) for p in want]}")
+    return series
+
+
+def check_events_held(tb, seen, raised, dropped_counter, history=None):
     """Merge and drop rules for a result stream that was held.
 
     raised is the model's event list for a stream never held. The first
@@ -201,8 +249,18 @@ def check_events_held(tb, seen, raised, dropped_counter):
     the next 'merged' events of its kind, leaves at the place of the first
     of them and carries the last one's frame and payload. Frame-done events
     may be missing, and the missing ones are what CNT_EVENTS_DROPPED counts.
-    Nothing else may be lost."""
+    Nothing else may be lost.
+
+    Order reports are checked apart, against the confirmed order of their
+    frame in history, because a merged reorder owes a series that the model
+    of a stream never held does not raise. Reorder events may leave later
+    than their place, because the search holds one back while a series is
+    owed."""
     check = tb.checker
+    if history is not None:
+        check_report_series(tb, seen, history)
+        seen = [event for event in seen if event >> 60 != KIND_ORDER_REPORT]
+        raised = [event for event in raised if event >> 60 != KIND_ORDER_REPORT]
     for number, (got, want) in enumerate(zip(seen[:EVENT_QUEUE_DEPTH], raised[:EVENT_QUEUE_DEPTH])):
         check.expect(got == want, tb.cycle,
                      f"queued event {number}: {describe_event(got)} | raised {describe_event(want)}")
@@ -242,6 +300,8 @@ def check_events_held(tb, seen, raised, dropped_counter):
                 used[index] = True
             cursor[kind] = start + count
             position = group[0]
+        if kind == KIND_REORDER and history is not None:
+            continue
         check.expect(position > last_position, tb.cycle, f"event {number}: {describe_event(event)} out of order")
         last_position = position
     lost = [raised[index] for index, flag in enumerate(used) if not flag]

@@ -11,6 +11,7 @@ from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
 from .apb import ApbDriver
 from .axi_mem import AxiMemory
 from .camera import CameraDriver
+from .ion_monitor import IonMonitor
 from .regs import REGS, REPO_ROOT
 from .result_sink import ResultSink
 from .signals import Checker, Port
@@ -67,7 +68,8 @@ class PxtTb:
         self.memory = AxiMemory(dut, seed * 10 + 2, self.checker, awready, wready, b_latency)
         self.apb = ApbDriver(dut, seed * 10 + 3, self.checker)
         self.sink = ResultSink(dut, seed * 10 + 4, self.checker, result_ready)
-        self.agents = (self.camera, self.memory, self.apb, self.sink)
+        self.ions = IonMonitor(dut, self.checker)
+        self.agents = (self.camera, self.memory, self.apb, self.sink, self.ions)
         self.quiet_ports = [Port(dut, name) for name in RESET_QUIET]
         self.irq = Port(dut, "irq")
         self.cycle_event = Event()
@@ -75,9 +77,9 @@ class PxtTb:
 
         model_class, self.model_problem = load_model()
         self.model_class = model_class
-        self.model = model_class() if model_class else None
         self.model_beats = 0
         self.model_generation = 0
+        self.model = self.new_model() if model_class else None
         if self.model is None:
             self.log.warning("reference model not available (%s)", self.model_problem)
 
@@ -108,6 +110,7 @@ class PxtTb:
         self.apb.abort(self.cycle)
         self.memory.idle()
         self.sink.reset_state()
+        self.ions.reset_state()
 
     async def release_reset(self):
         await FallingEdge(self.dut.clk)
@@ -172,13 +175,24 @@ class PxtTb:
                             f"read of {addr:#x} took {transfer.wait_states} wait states")
         return transfer.rdata
 
+    async def read_table(self, addr):
+        """Template table read, which may take wait states; None if a reset cut it."""
+        transfer = await self.apb.transfer(addr, False)
+        if transfer.aborted:
+            return None
+        self.checker.expect(transfer.slverr == 0, self.cycle, f"pslverr on read of {addr:#x}")
+        return transfer.rdata
+
     async def write(self, addr, data, strobe=0xF, mirror=True, expect_error=None):
-        """Write over APB and, if mirror, into the model at the same point of the pixel stream."""
+        """Write over APB and, if mirror, into the model at the same point of the pixel stream.
+
+        Template table writes may take wait states, every other write none."""
         transfer = await self.apb.transfer(addr, True, data, strobe)
         if transfer.aborted:
             return transfer
-        self.checker.expect(transfer.wait_states == 0, self.cycle,
-                            f"write of {addr:#x} took {transfer.wait_states} wait states")
+        if not is_template_address(addr):
+            self.checker.expect(transfer.wait_states == 0, self.cycle,
+                                f"write of {addr:#x} took {transfer.wait_states} wait states")
         if expect_error is not None:
             self.checker.expect(transfer.slverr == int(expect_error), self.cycle,
                                 f"write {data:#x} to {addr:#x}: pslverr {transfer.slverr}, expected {int(expect_error)}")
@@ -210,48 +224,112 @@ class PxtTb:
             self.model.push_beats(taken[self.model_beats :])
             self.model_beats = len(taken)
 
+    def new_model(self):
+        """A model whose ions come from the ion stream of this reset generation.
+
+        Matcher and fitter results are compared with the model's own float64
+        results within the specification's tolerances, and the ions seen then
+        drive the bit-exact track table, so that records and events can be
+        compared word for word."""
+        model = self.model_class()
+        frames = {}
+        self.ions.frames = frames
+        model.ion_source = frames.get
+        return model
+
     def renew_model(self):
         """A fresh model after a reset; later beats go to it only."""
         if self.model_class is None:
             return None
         old = self.model
         self.sync_model()
-        self.model = self.model_class()
+        old.close_generation()
+        self.model = self.new_model()
         self.model_beats = len(self.camera.taken)
         self.model_generation += 1
         return old
+
+    def ion_checks(self):
+        """Log and report every difference the model found between its fit and the ion stream."""
+        if self.model is None:
+            return
+        for frame_num, message in self.model.ion_mismatches:
+            self.checker.error(self.cycle, f"frame {frame_num}: {message}")
+        self.model.ion_mismatches.clear()
 
     def require_model(self):
         assert self.model is not None, f"reference model not available: {self.model_problem}"
 
     # Configuration
     async def configure(self, width, height, ion_count, mode=0, ring_base=0x1000_0000, ring_slots=64,
-                        irq_enable=None, cal_offset=100, enable=True, extra=()):
-        """Program window, mode, calibration and ring, commit, then enable."""
+                        irq_enable=None, cal_offset=100, enable=True, extra=(), species=1, sizes=None,
+                        templates=None, fit_iters=1):
+        """Program window, mode, calibration, ring and templates, commit, then enable.
+
+        Both template sets are loaded, one before the commit and the other
+        after it, so that a later commit in the test flips to valid templates."""
+        sizes = sizes or (9,) * 4
         await self.write(REGS.SH_WIN_SIZE, (width << REGS.WIN_WIDTH_SHIFT) | (height << REGS.WIN_HEIGHT_SHIFT),
                          expect_error=False)
-        await self.write(REGS.SH_MODE, mode_word(ion_count, mode), expect_error=False)
+        await self.write(REGS.SH_MODE, mode_word(ion_count, mode, species, fit_iters), expect_error=False)
+        await self.write(REGS.SH_TMPL, tmpl_word(sizes), expect_error=False)
         await self.write(REGS.CAL_OFFSET, cal_offset, expect_error=False)
         for addr, data in extra:
             await self.write(addr, data, expect_error=False)
         await self.write(REGS.RING_BASE, ring_base, expect_error=False)
         await self.write(REGS.RING_SLOTS, ring_slots, expect_error=False)
         await self.write(REGS.IRQ_ENABLE, REGS.IRQ_ALL if irq_enable is None else irq_enable, expect_error=False)
+        templates = default_templates(species, sizes) if templates is None else templates
+        await self.load_templates(templates)
         await self.write(REGS.CTRL, REGS.CTRL_COMMIT, expect_error=False)
         await self.wait_status(REGS.STATUS_COMMIT_PENDING, 0)
+        await self.load_templates(templates)
         if enable:
             await self.write(REGS.CTRL, REGS.CTRL_ENABLE, expect_error=False)
         self.ring_base = ring_base
         self.ring_slots = ring_slots
-        self.log.info("configured %dx%d, %d ions, mode %d, ring of %d slots at %#x",
-                      width, height, ion_count, mode, ring_slots, ring_base)
+        self.log.info("configured %dx%d, %d ions, mode %d, %d species of sizes %s, ring of %d slots at %#x",
+                      width, height, ion_count, mode, species, sizes[:species], ring_slots, ring_base)
+
+    async def load_templates(self, templates, expect_error=False):
+        """Write every coefficient of templates ({species: k x k array}) into the inactive set."""
+        status = await self.read_ok(REGS.STATUS)
+        target = 0 if status is None else 1 - ((status & REGS.STATUS_TMPL_SET) != 0)
+        count = 0
+        for species, coefficients in sorted(templates.items()):
+            size = len(coefficients)
+            for row in range(size):
+                for col in range(size):
+                    value = int(coefficients[row][col]) & 0xFFFF
+                    await self.write(template_address(species, row, col), value, expect_error=expect_error)
+                    count += 1
+        self.log.info("cycle %d: %d template coefficients written to set %d", self.cycle, count, target)
 
     # Finish
     def report_errors(self):
         errors = self.checker.errors
         if errors:
-            shown = "\n".join(f"  cycle {cycle}: {message}" for cycle, message in errors[:20])
-            raise AssertionError(f"{len(errors)} check(s) failed:\n{shown}")
+            shown = "\n".join(f"  cycle {cycle}: {message}" for cycle, message in self.checker.first_of_each_kind(20))
+            raise AssertionError(f"{len(errors)} check(s) failed, the first of each kind:\n{shown}")
+
+
+def is_template_address(addr):
+    return REGS.TMPL_BASE <= addr <= REGS.TMPL_END
+
+
+def template_address(species, row, col):
+    return REGS.TMPL(species, row, col)
+
+
+def tmpl_word(sizes):
+    return sum((size & 0xF) << (4 * species) for species, size in enumerate(sizes))
+
+
+def default_templates(species=1, sizes=(9, 9, 9, 9)):
+    """Gaussian templates of the synthetic species, one per species in use."""
+    from .scene import frames
+
+    return {k: frames.template_coefficients(sizes[k], frames.SPECIES_SIGMA[k]) for k in range(species)}
 
 
 def mode_word(ion_count, mode=0, species=1, fit_iters=1):

@@ -166,7 +166,10 @@ result of its own round.
 4. Solve ``H d = b`` by ``H = L D L^T`` (``L`` unit lower triangular) in
    the order ``x, y, A, B``. The system is singular when a pivot
    ``D[k] <= 2^-12 * H[k][k]`` for any ``k`` (this includes
-   ``H[k][k] = 0``).
+   ``H[k][k] = 0``). It is also singular when ``H[2][2]``, the sum of
+   ``w * G^2``, is below 1/16. Such a window sees only the far tail of the
+   ion's own model (most of the core flagged, for example), and its shape
+   sums have too few significant bits in Q8.24 for the pivot test.
 
 5. Update. When the system is singular, ``theta_i(r) = theta_i(r-1)``.
    Otherwise, with ``W`` and ``H`` the frame window size:
@@ -433,6 +436,6 @@ and that solver results arrive only inside a round, one per ion.
    * - ``make test-fit.accuracy_ci``
      - Passes, with the figures of `Formats and accuracy`_
    * - ``make synth-pxt_fitter``
-     - 392,886 cells, 78,310 um² of which 18,850 um² of macros, layout
-       estimate +7 ps (met), ideal-clock slack -194 ps (marginal) on a
-       partial product of the solver fed by a delay line of high fan-out
+     - 537,678 cells, 92,948 um² of which 18,850 um² of macros, layout
+       estimate +4 ps, ideal-clock slack +70 ps (met) on a partial product
+       of the reciprocal in the solver

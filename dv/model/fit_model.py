@@ -25,6 +25,7 @@ MAX_NEIGHBOURS = 6
 MAX_IONS = 64
 STEP_LIMIT = 1.0
 PIVOT_RATIO = 2.0 ** -12
+MIN_SHAPE_ENERGY = 2.0 ** -4
 AMPLITUDE_RANGE = (1.0, 8191.0 + 63.0 / 64.0)
 BACKGROUND_RANGE = (-2048.0, 2047.0 + 63.0 / 64.0)
 CODE_SCALE = 16.0
@@ -218,6 +219,8 @@ def fit_frame(ions, windows, cfg, rounds=None):
             normal, rhs = normal_equations(cleaned, valid[i], grid_x, grid_y, previous[i],
                                            cfg.sigma(ion.species))
             step, ratio = ldl_solve(normal, rhs)
+            if normal[2, 2] < MIN_SHAPE_ENERGY:
+                step = None
             if step is None:
                 last[i] = (None, None, ratio)
                 history[i].append((None, ratio))

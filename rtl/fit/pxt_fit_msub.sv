@@ -16,8 +16,6 @@ module pxt_fit_msub #(
 );
 
   localparam int unsigned ProdW = OutW + 2;
-  localparam logic signed [ProdW:0] MaxOut = $signed((ProdW + 1)'({1'b0, {(OutW - 1) {1'b1}}}));
-  localparam logic signed [ProdW:0] MinOut = -MaxOut - 1;
 
   logic prod_valid_q;
   logic prod_valid;
@@ -60,18 +58,45 @@ module pxt_fit_msub #(
     end
   end
 
-  // Subtract and saturate
-  assign diff = (ProdW + 1)'(c_d) - (ProdW + 1)'(prod);
+  // Subtract as c + ~prod + 1
+  localparam int unsigned HeadW = ProdW - OutW + 2;
+
+  logic [ProdW:0] diff_row[3];
+  logic [HeadW-1:0] head;
+  logic over;
+  logic signed [OutW-1:0] sat;
+
+  assign diff_row[0] = (ProdW + 1)'(c_d);
+  assign diff_row[1] = ~((ProdW + 1)'(prod));
+  assign diff_row[2] = (ProdW + 1)'(1);
+
+  pxt_fit_sum #(
+      .Width(ProdW + 1),
+      .Rows (3)
+  ) u_diff (
+      .rows(diff_row),
+      .sum (diff)
+  );
+
+  // Saturate where the bits from the output's sign up are not all equal
+  assign head = diff[ProdW:OutW-1];
+  assign over = !((&head) || !(|head));
+
+  always_comb begin
+    for (int k = 0; k < OutW; k++) begin
+      if (!over) begin
+        sat[k] = diff[k];
+      end else if (k == OutW - 1) begin
+        sat[k] = head[HeadW-1];
+      end else begin
+        sat[k] = !head[HeadW-1];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (prod_valid) begin
-      if (diff > MaxOut) begin
-        out <= {1'b0, {(OutW - 1) {1'b1}}};
-      end else if (diff < MinOut) begin
-        out <= {1'b1, {(OutW - 1) {1'b0}}};
-      end else begin
-        out <= OutW'(diff);
-      end
+      out <= sat;
     end
   end
 

@@ -21,8 +21,7 @@ module pxt_fit_mul #(
   localparam int unsigned NumB = (BW + SliceW - 1) / SliceW;
   localparam int unsigned PartW = 2 * SliceW + 2;
   localparam int unsigned FullW = AW + BW + 1;
-  localparam logic signed [FullW-1:0] MaxOut = {{(FullW - OutW + 1) {1'b0}}, {(OutW - 1) {1'b1}}};
-  localparam logic signed [FullW-1:0] MinOut = ~MaxOut;
+  localparam int HeadW = int'(FullW) - int'(Shift) - int'(OutW) + 1;
 
   if (OutW > FullW) begin : g_bad_size
     $error("pxt_fit_mul: output wider than the product");
@@ -33,7 +32,7 @@ module pxt_fit_mul #(
   logic signed [PartW-1:0] part[NumA][NumB];
   logic valid_q;
   logic signed [FullW-1:0] full;
-  logic signed [FullW-1:0] shifted;
+  logic signed [FullW-Shift-1:0] shifted;
   logic signed [OutW-1:0] sat;
 
   assign a_ext = (NumA * SliceW)'(a);
@@ -64,9 +63,33 @@ module pxt_fit_mul #(
         assign b_slice = {1'b0, b_ext[j*SliceW+:SliceW]};
       end
 
+      // Rows of the slice product. The sign bit of b weighs -2^SliceW, so its
+      // row is inverted and the one that completes the negation is added.
+      logic [PartW-1:0] row[SliceW+2];
+      logic [PartW-1:0] a_wide;
+      logic [PartW-1:0] product;
+
+      assign a_wide = PartW'(a_slice);
+
+      always_comb begin
+        for (int r = 0; r < SliceW; r++) begin
+          row[r] = b_slice[r] ? (a_wide << r) : '0;
+        end
+        row[SliceW]   = b_slice[SliceW] ? ~(a_wide << SliceW) : '0;
+        row[SliceW+1] = PartW'(b_slice[SliceW]);
+      end
+
+      pxt_fit_sum #(
+          .Width(PartW),
+          .Rows (SliceW + 2)
+      ) u_product (
+          .rows(row),
+          .sum (product)
+      );
+
       always_ff @(posedge clk) begin
         if (in_valid) begin
-          part_q <= a_slice * b_slice;
+          part_q <= product;
         end
       end
 
@@ -74,25 +97,53 @@ module pxt_fit_mul #(
     end
   end
 
-  // Sum, round half up, saturate
+  // Sum and round half up
+  localparam int unsigned SumRows = NumA * NumB + (Shift > 0 ? 1 : 0);
+
+  logic [FullW-1:0] sum_row[SumRows];
+
   always_comb begin
-    full = '0;
     for (int i = 0; i < NumA; i++) begin
       for (int j = 0; j < NumB; j++) begin
-        full = full + (FullW'(part[i][j]) <<< (SliceW * (i + j)));
+        sum_row[i*NumB+j] = FullW'(part[i][j]) <<< (SliceW * (i + j));
       end
     end
     if (Shift > 0) begin
-      full = full + (FullW'(1) <<< (Shift > 0 ? Shift - 1 : 0));
+      sum_row[SumRows-1] = FullW'(1) <<< (Shift > 0 ? Shift - 1 : 0);
     end
-    shifted = full >>> Shift;
-    if (shifted > MaxOut) begin
-      sat = {1'b0, {(OutW - 1) {1'b1}}};
-    end else if (shifted < MinOut) begin
-      sat = {1'b1, {(OutW - 1) {1'b0}}};
-    end else begin
-      sat = shifted[OutW-1:0];
+  end
+
+  pxt_fit_sum #(
+      .Width(FullW),
+      .Rows (SumRows)
+  ) u_sum (
+      .rows(sum_row),
+      .sum (full)
+  );
+
+  assign shifted = (FullW - Shift)'(full >>> Shift);
+
+  // Saturate where the bits from the output's sign up are not all equal
+  if (HeadW > 1) begin : g_sat
+    logic [HeadW-1:0] head;
+    logic over;
+
+    assign head = shifted[FullW-Shift-1:OutW-1];
+    assign over = !((&head) || !(|head));
+
+    always_comb begin
+      for (int k = 0; k < OutW; k++) begin
+        if (!over) begin
+          sat[k] = shifted[k];
+        end else if (k == OutW - 1) begin
+          sat[k] = head[HeadW-1];
+        end else begin
+          sat[k] = !head[HeadW-1];
+        end
+      end
     end
+  end else begin : g_fit
+    assign sat = OutW'(shifted);
   end
 
   always_ff @(posedge clk) begin

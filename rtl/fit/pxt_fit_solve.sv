@@ -68,6 +68,37 @@ module pxt_fit_solve
     return 80'(wide);
   endfunction
 
+  // The same in two steps: the shift alone, which fits 88 bits for a value
+  // of VW bits, then the limit, to spread it over two stages.
+  localparam int unsigned WideW = 88;
+
+  function automatic logic signed [WideW-1:0] shift_only(input logic signed [VW-1:0] v,
+                                                         input shift_t s, input int unsigned w);
+    logic signed [127:0] wide;
+    logic signed [127:0] hi;
+    hi   = (128'sd1 <<< (w - 1)) - 1;
+    wide = 128'(v);
+    if (s > 8'sd47) begin
+      wide = (v > 0) ? hi : (v < 0) ? -hi : '0;
+    end else if (s >= 0) begin
+      wide = wide <<< s;
+    end else begin
+      wide = wide >>> (-s);
+    end
+    return WideW'(wide);
+  endfunction
+
+  function automatic logic signed [79:0] limit_to(input logic signed [WideW-1:0] v,
+                                                  input int unsigned w);
+    logic signed [WideW-1:0] hi;
+    logic signed [WideW-1:0] lo;
+    hi = (WideW'(1) <<< (w - 1)) - 1;
+    lo = -hi;
+    if (v > hi) return 80'(hi);
+    if (v < lo) return 80'(lo);
+    return 80'(v);
+  endfunction
+
   function automatic logic [5:0] msb_of(input logic [63:0] v);
     logic [5:0] m;
     m = '0;
@@ -96,10 +127,14 @@ module pxt_fit_solve
 
   assign diag = {sys.hbb, sys.haa, sys.hyy, sys.hxx};
 
+  // Treat a window whose own shape energy (haa) is below 1/16 as singular.
+  // Its shape sums in Q8.24 are then too coarse for the pivot test.
+  localparam logic signed [AccW-1:0] ShapeMin = AccW'(1) <<< (ShapeFrac - 4);
+
   always_ff @(posedge clk) begin
     if (sys_valid) begin
       sys_q   <= sys;
-      zero0_q <= diag[0] <= 0;
+      zero0_q <= (diag[0] <= 0) || (sys.haa < ShapeMin);
       for (int k = 0; k < 4; k++) begin
         if (diag[k] <= 0) begin
           t_q[k] <= '0;
@@ -192,7 +227,9 @@ module pxt_fit_solve
   // Own parameters and scales wait in order beside the pipeline
   carry_t carry_out;
   scale_t scale_out;
+  scale_t scale_q;
   logic carry_pop;
+  logic scale_pop;
   // The pipeline pops exactly what it pushed, in order, so the queues never
   // fill or run dry and their flags are not needed.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -303,7 +340,7 @@ module pxt_fit_solve
       .in_ready (scale_in_ready),
       .in_data  ({a_recip, a_msb_d}),
       .out_valid(scale_out_valid),
-      .out_ready(carry_pop),
+      .out_ready(scale_pop),
       .out_data (scale_out),
       .count    (scale_count)
   );
@@ -315,6 +352,16 @@ module pxt_fit_solve
   logic ldl_singular;
 
   assign carry_pop = ldl_valid;
+
+  // Take the scale a cycle ahead of its step, so that the queue's read
+  // multiplexer does not feed the multipliers directly
+  assign scale_pop = valid_q[Last-5];
+
+  always_ff @(posedge clk) begin
+    if (scale_pop) begin
+      scale_q <= scale_out;
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < 4; k++) begin
@@ -351,7 +398,7 @@ module pxt_fit_solve
       .rst_n   (rst_n),
       .in_valid(ldl_valid),
       .a       (step[0]),
-      .b       ({1'b0, scale_out.recip}),
+      .b       ({1'b0, scale_q.recip}),
       .p       (px_prod)
   );
 
@@ -365,7 +412,7 @@ module pxt_fit_solve
       .rst_n   (rst_n),
       .in_valid(ldl_valid),
       .a       (step[1]),
-      .b       ({1'b0, scale_out.recip}),
+      .b       ({1'b0, scale_q.recip}),
       .p       (py_prod)
   );
 
@@ -375,14 +422,12 @@ module pxt_fit_solve
   pxt_fit_param_t param_r2;
   pxt_fit_param_t param_r3;
   logic [5:0] amsb_r1;
-  shift_t shift_x_r2;
-  shift_t shift_y_r2;
-  shift_t shift_a_r2;
-  shift_t shift_b_r2;
+  shift_t shift_x;
+  shift_t shift_y;
   logic signed [VW-1:0] pa_r1;
-  logic signed [VW-1:0] pa_r2;
+  logic signed [WideW-1:0] pa_r2;
   logic signed [VW-1:0] pb_r1;
-  logic signed [VW-1:0] pb_r2;
+  logic signed [WideW-1:0] pb_r2;
   logic sing_r1;
   logic sing_r2;
   logic sing_r3;
@@ -394,32 +439,54 @@ module pxt_fit_solve
   always_ff @(posedge clk) begin
     if (ldl_valid) begin
       carry_r1 <= carry_out;
-      amsb_r1  <= scale_out.msb;
+      amsb_r1  <= scale_q.msb;
       pa_r1    <= step[2];
       pb_r1    <= step[3];
       sing_r1  <= ldl_singular;
     end
-    // Shifts that undo the scales: z / a for positions, z for the others
+    // Shift the amplitude and background steps back, limit them next cycle
     if (valid_q[Last-3]) begin
-      shift_x_r2 <= carry_r1.t0 + carry_r1.e - shift_t'(amsb_r1) + shift_t'(11);
-      shift_y_r2 <= carry_r1.t1 + carry_r1.e - shift_t'(amsb_r1) + shift_t'(11);
-      shift_a_r2 <= carry_r1.t2 + carry_r1.e - shift_t'(18);
-      shift_b_r2 <= carry_r1.t3 + carry_r1.e - shift_t'(18);
-      ion_r2     <= carry_r1.own.ion;
-      param_r2   <= carry_r1.own.param;
-      pa_r2      <= pa_r1;
-      pb_r2      <= pb_r1;
-      sing_r2    <= sing_r1 || carry_r1.sing0;
+      ion_r2   <= carry_r1.own.ion;
+      param_r2 <= carry_r1.own.param;
+      pa_r2    <= shift_only(pa_r1, carry_r1.t2 + carry_r1.e - shift_t'(18), ParStepW);
+      pb_r2    <= shift_only(pb_r1, carry_r1.t3 + carry_r1.e - shift_t'(18), ParStepW);
+      sing_r2  <= sing_r1 || carry_r1.sing0;
     end
   end
 
-  // Undo the scales
+  // Undo the position scales, z / a
+  assign shift_x = carry_r1.t0 + carry_r1.e - shift_t'(amsb_r1) + shift_t'(11);
+  assign shift_y = carry_r1.t1 + carry_r1.e - shift_t'(amsb_r1) + shift_t'(11);
+
+  pxt_fit_unscale #(
+      .InW (56),
+      .OutW(StepW)
+  ) u_unscale_x (
+      .clk        (clk),
+      .shift_valid(valid_q[Last-3]),
+      .shift      (shift_x),
+      .value_valid(valid_q[Last-2]),
+      .value      (px_prod),
+      .out        (dx_r3)
+  );
+
+  pxt_fit_unscale #(
+      .InW (56),
+      .OutW(StepW)
+  ) u_unscale_y (
+      .clk        (clk),
+      .shift_valid(valid_q[Last-3]),
+      .shift      (shift_y),
+      .value_valid(valid_q[Last-2]),
+      .value      (py_prod),
+      .out        (dy_r3)
+  );
+
+  // Limit the amplitude and background steps
   always_ff @(posedge clk) begin
     if (valid_q[Last-2]) begin
-      dx_r3    <= StepW'(shift_sat(80'(px_prod), shift_x_r2, StepW));
-      dy_r3    <= StepW'(shift_sat(80'(py_prod), shift_y_r2, StepW));
-      da_r3    <= ParStepW'(shift_sat(80'(pa_r2), shift_a_r2, ParStepW));
-      db_r3    <= ParStepW'(shift_sat(80'(pb_r2), shift_b_r2, ParStepW));
+      da_r3    <= ParStepW'(limit_to(pa_r2, ParStepW));
+      db_r3    <= ParStepW'(limit_to(pb_r2, ParStepW));
       ion_r3   <= ion_r2;
       param_r3 <= param_r2;
       sing_r3  <= sing_r2;

@@ -127,7 +127,8 @@ module pxt_fitter
     amp_q6 = BgW'(match_fit_beat.ion.amplitude) <<< 2;
     init_param.x = FitPosW'({match_fit_beat.ion.x, {FitPosFrac{1'b0}}});
     init_param.y = FitPosW'({match_fit_beat.ion.y, {FitPosFrac{1'b0}}});
-    init_param.amp = (amp_q6 < BgW'(AmpMin)) ? AmpMin : AmpW'(amp_q6);
+    // Compare signed, so that a negative amplitude is raised to the minimum
+    init_param.amp = (amp_q6 < $signed(BgW'(AmpMin))) ? AmpMin : AmpW'(amp_q6);
     init_param.bg = BgW'(match_fit_beat.ion.background) <<< 2;
     init_info.species = match_fit_beat.ion.species;
     init_info.scores = match_fit_beat.ion.scores;

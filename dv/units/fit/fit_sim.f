@@ -11,6 +11,7 @@ rtl/fit/pxt_fit_delay.sv
 rtl/fit/pxt_fit_sum.sv
 rtl/fit/pxt_fit_mul.sv
 rtl/fit/pxt_fit_msub.sv
+rtl/fit/pxt_fit_unscale.sv
 rtl/fit/pxt_fit_inv.sv
 rtl/fit/pxt_fit_exp.sv
 rtl/fit/pxt_fit_nbr.sv

@@ -16,6 +16,8 @@ STORE_LATENCY = 4
 TMPL_READ_LATENCY = 2
 SCORE_TOL = 2
 TIE_TOL = 4
+# Cycles without a fit beat after which a run counts as hung
+STALL_CYCLES = 60000
 
 
 class MatchFrame:
@@ -107,6 +109,7 @@ class MatchEnv:
         self.fit_ready_prob = fit_ready
         self.store_stall = store_stall
         self.cycle = 0
+        self.last_beat_cycle = 0
         self.banks = [Bank(), Bank()]
         self.frames = []
         self.pending = deque()
@@ -317,6 +320,7 @@ class MatchEnv:
     def take_fit_beat(self, word):
         beat = FIT_BEAT.unpack(word)
         kind = beat["kind"]
+        self.last_beat_cycle = self.cycle
         if kind == BEAT_SOF:
             if self.out_frame is not None:
                 self.error("fit SOF inside a frame")
@@ -588,6 +592,8 @@ class MatchEnv:
         while not self.done():
             if self.cycle - start > max_cycles:
                 raise AssertionError(f"time-out after {max_cycles} cycles: {self.summary()}")
+            if self.cycle - max(start, self.last_beat_cycle) > STALL_CYCLES:
+                raise AssertionError(f"no fit beat for {STALL_CYCLES} cycles: {self.summary()}")
             await self.step()
         for _ in range(20):
             await self.step()

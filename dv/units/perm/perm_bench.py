@@ -204,8 +204,7 @@ class PermBench:
         while state["answer"] is None:
             await self.tick(drive)
             if self.cycle - start > limit:
-                self.error(f"frame {job.frame_num}: no answer after {limit} cycles")
-                break
+                raise AssertionError(f"frame {job.frame_num}: no answer after {limit} cycles")
             if not state["job"]:
                 if dut.track_perm_job_ready.value == 1:
                     state["job"] = True

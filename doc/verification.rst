@@ -462,8 +462,12 @@ of ``make test`` counts neither. ``make coverage`` runs
 the row's cocotb module on it with the bound checkers in, and merges the
 coverage data of all rows. A design is built once for each toplevel, file
 list and set of parameters and defines, and every row that shares them
-reuses it. Builds and runs go ``JOBS`` at a time, and the whole suite takes
-about four minutes on eight cores.
+reuses it. Builds and runs go ``JOBS`` at a time. With ``JOBS=4`` on eight
+cores shared with other work, the whole suite took 53 minutes, of
+which the ``pxt_top`` build took 10 minutes and ``top.random`` 24 minutes.
+Each row's time-out is three times the one in its tests list, because the
+runs with coverage counters take up to three times as long as in
+``make test``.
 
 The target writes these files to ``build/coverage``:
 
@@ -475,7 +479,8 @@ The target writes these files to ``build/coverage``:
      - Contents
    * - ``summary.txt``
      - Line and branch coverage per RTL unit folder, the verdict of every
-       row, the function bodies left out and every uncovered line and arm
+       row, the function bodies left out, the shipped RTL files that no row
+       measured, and every uncovered line and arm
    * - ``annotated/``
      - Every RTL source with the count of each coverage point, where
        ``%000000`` marks a point never reached
@@ -490,9 +495,22 @@ continuous assignments without a ``?:`` are not counted. A branch is an arm
 of an ``if`` (an implicit ``else`` included), a ``case`` item or a ``?:``
 operator. A line or an arm is hit when any instance of its module reached
 it in any row. The results of the rows are judged by
-``dv/check_results.py`` as in ``make test``. The target fails when a row
-does not build, does not run or times out, and when a testcase fails.
-Every row is listed in ``summary.txt`` with its verdict.
+``dv/check_results.py`` as in ``make test``, so a failing testcase listed in
+:doc:`known_issues` does not fail the target.
+
+The target fails (exits non-zero) in each of these cases:
+
+* A row does not build, does not run or times out.
+* The simulator exits with an error, even when every testcase passed.
+* A testcase fails that :doc:`known_issues` does not list.
+* Total line coverage or total branch coverage is below 90%.
+
+The figures per unit folder and in total are printed at the end of the run.
+A unit folder below 90% on its own is marked ``<`` but does not fail the
+target. A shipped RTL file of ``rtl/pxt.f`` that carries no coverage point
+in any row is listed in ``summary.txt``, so that a file which no row builds
+cannot raise the figures unseen. The cover points of the test plan are not
+collected by this target yet.
 
 .. list-table:: Coverage of the RTL, measured by ``make coverage``
    :header-rows: 1
@@ -504,93 +522,127 @@ Every row is listed in ``summary.txt`` with its verdict.
      - Branches
      - Branch coverage
    * - ``rtl/ingest``
-     - 217
-     - 100.0%
-     - 77
-     - 100.0%
+     - 721
+     - 98.2%
+     - 298
+     - 97.0%
    * - ``rtl/store``
-     - 170
+     - 175
      - 100.0%
-     - 67
+     - 71
      - 100.0%
    * - ``rtl/detect``
-     - 773
+     - 779
      - 99.5%
      - 299
      - 97.7%
+   * - ``rtl/match``
+     - 733
+     - 99.6%
+     - 293
+     - 98.6%
+   * - ``rtl/fit``
+     - 853
+     - 98.1%
+     - 384
+     - 94.5%
    * - ``rtl/track``
-     - 580
-     - 99.5%
-     - 195
-     - 97.9%
+     - 673
+     - 99.4%
+     - 233
+     - 97.0%
    * - ``rtl/assign``
-     - 185
-     - 98.9%
-     - 79
-     - 98.7%
+     - 453
+     - 99.6%
+     - 171
+     - 99.4%
+   * - ``rtl/perm``
+     - 656
+     - 99.4%
+     - 264
+     - 97.7%
    * - ``rtl/result``
-     - 218
-     - 100.0%
-     - 88
-     - 100.0%
+     - 227
+     - 99.1%
+     - 94
+     - 97.9%
    * - ``rtl/regs``
-     - 269
+     - 328
      - 100.0%
-     - 116
+     - 146
      - 100.0%
    * - ``rtl/common``
-     - 145
+     - 249
      - 100.0%
-     - 66
+     - 118
      - 100.0%
    * - ``rtl/top``
-     - 29
+     - 16
      - 100.0%
-     - 6
-     - 100.0%
+     - 0
+     - n/a
    * - Total
-     - 2,586
-     - 99.7%
-     - 993
-     - 98.8%
+     - 5,863
+     - 99.2%
+     - 2,371
+     - 97.6%
 
-The target is 90% of the RTL's lines and branches once every unit runs at
-the top level, and both totals are above it. Note that the figures merge
-the unit tests with the top-level tests, and every unit of the block runs in
-the top-level rows. All 41 rows ran and their 150 testcases
-passed. The arms that no row reaches are these:
+Both totals are above the threshold. The figures merge the unit tests with
+the top-level tests, and every unit of the block runs in the top-level rows.
+They come from a run in which each row still had the time-out of its tests
+list. Of the 57 rows, 54 ran and 241 testcases passed. ``top.clean`` and
+``top.clean_random`` ran out of 600 s and ``top.order`` ran out of 1,200 s
+while still making progress, so they left no data and the target failed.
+A run with the scaled time-outs has not been made yet. The two testcases
+that failed (``top.cal::sof_with_last_on_failed_row`` and
+``top.fit::saturated_pixels``) fail the same way in ``make test`` and are
+listed in :doc:`known_issues`.
+
+``summary.txt`` lists every uncovered line and arm. The larger gaps are
+these:
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
    * - Place
-     - Arm
+     - What no row reaches
+   * - ``pxt_cal_fetch.sv``, ``g_tail``, and the tail select of
+       ``pxt_cal_read.sv``
+     - A map row with a word past the RAM, which a full-width window at a
+       misaligned origin needs
+   * - ``pxt_ingest.sv``, pending calibration error
+     - A calibration error in the same cycle as another ingest error, which
+       is then held and sent one event later
+   * - Saturation in ``pxt_fit_exp``, ``pxt_fit_inv``, ``pxt_fit_rows``,
+       ``pxt_fit_solve`` and ``pxt_match_out``
+     - An offset, residual, step or amplitude past its fixed-point range
+   * - ``pxt_fit_nbr.sv``, start while busy
+     - A new fit job while the neighbour search of the last one still runs
    * - ``pxt_det_box.sv``, background and difference saturation
      - The background estimate and the pixel minus background never leave
        the 16-bit pixel range
-   * - ``pxt_det_cand_buf.sv``, state ``OutEof``
-     - The output skid is never full when the end-of-frame beat is sent
-   * - ``pxt_track.sv``, state ``StJob``
-     - The assignment job is always taken in the cycle it is offered
    * - ``pxt_track_cost.sv``, ``build_full_q``
      - A finished cost row never waits in the build buffer for the output
        register
-   * - ``pxt_track_merge.sv``, ``pxt_assign.sv``
-     - The ``default`` arm of the state machine, which only an illegal
-       state reaches
+   * - The ``default`` arm of the state machines of ``pxt_assign``,
+       ``pxt_fitter``, ``pxt_perm``, ``pxt_perm_linear``,
+       ``pxt_track_merge`` and ``pxt_track_search``
+     - Only an illegal state reaches it
 
 The figures leave out the following, each for its reason:
 
 * Macro models (``dv/macros``), bound checkers (``dv/checkers``) and
   testbench wrappers, because they are not part of the RTL.
-* The macro choice functions of ``pxt_ram_sp`` and ``pxt_ram_1r1w``, because
-  they run only at elaboration and no simulation can count them.
-* Functions with an early ``return`` (``ptr_next`` in ``pxt_fifo``,
-  ``box_radius`` and ``box_recip`` in ``pxt_det_pkg``, ``sat_pos`` and
-  ``sat_vel`` in ``pxt_track_pkg``). Verilator 5.052 places the counter of
-  an arm after its ``return``, so a taken arm still reads zero. The
-  saturation of ``sat_pos`` is driven by ``track.mutants``.
+* The macro choice functions of ``pxt_ram_sp`` and ``pxt_ram_1r1w`` and the
+  pair tables of ``pxt_perm_exchange``, because they run only at
+  elaboration and no simulation can count them.
+* Functions with an early ``return`` (``ptr_next`` in ``pxt_fifo``, ``rsqrt_seed`` in ``pxt_rsqrt_pkg``,
+  ``box_radius`` and ``box_recip`` in ``pxt_det_pkg``, ``limit_to`` in
+  ``pxt_fit_solve``, ``hyp_before`` in ``pxt_perm_pkg``, ``sat_pos`` and
+  ``sat_vel`` in ``pxt_track_pkg``). Verilator 5.052 places the
+  counter of an arm after its ``return``, so a taken arm still reads zero.
+  The saturation of ``sat_pos`` is driven by ``track.mutants``.
 
 The script builds with ``-fno-life-post``. Without it, Verilator 5.052 drops
 the shadow copy of a non-blocking write to an element of a public packed
@@ -600,13 +652,14 @@ and top-level tests fail on Verilator only. The checkers compare narrow
 fields with 32-bit parameters, so ``WIDTHEXPAND`` is waived in
 ``dv/checkers`` for these builds.
 
-Every row runs on Verilator. The one difference is ``top.clean_random``,
-which runs from a zero start instead of random flop values. With
-Verilator's random initial values the reset net starts low without a falling
-edge, so the flops behind the reset synchronizer would keep their random
-state up to the first clock edge and the reset checkers would fail. A row that cannot
-run on Verilator goes into ``CANNOT_RUN`` in ``dv/scripts/coverage.py`` with
-its reason and is then reported as such in ``summary.txt``.
+The rows with a ``random_start`` word (``top.clean_random`` and
+``fit.random_start``) run from a zero start instead of random flop values.
+With Verilator's random initial values the reset net starts low without a
+falling edge, so the flops behind the reset synchronizer would keep their
+random state up to the first clock edge and the reset checkers would fail.
+A row that cannot run on Verilator goes into ``CANNOT_RUN`` in
+``dv/scripts/coverage.py`` with its reason and is then reported as such in
+``summary.txt``. No row is there at present.
 
 Not run yet
 -----------

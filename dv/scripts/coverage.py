@@ -16,7 +16,8 @@ import xml.etree.ElementTree as ET
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 LISTS = ["dv/units/tests.list", "dv/top/tests.list"]
-UNITS = ["ingest", "store", "detect", "track", "assign", "result", "regs", "common", "top"]
+UNITS = ["ingest", "store", "detect", "match", "fit", "track", "assign", "perm", "result", "regs",
+         "common", "top"]
 sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
 import filelist  # noqa: E402
 
@@ -50,8 +51,21 @@ ZERO_START_NOTE = "from a zero start"
 # Coverage arms of the RTL
 ARM_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
-# Files whose functions run only at elaboration (macro choice)
-ELABORATION_ONLY = ["rtl/common/pxt_ram_sp.sv", "rtl/common/pxt_ram_1r1w.sv"]
+# Functions that run only at elaboration (macro choice, constant tables of
+# localparams), per file, None for every function of the file
+ELABORATION_ONLY = {
+    "rtl/common/pxt_ram_sp.sv": None,
+    "rtl/common/pxt_ram_1r1w.sv": None,
+    "rtl/perm/pxt_perm_exchange.sv": ["pair_table", "double_table"],
+}
+
+# Least total line and branch coverage, in percent
+THRESHOLD = 90.0
+
+# Scale each row's time-out by three. With coverage counters on eight shared
+# cores, top.random took 1,454 s here against 508 s in make test, and
+# top.order ran out of its 1,200 s while still making progress.
+TIMEOUT_SCALE = 3
 
 BUILD_TIMEOUT = 3600
 LOG_LOCK = threading.Lock()
@@ -225,6 +239,7 @@ def run_row(row, build, out, seed):
     shutil.rmtree(rdir, ignore_errors=True)
     os.makedirs(rdir)
     _, plusargs, timeout, start = split_extra(row)
+    timeout *= TIMEOUT_SCALE
     spec = {"top": row["top"], "module": row["module"], "dir": rdir, "seed": seed,
             "build": os.path.join(out, "builds", build, "obj"), "plusargs": plusargs}
     pythonpath = [os.path.join(ROOT, row["dir"]), os.path.join(ROOT, "dv"), os.path.join(ROOT, "dv", "model")]
@@ -239,7 +254,7 @@ def run_row(row, build, out, seed):
         result["ran"], result["verdict"] = False, f"timed out after {timeout:.0f} s"
     elif not has_data or counts is None:
         result["ran"], result["verdict"] = False, f"did not run (exit {code})"
-    elif counts[1] or code != 0:
+    elif counts[1]:
         names = ", ".join(counts[1][:3]) + (" ..." if len(counts[1]) > 3 else "")
         total = counts[0] + len(counts[1])
         result["ran"] = True
@@ -248,6 +263,9 @@ def run_row(row, build, out, seed):
             result["verdict"] += f", simulator exit {code}"
     else:
         result["ran"], result["verdict"] = True, f"ran, {counts[0]} testcases passed"
+        if code != 0:
+            result["verdict"] += f", simulator exit {code}"
+    result["failed_cases"] = len(counts[1]) if counts else 0
     result["clean"] = result["ran"] and code == 0 and not counts[1]
     if start is not None:
         result["verdict"] += f", {ZERO_START_NOTE}"
@@ -321,7 +339,8 @@ def unmeasured_lines(source):
     """Lines whose counts mean nothing, with the reason."""
     lines = {}
     for name, first, last, returns in functions(source):
-        if source in ELABORATION_ONLY:
+        chosen = ELABORATION_ONLY.get(source, [])
+        if chosen is None or name in chosen:
             reason = "elaboration only"
         elif returns > 1:
             reason = "early return"
@@ -370,6 +389,19 @@ def percent(hit, total):
     return f"{100.0 * hit / total:.1f}%" if total else "n/a"
 
 
+def below(hit, total):
+    return total > 0 and 100.0 * hit < THRESHOLD * total
+
+
+def shipped_rtl():
+    """RTL sources of the shipped file list."""
+    found = []
+    for kind, value, _ in filelist.walk("rtl/pxt.f"):
+        if kind == "file" and rtl_file(value) is not None:
+            found.append(rtl_file(value))
+    return found
+
+
 def merge(out, rows):
     """Merged data of every row, the RTL's lcov file and its annotated sources."""
     data = [os.path.join(out, "tests", r["id"], "coverage.dat") for r in rows]
@@ -415,14 +447,22 @@ def report(out, rows, results, verdict_lines):
     text.append(f"{'unit':<14}{'lines':>7}{'hit':>7}{'line %':>9}{'arms':>7}{'hit':>7}{'branch %':>10}")
     for name, (line_hit, line_all, arm_hit, arm_all) in table:
         if name == "total":
-            text.append("-" * 61)
+            text.append("-" * 63)
+        low = below(line_hit, line_all) or below(arm_hit, arm_all)
         text.append(f"{name:<14}{line_all:>7}{line_hit:>7}{percent(line_hit, line_all):>9}"
-                    f"{arm_all:>7}{arm_hit:>7}{percent(arm_hit, arm_all):>10}")
-    text += ["",
+                    f"{arm_all:>7}{arm_hit:>7}{percent(arm_hit, arm_all):>10}{'  <' if low else ''}")
+    figures = len(text)
+    line_ok = not below(totals[0], totals[1]) and totals[1] > 0
+    arm_ok = not below(totals[2], totals[3]) and totals[3] > 0
+    threshold_line = (f"Threshold {THRESHOLD:.0f}% of lines and branches in total: "
+                      f"lines {percent(totals[0], totals[1])} {'met' if line_ok else 'MISSED'}, "
+                      f"branches {percent(totals[2], totals[3])} {'met' if arm_ok else 'MISSED'}")
+    text += ["", threshold_line, "",
              "Lines are the source lines that carry a coverage point, and arms are the",
              "arms of every if (an implicit else included), case item and ?: operator.",
              "Each counts as hit when any instance in any row reached it. Macro models,",
-             "bound checkers and testbench wrappers are not counted.", ""]
+             "bound checkers and testbench wrappers are not counted. A unit marked <",
+             "is below the threshold on its own.", ""]
 
     # Test rows
     not_run = [r for r in rows if not results[r["id"]]["ran"]]
@@ -440,6 +480,10 @@ def report(out, rows, results, verdict_lines):
     for source in sorted(skipped):
         for (name, reason), numbers in sorted(skipped[source].items(), key=lambda item: min(item[1])):
             text.append(f"  {source}:{ranges(numbers)}  {name}, {reason}")
+    silent = sorted(set(shipped_rtl()) - set(lines) - set(skipped))
+    if silent:
+        text.append("Shipped RTL files with no coverage point in any row")
+        text += [f"  {source}" for source in silent]
     text.append("")
 
     # Uncovered lines and arms per file
@@ -464,9 +508,9 @@ def report(out, rows, results, verdict_lines):
     with open(os.path.join(out, "summary.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(text) + "\n")
     with open(os.path.join(out, "summary.json"), "w", encoding="utf-8") as handle:
-        json.dump({"units": dict(table), "rows": results}, handle, indent=1)
-    print("\n".join(text[:14]), flush=True)
-    return len(not_run)
+        json.dump({"units": dict(table), "threshold": THRESHOLD, "rows": results}, handle, indent=1)
+    print("\n".join(text[:figures + 2]), flush=True)
+    return len(not_run), line_ok and arm_ok
 
 
 def judge(out, rows):
@@ -547,13 +591,25 @@ def main(argv):
                 results[row["id"]] = {"id": row["id"], "ran": False, "clean": False,
                                       "verdict": f"cannot run on Verilator: {CANNOT_RUN[row['id']]}"}
 
+    # Catch a simulator that exits with an error after every testcase passed
+    stray = [r["id"] for r in rows if results[r["id"]].get("ran") and results[r["id"]].get("code", 0) != 0
+             and not results[r["id"]].get("failed_cases")]
+
     status, verdict_lines = judge(out, rows)
-    not_run = report(out, rows, results, verdict_lines)
+    not_run, figures_met = report(out, rows, results, verdict_lines)
     log_line(verdict_lines[0])
     log_line(f"coverage: summary in {os.path.relpath(os.path.join(out, 'summary.txt'), ROOT)}")
     if not_run:
-        log_line(f"coverage: {not_run} rows could not run on Verilator")
-    return 1 if not_run or status else 0
+        log_line(f"coverage: FAIL, {not_run} rows could not run on Verilator")
+    if stray:
+        log_line(f"coverage: FAIL, the simulator exited with an error in {' '.join(stray)}")
+    if status:
+        log_line("coverage: FAIL, the results checker found failing testcases")
+    if not figures_met:
+        log_line(f"coverage: FAIL, total line or branch coverage is below {THRESHOLD:.0f}%")
+    failed = not_run or stray or status or not figures_met
+    log_line(f"coverage: {'FAIL' if failed else 'PASS'}")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

@@ -229,11 +229,15 @@ condition or a ternary select, or when the statement drives a handshake,
 state, flag, enable or counter. Every other line is data path. ``shuf``, with
 a random source made from a fixed seed, orders the lines of each kind once
 and then picks the operator of each drawn line. The main-path draw took 8
-control and 7 data lines out of 820 candidate lines. The matcher, fitter,
-Kuhn-Munkres, permutation-search and calibration units will add their rows
-in a draw of their own. Rows are only ever added, and a row leaves the
-table only when it does not build or its line is gone
-(``mutants.py drop ID``).
+control and 7 data lines out of 820 candidate lines. The matcher
+(``match``), fitter (``fit``), Kuhn-Munkres solver (``km``), permutation
+search (``perm``) and calibration fetch (``cal``) each have a draw of their
+own, which leaves reset branches (the ``if (!rst_n)`` line and everything
+under it) out of the pool, because every test catches a fault there. Rows
+are only ever added, and a row leaves the table only when it does not build
+or its line is gone (``mutants.py drop ID``). A testcase that
+:doc:`known_issues` lists as failing is not counted when a row is judged,
+so that a catching test with a known failure can still catch faults.
 
 .. list-table:: Columns of the mutant table
    :header-rows: 1
@@ -252,7 +256,8 @@ table only when it does not build or its line is gone
    * - ``old``, ``new``
      - The line before and after the fault
    * - ``test``
-     - Row id of the catching test in ``dv/units/tests.list``
+     - Row id of the catching test in ``dv/units/tests.list`` or
+       ``dv/top/tests.list``
    * - ``status``
      - Result of the last run (see below)
    * - ``note``
@@ -266,7 +271,8 @@ table only when it does not build or its line is gone
      - Meaning
    * - ``killed``
      - The catching test failed: a testcase failed, a checker assertion
-       fired or the testbench's cycle watchdog ended a testcase
+       fired (also in a run that then went past its time limit) or the
+       testbench's cycle watchdog ended a testcase
    * - ``survived``
      - The catching test passed with the fault in place
    * - ``pending``
@@ -277,7 +283,8 @@ table only when it does not build or its line is gone
    * - ``build_error``
      - The copy did not compile, which is not a kill
    * - ``timeout``
-     - The run went past its time limit, which is not a kill
+     - The run went past its time limit with no checker assertion in its
+       log, which is not a kill
    * - ``baseline_fail``
      - The catching test already fails without the fault
    * - ``stale``
@@ -302,22 +309,62 @@ expected values from that unit's model, and its row then names that test.
 When the fault cannot change any output, you prove the equivalence instead
 and mark the row waived with the reason in the note column.
 
-.. list-table:: Main-path rows, measured by ``make mutants``
+.. list-table:: Rows, measured by ``make mutants``
    :header-rows: 1
-   :widths: 70 30
+   :widths: 40 12 12 12 12 12
 
-   * - Result
-     - Rows
-   * - Drawn (8 control, 7 data)
+   * - Draw
+     - Drawn
+     - Left the table
+     - Killed
+     - Survived
+     - Waived
+   * - ``main`` (8 control, 7 data)
      - 15
-   * - Left the table because a bug fix rewrote the line
      - 1
-   * - Killed at the last run
      - 14
-   * - Survived at the last run
      - 0
-   * - Waived
      - 0
+   * - ``match`` (2, 2)
+     - 4
+     - 0
+     - 4
+     - 0
+     - 0
+   * - ``fit`` (2, 2)
+     - 4
+     - 1
+     - 3
+     - 0
+     - 0
+   * - ``perm`` (2, 1)
+     - 3
+     - 0
+     - 3
+     - 0
+     - 0
+   * - ``km`` (1, 1)
+     - 2
+     - 0
+     - 2
+     - 0
+     - 0
+   * - ``cal`` (2, 1)
+     - 3
+     - 0
+     - 2
+     - 0
+     - 1
+
+The main-path row ``m08`` left the table when a bug fix rewrote its line.
+The fitter row ``m29`` inverted the condition of an elaboration-time width
+check, so its copy did not build, and it was dropped. The calibration row
+``m26`` is waived: it turns ``<`` into ``<=`` in a select that takes the
+smaller of two values, and when they are equal both arms give the same
+value. That was shown by reading the line, and no equivalence run was made.
+``m25`` made the checkers fire and then ran past its time limit, which counts
+as a kill. The table holds 29 rows, one short of the 30 that the
+requirements ask for.
 
 Two rows survived at some point and got a new test. ``m14`` set the high
 saturation value of a track position to zero, because no unit test drove a
@@ -325,8 +372,9 @@ track past the 20-bit range, and ``track.mutants`` now drives one track to
 both ends of the range. ``m15`` survived once the detector decided its last
 row in a separate set of compares, because the remaining faulty compare only
 mattered on the last column, and ``detect.edges`` now finds local maxima on
-the last column below zero. ``make mutants`` takes about 70 s with
-``JOBS=8`` and about 2 minutes with ``JOBS=2``.
+the last column below zero. ``m16`` and ``m21`` first ran past their time
+limits, and the matcher and permutation testbenches now end a hung run by a
+cycle watchdog, which kills both.
 
 Formal proofs
 -------------

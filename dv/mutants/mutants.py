@@ -32,9 +32,11 @@ baseline). Each mutant is applied to its own copy of the tree in
 build/mutants/<id>/ (never to the product) and its test runs there through
 tools/run_test.py, with the time limit MUTANT_TIMEOUT seconds (default four
 times the baseline, at least 120 s). Any failing cocotb testcase, a failed
-checker assertion among them, is a kill. A compile error (no cocotb
+checker assertion among them, is a kill, except a testcase that
+doc/known_issues.rst lists as failing. A compile error (no cocotb
 testcase ran) is build_error and a run over the limit is timeout; neither
-is a kill. A waived row that still survives stays waived.
+is a kill, except that a run over the limit whose log shows a bound checker
+assertion that fired is killed. A waived row that still survives stays waived.
 """
 
 import concurrent.futures
@@ -47,6 +49,9 @@ import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ET
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+from check_results import known_issues  # noqa: E402
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -96,6 +101,7 @@ TESTS = {
 }
 TEST_LISTS = ["dv/units/tests.list", "dv/top/tests.list"]
 RESET_IF = re.compile(r"^\s*if \(!rst_n\) begin")
+CHECKER_ERROR = re.compile(r"^ERROR: \S+/dv/checkers/pxt_\w+_chk\.sv:\d+: ")
 
 # name, pattern (first match on the line is replaced), replacement
 OPERATORS = [
@@ -378,10 +384,18 @@ def judge(copy, test):
     names = {c.get("name") for c in cases}
     real = [c for c in cases if c.get("name") not in ("simulator", "timeout")]
     if "timeout" in names:
+        # A checker assertion that fired before the time limit is still a kill
+        log = os.path.join(copy, "build", "tests", test, "sim.log")
+        if os.path.isfile(log):
+            with open(log, encoding="utf-8", errors="replace") as fh:
+                if any(CHECKER_ERROR.match(line) for line in fh):
+                    return "killed"
         return "timeout"
     if not real:
         return "build_error"
-    failed = any(c.find("failure") is not None or c.find("error") is not None for c in cases)
+    known = known_issues(os.path.join(ROOT, "doc", "known_issues.rst"))
+    failed = any((c.find("failure") is not None or c.find("error") is not None)
+                 and f"{test}::{c.get('name')}" not in known for c in cases)
     return "killed" if failed else "survived"
 
 

@@ -21,7 +21,8 @@ Run the targets from the repository root:
 
 The tops are ``pxt_top`` and the unit tops ``pxt_ingest``,
 ``pxt_frame_store``, ``pxt_detector``, ``pxt_track``, ``pxt_assign``,
-``pxt_result`` and ``pxt_regs``, each with its own submodules. ``pxt_top``
+``pxt_result``, ``pxt_regs``, ``pxt_matcher``, ``pxt_fitter``, ``pxt_perm``
+and ``pxt_cal_fetch``, each with its own submodules. ``pxt_top``
 reads every file of ``rtl/pxt.f``. A unit reads the files of ``rtl/pxt.f``
 that lie in ``rtl/common`` and in its own folder, and also any ``.sv`` file
 of its folder that the list does not name yet. The summary names such files
@@ -30,7 +31,8 @@ to the list.
 
 Every result goes to ``build/syn/<top>/``, and ``make synth`` writes the
 table to ``build/syn/summary.txt``. These targets are not part of ``make lint
-test elab``. A run of all tops takes under a minute on eight cores. You can
+test elab``. A run of all tops took about 25 minutes with three tops at a
+time on a loaded eight-core machine, most of it for ``pxt_top``. You can
 set ``SYN_DIR`` (output folder), ``SYN_THREADS`` (threads for each top, default
 8) and ``SYN_FLIST`` (file list) on the command line. ``make synth`` fails if a
 top did not build, after it has printed the table.
@@ -151,28 +153,28 @@ includes the macros.
      - Macros
      - Measured by
    * - ``pxt_top``
-     - 195,801
-     - 151,648
-     - -167
-     - 17
-     - 1,351
-     - marginal
-     - 32 ``fakeram7_2048x39``, 40 ``fakeregfile_128x64``, 18 ``fakeregfile_64x64``
+     - 1,143,278
+     - 305,582
+     - 9
+     - 81
+     - not reported
+     - met
+     - 32 ``fakeram7_2048x39``, 6 ``fakeram7_256x256``, 50 ``fakeregfile_128x64``, 29 ``fakeregfile_64x64``
      - ``make synth-pxt_top``
    * - ``pxt_ingest``
-     - 2,321
-     - 368
-     - 115
-     - 284
-     - 1,495
+     - 4,714
+     - 729
+     - 161
+     - 255
+     - 777
      - met
      - none
      - ``make synth-pxt_ingest``
    * - ``pxt_frame_store``
-     - 14,037
-     - 109,302
-     - 84
-     - 56
+     - 14,014
+     - 109,300
+     - 164
+     - 11
      - 685
      - met
      - 32 ``fakeram7_2048x39``
@@ -187,41 +189,77 @@ includes the macros.
      - 37 ``fakeregfile_128x64``
      - ``make synth-pxt_detector``
    * - ``pxt_track``
-     - 109,837
-     - 16,217
-     - 221
-     - 179
-     - 1,888
+     - 131,912
+     - 19,527
+     - 234
+     - 280
+     - 1,880
      - met
      - none
      - ``make synth-pxt_track``
    * - ``pxt_assign``
-     - 30,331
-     - 8,361
-     - 20
-     - 1
-     - 1,474
+     - 134,136
+     - 21,387
+     - 338
+     - 160
+     - 1,485
      - met
      - 18 ``fakeregfile_64x64``
      - ``make synth-pxt_assign``
    * - ``pxt_result``
-     - 6,168
-     - 1,806
-     - 681
-     - 647
-     - 1,551
+     - 7,939
+     - 2,027
+     - 139
+     - 84
+     - 845
      - met
      - 3 ``fakeregfile_128x64``
      - ``make synth-pxt_result``
    * - ``pxt_regs``
-     - 8,086
-     - 1,382
-     - 317
-     - 73
-     - 924
+     - 9,016
+     - 1,530
+     - 478
+     - 185
+     - 915
      - met
      - none
      - ``make synth-pxt_regs``
+   * - ``pxt_matcher``
+     - 182,225
+     - 28,437
+     - 112
+     - 19
+     - 1,191
+     - met
+     - 8 ``fakeregfile_64x64``
+     - ``make synth-pxt_matcher``
+   * - ``pxt_fitter``
+     - 537,892
+     - 92,967
+     - 86
+     - 25
+     - 1,325
+     - met
+     - 6 ``fakeram7_256x256``, 6 ``fakeregfile_128x64``, 3 ``fakeregfile_64x64``
+     - ``make synth-pxt_fitter``
+   * - ``pxt_perm``
+     - 68,358
+     - 9,831
+     - 217
+     - 145
+     - 1,375
+     - met
+     - none
+     - ``make synth-pxt_perm``
+   * - ``pxt_cal_fetch``
+     - 14,900
+     - 3,356
+     - 208
+     - 253
+     - 1,363
+     - met
+     - 4 ``fakeregfile_128x64``
+     - ``make synth-pxt_cal_fetch``
 
 Every check below passed with a proof. Where the reference holds constant
 unknown values, which its findings list, they were taken as don't-care.

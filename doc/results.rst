@@ -5,7 +5,8 @@ The result writer copies each frame's record from the track table into the
 host ring over AXI4 writes and sends events on the result stream. It has two
 parts. The record writer stages the record words in a RAM of two record
 buffers and writes them out as bursts, and the event queue merges the events
-of ingest, the track table and the record writer into one stream. The ring
+of ingest, the track table, the permutation search and the record writer
+into one stream. The ring
 rules, record layout and event layout are given in :doc:`interface`.
 
 Ports
@@ -27,6 +28,17 @@ Ports
    * - ``ingest_result_err_valid``, ``_code``, ``_frame``
      - in
      - Error event from ingest, one-cycle valid
+   * - ``perm_result_event_valid``, ``_event``
+     - in
+     - Order-acquired or reorder event from the permutation search,
+       one-cycle valid
+   * - ``perm_result_report_valid``, ``_ready``, ``_report``
+     - in/out
+     - Order-report event, held until taken (see `Order reports`_)
+   * - ``result_perm_reorder_merged``
+     - out
+     - One-cycle pulse in the cycle after a reorder event of the search went
+       into a pending register
    * - ``regs_result_ring_base``, ``_slots``, ``_tail``
      - in
      - ``RING_BASE``, ``RING_SLOTS`` and ``RING_TAIL``
@@ -47,7 +59,8 @@ Ports
      - One-cycle pulses to the counters: ``record_written``,
        ``record_overflow``, ``write_error``, ``event_dropped``
 
-Every output is driven from a flop. The unit never stalls the event inputs.
+Every output is driven from a flop except ``perm_result_report_ready``.
+The unit never stalls the one-cycle event inputs.
 
 Record writes
 -------------
@@ -103,7 +116,7 @@ Events
 ------
 
 The queue holds eight events and sends them on the result stream, one beat per
-event with ``tlast`` set. Events come from three sources:
+event with ``tlast`` set. Events come from four sources:
 
 .. list-table::
    :header-rows: 1
@@ -117,11 +130,14 @@ event with ``tlast`` set. Events come from three sources:
      - In the cycle in which ``result_count_record_written`` or
        ``result_count_write_error`` pulses
    * - Track table
-     - Ion lost, later order acquired, reorder and order report
+     - Ion lost
      - When ``track_result_event_valid`` is high
    * - Ingest
-     - Error (causes 0 to 4)
+     - Error (causes 0 to 4 and 6)
      - When ``ingest_result_err_valid`` is high
+   * - Permutation search
+     - Order acquired, reorder
+     - When ``perm_result_event_valid`` is high
 
 The queue registers its inputs, so every event is routed in the cycle after
 it is raised. Events raised in one cycle are taken in the order of this
@@ -151,7 +167,19 @@ it.
 The merged count of a message that left through a pending register is the
 number of events it stands for, saturating at 15, so a single event has a
 count of 1 and three events a count of 3. An event that entered the queue
-directly has a count of 0.
+directly has a count of 0. A reorder that the search held and merged itself
+arrives with its own count, and a pending register that takes it starts from
+that count.
+
+Order reports
+-------------
+
+Order-report events are never merged or dropped. The queue takes a report,
+by raising ``perm_result_report_ready``, only in a cycle in which it can
+write the report straight behind every event raised before it: no pending
+register is occupied, no event of the previous cycle goes to a pending
+register, and the queue has a free entry after those events. Otherwise the
+report waits in the search (see :doc:`permutation`, Order-report series).
 
 Reset
 -----

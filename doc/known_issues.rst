@@ -81,10 +81,10 @@ or ``ID::testcase`` for one testcase.
        amplitude, which is how a signed-compare fault reached the top-level
        tests before it was fixed.
    * - CI run time
-     - ``make check`` took 36 minutes on a clean clone with eight cores,
+     - ``make check`` took about 36 to 40 minutes on a clean clone with eight cores,
        past the half-hour aim. The longest rows are ``top.random`` (about
        600 s), ``top.order`` (about 470 s) and ``top.review`` (about 450 s),
-       and the mutant step takes about 12 minutes, most of it in
+       and the mutant step takes 12 to 16 minutes, most of it in
        ``top.cal`` runs.
    * - Detector tail with a crowded last row
      - The detector ends 11 rows of ``WIDTH / 2`` cycles plus 49 cycles

@@ -14,7 +14,6 @@ module pxt_result
     input  logic                          ingest_result_err_valid,
     input  pxt_err_e                      ingest_result_err_code,
     input  logic          [FrameNumW-1:0] ingest_result_err_frame,
-    // A top without the search leaves these at their defaults
     input  logic                          perm_result_event_valid,
     input  pxt_event_t                    perm_result_event,
     input  logic                          perm_result_report_valid,

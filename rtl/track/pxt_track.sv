@@ -30,7 +30,6 @@ module pxt_track
     output pxt_event_t                               track_result_event,
     output logic                                     track_count_ion_lost,
     output logic                                     track_count_ion_overflow,
-    // A top without the search sees an answer of nothing confirmed at once
     output logic                                     track_perm_job_valid,
     input  logic                                     track_perm_job_ready,
     output pxt_perm_job_t                            track_perm_job,

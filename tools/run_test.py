@@ -15,7 +15,9 @@ results.xml. When the simulator exits non-zero (a failed assertion or
 $error in a checker, a compile error) or the run times out, a failing
 testcase named "simulator" or "timeout" is added to results.xml (made if
 missing). A missing results.xml then means the runner itself broke.
-The seed is PXT_SEED (default 1) for both poppy and cocotb.
+The seed is PXT_SEED (default 1) for both poppy and cocotb. PXT_BUILD moves
+the build folder (default build/ in the repository), so that two people can
+run the same test from one tree.
 Exit status: 0 when the run was made, whatever its results; the results
 checker (dv/check_results.py) judges them.
 """
@@ -58,6 +60,10 @@ def read_rows():
     return rows
 
 
+def build_root():
+    return os.path.abspath(os.environ.get("PXT_BUILD", os.path.join(ROOT, "build")))
+
+
 def cocotb_config(*args):
     return subprocess.run(["cocotb-config", *args], check=True, capture_output=True,
                           text=True).stdout.strip()
@@ -86,7 +92,7 @@ def add_failure(results, test_id, name, message, details):
 
 def run(row):
     tid = row["id"]
-    bdir = os.path.join(ROOT, "build", "tests", tid)
+    bdir = os.path.join(build_root(), "tests", tid)
     subprocess.run(["rm", "-rf", bdir], check=True)
     os.makedirs(bdir)
     results = os.path.join(bdir, "results.xml")

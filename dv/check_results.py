@@ -5,7 +5,7 @@
 
 For each test id (default: every row of dv/units/tests.list and
 dv/top/tests.list) it reads DIR/tests/<id>/results.xml (DIR defaults to
-build/) and prints one line per testcase:
+PXT_BUILD, else build/) and prints one line per testcase:
 
   PASS  <id>::<testcase>
   FAIL  <id>::<testcase>  <message>
@@ -86,7 +86,7 @@ def unlisted(rows):
 
 
 def main(argv):
-    build = os.path.join(ROOT, "build")
+    build = os.path.abspath(os.environ.get("PXT_BUILD", os.path.join(ROOT, "build")))
     args = argv[1:]
     if len(args) >= 2 and args[0] == "--build":
         build = os.path.abspath(args[1])

@@ -121,39 +121,59 @@ Neighbours
 ~~~~~~~~~~
 
 Ion ``j`` is a neighbour of ion ``i`` (``j != i``) when its initial position
-lies within three widths of ``j``'s own species:
+lies within three widths of ``j``'s own species of the window box of ``i``.
+With ``h_i`` the half size of ``i``'s window, the distances from ``j``'s
+centre to the box are
 
 .. code-block:: text
 
-   256 * ((cx_i - cx_j)^2 + (cy_i - cy_j)^2) <= 9 * max(psf_width[s_j], 8)^2
+   dx = max(|cx_i - cx_j| - h_i, 0)        dy = max(|cy_i - cy_j| - h_i, 0)
+
+and ``j`` qualifies when
+
+.. code-block:: text
+
+   256 * (dx^2 + dy^2) <= 9 * max(psf_width[s_j], 8)^2
+
+A rule measured from ``i``'s centre instead misses ions whose peaks lie
+inside the window. On a chain at three-width spacing of width 1.2 with 9x9
+windows, ions 4 pixels away then stay unsubtracted and the position error is
+about ten times that of an isolated ion.
 
 The test is exact integer arithmetic on the initial positions and is made
-once per frame, so the neighbour lists do not change between rounds. They are
-sorted by squared distance, with ties in arrival order, and hold at most six
-ions. An ion with more than six qualifying ions is crowded and uses the
-nearest six. The relation need not be symmetric when species widths differ.
+once per frame, so the neighbour lists do not change between rounds. The
+qualifying ions are sorted by their squared distance from ``i``'s centre,
+``(cx_i - cx_j)^2 + (cy_i - cy_j)^2``, with ties in arrival order, and the
+nearest six are kept. An ion with more than six qualifying ions is crowded.
+The relation need not be symmetric when species widths or window sizes
+differ.
 
 Rounds
 ~~~~~~
 
 Round ``r`` (1 to ``R``) computes new parameters ``theta_i(r)`` for every
 ion ``i`` from ``theta(r-1)`` of the ion and its neighbours. No ion uses a
-result of its own round.
+result of its own round, so the result does not depend on the order in which
+the pipeline takes the ions.
 
 1. Subtract the neighbour models at their round ``r-1`` parameters, without
-   their backgrounds:
+   their backgrounds, and form the residual of the ion's own model at
+   ``theta_i(r-1) = (x, y, A, B)``, with ``G = G_i(X, Y)``:
 
    .. code-block:: text
 
-      q(X, Y) = p(X, Y) - sum over neighbours j of A_j(r-1) * G_j(X, Y)
+      e = sat(p(X, Y) - sum over neighbours j of A_j(r-1) * G_j(X, Y) - (A * G + B))
 
-2. Form the residual and the Jacobian of the ion's own model at
-   ``theta_i(r-1) = (x, y, A, B)``, with ``G = G_i(X, Y)``,
+   ``sat`` limits the residual to the signed Q15.8 range,
+   ``[-32768, 32768 - 2^-8]`` photoelectrons. Only neighbour models far
+   above the pixel values reach the limit (six neighbours near ``A_max``
+   over one pixel, for example).
+
+2. Form the Jacobian of the ion's own model, with
    ``ux = (X - x) / sigma_i`` and ``uy = (Y - y) / sigma_i``:
 
    .. code-block:: text
 
-      e = q - (A * G + B)
       J = ( A * G * ux / sigma_i,  A * G * uy / sigma_i,  G,  1 )
 
 3. Accumulate the normal equations over the window, in the order
@@ -171,16 +191,29 @@ result of its own round.
    ion's own model (most of the core flagged, for example), and its shape
    sums have too few significant bits in Q8.24 for the pivot test.
 
-5. Update. When the system is singular, ``theta_i(r) = theta_i(r-1)``.
+5. Damp. The step is ``s = d`` in round 1 and for an ion without
+   neighbours. From round 2 on, an ion with at least one neighbour takes
+   half the step, ``s = d / 2``, in all four parameters. The halving is
+   exact (a shift of the solver's result).
+
+6. Update. When the system is singular, ``theta_i(r) = theta_i(r-1)``.
    Otherwise, with ``W`` and ``H`` the frame window size:
 
    .. code-block:: text
 
-      sx = clamp(d[0], -1, 1)            sy = clamp(d[1], -1, 1)
+      sx = clamp(s[0], -1, 1)            sy = clamp(s[1], -1, 1)
       x(r) = clamp(x + sx, 0, W - 1)      y(r) = clamp(y + sy, 0, H - 1)
-      A(r) = clamp(A + d[2], 1, A_max)    B(r) = clamp(B + d[3], -2048, B_max)
+      A(r) = clamp(A + s[2], 1, A_max)    B(r) = clamp(B + s[3], -2048, B_max)
 
    The amplitude and background steps are not clipped, only their results.
+
+Full steps in every round (Jacobi rounds) oscillate on strongly coupled
+chains. At 1.5 to 2 widths a neighbour's model moves as far as the ion's own
+estimate in the same round, and the error after four rounds was larger than
+after one. Halving the step of coupled ions from round 2 on damps that
+oscillation, while an isolated ion, which has nothing to oscillate against,
+keeps its full Gauss-Newton step. The choice rests on the float64 study of
+`Round scheme study`_.
 
 Flags and output
 ~~~~~~~~~~~~~~~~
@@ -195,10 +228,10 @@ The flags describe the last round ``R`` of the ion. ``T`` is
    * - Flag
      - Set when
    * - ``converged``
-     - The last round was not singular and ``|d[0]| < T`` and ``|d[1]| < T``
-       (steps before the clip). With ``T = 0`` it is never set.
+     - The last round was not singular and ``|s[0]| < T`` and ``|s[1]| < T``
+       (damped steps before the clip). With ``T = 0`` it is never set.
    * - ``clipped``
-     - The last round was not singular and ``|d[0]| > 1`` or ``|d[1]| > 1``,
+     - The last round was not singular and ``|s[0]| > 1`` or ``|s[1]| > 1``,
        or ``x + sx`` or ``y + sy`` lay outside the frame window and was
        clamped
    * - ``crowded``
@@ -314,6 +347,13 @@ The singular test, ``converged`` and ``clipped`` compare fixed-point values
 with their limits. They can differ from a float64 model only where the
 model's compared quantity lies within 2^-10 of its limit (a factor of 2 for
 the pivot ratio). ``crowded`` and the neighbour lists are exact.
+
+Round scheme study
+------------------
+
+``make fit-study`` fits scenes in float64 with each candidate round scheme
+and with ``scipy.optimize.least_squares`` over all ions of the scene at once,
+which is the floor that no scheme of separate fits can beat.
 
 Timing
 ------

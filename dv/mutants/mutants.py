@@ -32,11 +32,15 @@ baseline). Each mutant is applied to its own copy of the tree in
 build/mutants/<id>/ (never to the product) and its test runs there through
 tools/run_test.py, with the time limit MUTANT_TIMEOUT seconds (default four
 times the baseline, at least 120 s). Any failing cocotb testcase, a failed
-checker assertion among them, is a kill, except a testcase that
-doc/known_issues.rst lists as failing. A compile error (no cocotb
-testcase ran) is build_error and a run over the limit is timeout; neither
-is a kill, except that a run over the limit whose log shows a bound checker
-assertion that fired is killed. A waived row that still survives stays waived.
+checker assertion or a testbench cycle watchdog among them, is a kill,
+except a testcase that doc/known_issues.rst lists as failing. A mutant run
+stops at its first failing testcase (cocotb's COCOTB_MAX_FAILURES=1), so
+the verdict does not depend on how fast the machine gets through the
+testcases after it; a run that stopped on a listed failure alone is made
+again in full. A compile error (no cocotb testcase ran) is build_error and
+a run over the limit is timeout; neither is a kill, except that a run over
+the limit whose log shows a bound checker assertion that fired is killed.
+A waived row that still survives stays waived.
 """
 
 import concurrent.futures
@@ -372,10 +376,18 @@ def set_time_limit(copy, test, seconds):
             fh.write("\n".join(lines))
 
 
-def judge(copy, test):
+def stopped(case):
+    """A testcase that never ran because the run stopped at an earlier failure."""
+    fail = case.find("failure")
+    return fail is not None and "RegressionTerminated" in (fail.text or "")
+
+
+def judge(copy, test, first_failure=True):
     """Run test in copy; return killed/survived/build_error/timeout."""
+    env = {k: v for k, v in os.environ.items() if k != "PXT_BUILD"}
+    env["COCOTB_MAX_FAILURES"] = "1" if first_failure else "0"
     subprocess.run([sys.executable, "tools/run_test.py", test], cwd=copy, check=False,
-                   stdout=subprocess.DEVNULL, stdin=subprocess.DEVNULL)
+                   stdout=subprocess.DEVNULL, stdin=subprocess.DEVNULL, env=env)
     path = os.path.join(copy, "build", "tests", test, "results.xml")
     try:
         cases = list(ET.parse(path).getroot().iter("testcase"))
@@ -394,9 +406,14 @@ def judge(copy, test):
     if not real:
         return "build_error"
     known = known_issues(os.path.join(ROOT, "doc", "known_issues.rst"))
-    failed = any((c.find("failure") is not None or c.find("error") is not None)
-                 and f"{test}::{c.get('name')}" not in known for c in cases)
-    return "killed" if failed else "survived"
+    bad = [c for c in cases if (c.find("failure") is not None or c.find("error") is not None)
+           and not stopped(c)]
+    if any(f"{test}::{c.get('name')}" not in known for c in bad):
+        return "killed"
+    if bad and first_failure:
+        # Stopped on a listed failure: the testcases after it did not run
+        return judge(copy, test, first_failure=False)
+    return "survived"
 
 
 def run_baseline(test):

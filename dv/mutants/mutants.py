@@ -7,6 +7,7 @@
   mutants.py run [-j N] [ID..]  run each mutant (default: all), update status;
                                 exits 1 unless every row is killed or waived
   mutants.py drop ID..          take out rows that do not build or are stale
+  mutants.py prove ID           prove a row equivalent to the product with eqy
 
 draw: a candidate is a line of logic in the draw's files (not a comment, a
 declaration, a loop header or an assertion) and one operator of OPERATORS
@@ -41,6 +42,11 @@ again in full. A compile error (no cocotb testcase ran) is build_error and
 a run over the limit is timeout; neither is a kill, except that a run over
 the limit whose log shows a bound checker assertion that fired is killed.
 A waived row that still survives stays waived.
+
+prove: a survivor that cannot be caught is waived only when eqy proves the
+module that holds its line equal with and without the fault (every
+partition proved; an unproved or undecided partition fails). The job is
+written to build/mutants/<id>-eqy/.
 """
 
 import concurrent.futures
@@ -500,6 +506,78 @@ def run(args):
     return summary(rows)
 
 
+def module_of(path):
+    with open(path, encoding="utf-8") as fh:
+        for line in fh:
+            m = re.match(r"^module\s+(\w+)", line)
+            if m:
+                return m.group(1)
+    raise SystemExit(f"{path}: no module")
+
+
+def prove(row_id):
+    rows = {r["id"]: r for r in read_tsv()}
+    if row_id not in rows:
+        raise SystemExit(f"no row {row_id}")
+    row = rows[row_id]
+    work = os.path.join(BUILD, f"{row_id}-eqy")
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    os.makedirs(work)
+
+    # Mutated copy of the one file
+    with open(os.path.join(ROOT, row["file"]), encoding="utf-8") as fh:
+        lines = fh.read().split("\n")
+    n = int(row["line"]) - 1
+    if n >= len(lines) or lines[n].strip() != row["old"]:
+        raise SystemExit(f"{row_id}: line {row['line']} of {row['file']} no longer holds the old text")
+    lines[n] = lines[n].replace(row["old"], row["new"], 1)
+    mutated = os.path.join(work, os.path.basename(row["file"]))
+    with open(mutated, "w", encoding="utf-8") as fh:
+        fh.write("\n".join(lines))
+
+    # Both designs from the shipped list, the macros from their models
+    listed = subprocess.run([sys.executable, "dv/scripts/filelist.py", "files", "rtl/pxt.f"],
+                            cwd=ROOT, check=True, capture_output=True, text=True).stdout.split()
+    macros = subprocess.run([sys.executable, "dv/scripts/filelist.py", "files",
+                             "dv/macros/macros.f"], cwd=ROOT, check=True, capture_output=True,
+                            text=True).stdout.split()
+    gold = [os.path.join(ROOT, f) for f in listed + macros]
+    gate = [mutated if f == row["file"] else os.path.join(ROOT, f) for f in listed + macros]
+    top = module_of(os.path.join(ROOT, row["file"]))
+
+    # Modules below the top are the same on both sides: keep them as black
+    # boxes, so that their outputs are free and the proof covers any value
+    with open(os.path.join(ROOT, row["file"]), encoding="utf-8") as fh:
+        subs = sorted(set(re.findall(r"^\s*(pxt_\w+)\s*(?:#\s*\(|\w+\s*\()", fh.read(), re.M)))
+    subs = [m for m in subs if m != top] + ["fakeram7_*", "fakeregfile_*"]
+    job = os.path.join(work, "job.eqy")
+    with open(job, "w", encoding="utf-8") as fh:
+        for name, files in (("gold", gold), ("gate", gate)):
+            fh.write(f"[{name}]\nread_slang --top {top} {' '.join(files)}\n"
+                     f"blackbox {' '.join(subs)}\nprep -top {top}\nmemory_map\n\n")
+        fh.write("[strategy sat]\nuse sat\ndepth 5\n")
+
+    print(f"{row_id}: proving {top} with and without the fault, in "
+          f"{os.path.relpath(work, ROOT)}", flush=True)
+    jobs = os.environ.get("MUTANT_JOBS", str(os.cpu_count() or 2))
+    proc = subprocess.run(["eqy", "-j", jobs, "-f", "job.eqy"], cwd=work, capture_output=True,
+                          text=True, stdin=subprocess.DEVNULL)
+    log = proc.stdout + proc.stderr
+    with open(os.path.join(work, "eqy.log"), "w", encoding="utf-8") as fh:
+        fh.write(log)
+    proved = len(re.findall(r"Proved equivalence of partition", log))
+    failed = re.findall(r"(Could not prove|Failed to prove|[Uu]nproven|ERROR).*", log)
+    if proc.returncode != 0 or failed or proved == 0 or "Successfully proved designs equivalent" \
+            not in log:
+        print(f"{row_id}: not proved (eqy exit {proc.returncode}, {proved} partitions proved)")
+        for line in failed[:5]:
+            print(f"  {line}")
+        return 1
+    print(f"{row_id}: equivalent, {proved} partitions proved")
+    return 0
+
+
 def drop(ids):
     rows = read_tsv()
     keep = []
@@ -525,6 +603,8 @@ def main(argv):
         return 0
     if len(argv) >= 2 and argv[1] == "run":
         return run(argv[2:])
+    if len(argv) == 3 and argv[1] == "prove":
+        return prove(argv[2])
     if len(argv) >= 3 and argv[1] == "drop":
         return drop(argv[2:])
     print(__doc__)

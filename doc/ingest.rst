@@ -45,6 +45,10 @@ Ports
    * - ``ingest_regs_frame_active``
      - out
      - A frame is being received (``STATUS.FRAME_ACTIVE``)
+   * - ``ingest_regs_frame_held``
+     - out
+     - A ``tuser`` pixel taken while enabled waits to start its frame (part
+       of ``STATUS.RING_BUSY``)
    * - ``regs_ingest_live``
      - in
      - Live parameters, of which ingest uses ``cal_enable``, ``cal_offset``
@@ -250,8 +254,14 @@ A replaced pixel is written to the frame store only once the eighth pixel
 after it in the same row has been converted, or once the row has ended, so
 in a frame with a list every pixel reaches the frame store up to eight pixels
 later than it would without one. ``CNT_FLAGGED_PIXELS`` counts the code
-written. An abort waits behind the pixels ahead of it, which are written
-first.
+written.
+
+An abort ends the row for the replacement, as ``tlast`` does. A listed pixel
+ahead of an abort takes ``right`` only from the pixels of its row converted
+before the abort, and it is written without waiting for further pixels. The
+abort waits behind the pixels ahead of it, which are written first. The pixel
+that carries the abort is not part of the row, even when it starts the next
+frame (a start in mid-line or a line count abort).
 
 Calibration errors
 ------------------
@@ -268,14 +278,25 @@ word.
 
 A row with a calibration error uses the global ``CAL_OFFSET`` and
 ``CAL_GAIN`` sampled at the start of its frame, and its bad pixels are not
-replaced. When ingest takes the first pixel of that row, it counts the error
-in ``CNT_CAL_ERRORS``, sets ``IRQ_STATUS.CAL_ERROR`` and sends an error event
-with cause 6 and the frame number. If another error event is raised in the
-same cycle, the calibration event follows one cycle later. The frame is
+replaced. When the first pixel of that row is written, ingest counts the
+error in ``CNT_CAL_ERRORS``, sets ``IRQ_STATUS.CAL_ERROR`` and sends an error
+event with cause 6 and the frame number. If another error event is raised in
+the same cycle, the calibration event follows one cycle later. The frame is
 marked with a calibration error: in its context (``status.cal_error``) when
 row 0 has the error, and in every case in the bank state of the frame store
 when the first pixel of the row is written. The detector passes the mark on,
 and the frame's record has status bit 1 set.
+
+A pixel that aborts its frame is not written. When the first pixel of a row
+with an error reveals a short line, the row therefore counts no calibration
+error, sends no calibration event and leaves no mark in the bank state. The
+start pixel that also carries ``tlast`` is the one exception, because it is
+written before its frame is aborted (see `Framing`_). An error in row 0 of
+such a frame is counted, and its calibration event always leaves before the
+short-line event of the same frame, also when the pixel aborts a frame before
+it. The events then follow the pixel, which is calibrated and written in its
+own cycle and aborts its frame in the next, so the short line is the last
+event that you receive for the frame.
 
 Rows read for a frame that never uses them (after an abort, or when row 0 is
 read again after a capture) count nothing.
@@ -438,10 +459,12 @@ Events and counters
 
 The error event and the counter increments for frames seen, frames accepted
 and abort causes are raised one cycle after the pixel that causes them. The
-abort cause index is the error code. The flagged pixel increment comes with
-the written pixel. The calibration error increment is raised one cycle after
-the first pixel of the row, together with its event unless that event is
-delayed by another one.
+abort cause index is the error code. The short-line event and count of a
+start pixel that carries ``tlast`` are raised two cycles after the pixel, or
+three when they wait behind a delayed calibration event of the same pixel.
+The flagged pixel increment comes with the written pixel. The calibration
+error increment is raised one cycle after the first pixel of the row,
+together with its event unless that event is delayed by another one.
 
 ``ingest_regs_frame_start`` lets the registers count the frames in flight per
 template set. It is raised in the cycle after the start, and

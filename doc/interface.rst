@@ -258,7 +258,8 @@ testbench.
      - ``VERSION``
      - RO
      - 0x00010000
-     - Register map version
+     - [31:16] ``MAJOR``, [15:0] ``MINOR``, release of the register map
+       (release 1.0 reads 0x00010000)
    * - 0x008
      - ``CTRL``
      - RW
@@ -272,6 +273,8 @@ testbench.
      - 0
      - [0] ``COMMIT_PENDING``. [1] ``FRAME_ACTIVE``, a frame is being received.
        [2] ``TMPL_SET``, the template set that the next frame uses.
+       [3] ``RING_BUSY``, a frame is held or being received, or an accepted
+       frame still owes its record (see `Moving the ring`_).
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -505,6 +508,39 @@ that arrives while a record is being written is taken into account by the
 next record. A non-OKAY response counts a write error and a record overflow,
 and the slot is not published, so the next record reuses it. Program
 ``RING_BASE`` and ``RING_SLOTS`` before you set ``ENABLE``.
+
+Moving the ring
+~~~~~~~~~~~~~~~
+
+``RING_BASE`` and ``RING_SLOTS`` are refused while ``ENABLE`` is 1, but
+frames that the block accepted before you cleared ``ENABLE`` still write
+their records. ``STATUS.RING_BUSY`` tells you when they are done. It reads 1
+in every cycle in which any of these holds:
+
+* a frame is being received (``STATUS.FRAME_ACTIVE``)
+* a ``tuser`` pixel taken while ``ENABLE`` was 1 waits to start its frame
+* an accepted frame has not yet had its record published or counted as a
+  record overflow
+
+An accepted frame owes its record from the cycle in which its last pixel is
+taken. It stops owing it in the first cycle in which ``CNT_RECORDS`` or
+``CNT_RECORD_OVERFLOW`` includes it, one cycle after ``RING_HEAD`` has
+advanced for a published record. An aborted frame owes nothing. Reset
+clears the bit. While ``ENABLE`` is 0 no new frame starts, so once the bit
+reads 0 it stays 0 until you set ``ENABLE`` again.
+
+To move the ring to a new buffer:
+
+1. Write ``CTRL.ENABLE`` to 0.
+2. Read ``STATUS`` until ``RING_BUSY`` is 0. ``RING_HEAD`` and the record
+   counters then hold their final values.
+3. Read the records from ``RING_TAIL`` up to ``RING_HEAD`` out of the old
+   buffer.
+4. Write ``RING_BASE``, then ``RING_SLOTS``. The ``RING_SLOTS`` write sets
+   ``RING_HEAD`` and ``RING_TAIL`` to 0, so write it even when the slot count
+   is unchanged.
+5. Write ``CTRL.ENABLE`` to 1. Pixels up to the next ``tuser`` are dropped
+   without a count (see `Pixel stream`_).
 
 Interrupt
 ~~~~~~~~~
@@ -849,7 +885,8 @@ complete confirmed order as a numbered series of order reports before any
 further reorder event (see :doc:`permutation`, Order-report series). A
 reorder held by the search during a series can stand for several reorders,
 and its merged count then gives their number even when it goes straight
-into the queue.
+into the queue. A held reorder that stands for one reorder has a merged
+count of 0, as if it had not been held.
 
 Where requests meet
 -------------------

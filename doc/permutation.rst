@@ -344,15 +344,37 @@ order of the ``S`` sites at the end of the frame of that reorder, in
 ``ceil(S / 6)`` reports numbered from 0 (one report when ``S = 0``). Its frame
 number is that of the reorder.
 
-A series is also owed when the raised reorder message stands for more than
-one reorder (see below). The series leaves before any further reorder event
-of the search. A reorder
+The series leaves before any further reorder event of the search. A reorder
 declared while a series is owed or under way waits in the search's own hold
 register with the confirmed order of its frame. A second one declared
 meanwhile merges into the hold register the way a pending register merges
 (latest payload, order and frame number, count of events), and
 ``perm_count_reorder`` still pulses at each declaration. The held event is
 raised when the series is complete.
+
+.. list-table:: Held reorder when raised
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Declarations held
+     - Merged count
+     - Series owed
+   * - One
+     - 0
+     - Only for a double exchange, or when the queue merges it
+   * - Two to 15
+     - The number held
+     - Always
+   * - More than 15
+     - 15
+     - Always
+
+A held event that stands for one declaration is raised exactly like a
+reorder raised at once, because its payload describes the reorder in full
+and you can apply it to the order of the last series. A held event that
+stands for two or more declarations owes a series of its own, because the
+earlier reorders it replaces cannot be rebuilt from its payload. That series
+describes the order at the end of the frame of the latest declaration held.
 
 Order reports are never merged and never dropped. The event queue takes a
 report only in a cycle in which it can write it straight into the queue

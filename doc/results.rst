@@ -108,9 +108,10 @@ fullness test.
 
 ``RING_BASE`` and ``RING_SLOTS`` must not change while a record is in flight.
 The register file refuses such writes while ``ENABLE`` is 1, but a record can
-still be in flight after you clear ``ENABLE``. Wait until ``RING_HEAD`` has
-stopped moving before you reprogram the ring. A ``RING_SLOTS`` write sets the
-head to 0, and this wins over a record finished in the same cycle.
+still be in flight after you clear ``ENABLE``. Wait until
+``STATUS.RING_BUSY`` reads 0 before you reprogram the ring (see
+:doc:`interface`, Moving the ring). A ``RING_SLOTS`` write sets the head to
+0, and this wins over a record finished in the same cycle.
 
 Events
 ------

@@ -8,6 +8,10 @@
 #define PXT_ID_VALUE            0x50585431u
 #define PXT_VERSION             0x0004u
 #define PXT_VERSION_VALUE       0x00010000u
+#define PXT_VERSION_MAJOR_SHIFT 16
+#define PXT_VERSION_MAJOR_MASK  0xFFFF0000u
+#define PXT_VERSION_MINOR_SHIFT 0
+#define PXT_VERSION_MINOR_MASK  0x0000FFFFu
 #define PXT_CTRL                0x0008u
 #define PXT_CTRL_ENABLE         (1u << 0)
 #define PXT_CTRL_COMMIT         (1u << 1)
@@ -15,6 +19,7 @@
 #define PXT_STATUS_COMMIT_PENDING (1u << 0)
 #define PXT_STATUS_FRAME_ACTIVE (1u << 1)
 #define PXT_STATUS_TMPL_SET     (1u << 2)
+#define PXT_STATUS_RING_BUSY    (1u << 3)
 #define PXT_IRQ_STATUS          0x0010u
 #define PXT_IRQ_ENABLE          0x0014u
 

@@ -364,3 +364,66 @@ class PermSearch:
         return PermAnswer(word2=word2, word3=word3, confirmed=list(entries), events=events,
                           best=best, runner_up=runner_up, streak=streak, declared=declared,
                           acquired=acquired, site_edit=edit, ranking=ranking)
+
+
+# A held reorder that stands for one declaration leaves like one raised at once
+HELD_SINGLE_COUNT = 0
+
+
+@dataclass
+class HeldReorder:
+    frame_num: int
+    payload: int
+    order: list
+    count: int
+    double: bool
+
+
+class ReorderOutput:
+    """Reorder and order-report events as the search sends them, in order.
+
+    The search learns of the event queue only through two facts, which the
+    caller gives in the order they happen: merged() when the queue put the
+    last raised reorder into a pending register, and series_done() when the
+    last report of the owed series was taken. sent holds the events as
+    (kind, merged, payload, frame_num)."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.sent = []
+        self.owed = None
+        self.held = None
+        self.last_raised = None
+
+    def _raise(self, frame_num, payload, order, merged, double):
+        self.sent.append((EV_REORDER, merged, payload, frame_num))
+        self.last_raised = (frame_num, list(order))
+        self.owed = (frame_num, list(order)) if double or merged > 1 else None
+
+    def declare(self, frame_num, payload, order, double=False):
+        if self.owed is not None or self.held is not None:
+            if self.held is None:
+                self.held = HeldReorder(frame_num, payload, list(order), 1, double)
+            else:
+                self.held = HeldReorder(frame_num, payload, list(order), min(self.held.count + 1, MAX_COUNT),
+                                        self.held.double or double)
+            return
+        self._raise(frame_num, payload, order, 0, double)
+
+    def merged(self):
+        if self.last_raised is None:
+            raise AssertionError("merged() without a reorder raised")
+        self.owed = self.last_raised
+
+    def series_done(self):
+        if self.owed is None:
+            raise AssertionError("series_done() without a series owed")
+        frame_num, order = self.owed
+        self.sent += [(EV_ORDER_REPORT, 0, payload, frame_num) for payload in report_payloads(order)]
+        self.owed = None
+        held, self.held = self.held, None
+        if held is not None:
+            merged = held.count if held.count > 1 else HELD_SINGLE_COUNT
+            self._raise(held.frame_num, held.payload, held.order, merged, held.double)

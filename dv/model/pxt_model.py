@@ -57,9 +57,15 @@ TMPL_MAX_SIZE = 9
 MAX_SPECIES = 4
 
 ID_VALUE = 0x50585431
-VERSION_VALUE = 0x00010000
+VERSION_MAJOR = 1
+VERSION_MINOR = 0
+VERSION_VALUE = VERSION_MAJOR << 16 | VERSION_MINOR
 CTRL_ENABLE = 1 << 0
 CTRL_COMMIT = 1 << 1
+STATUS_COMMIT_PENDING = 1 << 0
+STATUS_FRAME_ACTIVE = 1 << 1
+STATUS_TMPL_SET = 1 << 2
+STATUS_RING_BUSY = 1 << 3
 
 COUNTER_NAMES = [
     "CNT_FRAMES_SEEN",
@@ -1329,7 +1335,7 @@ class PxtModel:
             ID: ID_VALUE,
             VERSION: VERSION_VALUE,
             CTRL: self.enable | int(self.commit_pending) << 1,
-            STATUS: int(self.commit_pending) | int(self._in_frame()) << 1 | self.tmpl_set << 2,
+            STATUS: self._status(),
             IRQ_STATUS: self.irq_status,
             IRQ_ENABLE: self.irq_enable,
             RING_BASE: self.ring_base,
@@ -1340,6 +1346,13 @@ class PxtModel:
         if addr in simple:
             return simple[addr], False
         return 0, True
+
+    def _status(self):
+        # Records are decided at acceptance, so only a frame in ingest keeps the ring busy
+        status = STATUS_COMMIT_PENDING if self.commit_pending else 0
+        if self._in_frame():
+            status |= STATUS_FRAME_ACTIVE | STATUS_RING_BUSY
+        return status | self.tmpl_set << 2
 
     # Pixel stream
 
@@ -1443,10 +1456,10 @@ class PxtModel:
         context = self.context
         last_column = self.column == context.width - 1
         if tlast and not last_column:
-            self._abort(ERR_SHORT_LINE)
-            # A tuser pixel with tlast is written before its abort
+            # A start pixel with tlast is written before its abort, so its row 0 error comes first
             if self.line == 0 and self.column == 0:
                 self._cal_row(context, 0)
+            self._abort(ERR_SHORT_LINE)
             return
         if last_column and not tlast:
             self._abort(ERR_LONG_LINE)

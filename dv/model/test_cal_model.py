@@ -141,5 +141,54 @@ def test_model_counts_cal_errors():
     assert model.records()[0][2][1] & pxt_model.STATUS_CAL_ERROR
 
 
+def failing_row_model(failing_row):
+    model = pxt_model.PxtModel()
+    memory = SparseMemory()
+    model.cal_memory = memory
+    write_map(memory, OFFSET_BASE, STRIDE, np.full((16, 64), 100))
+    write_map(memory, GAIN_BASE, STRIDE, np.full((16, 64), 0x1000))
+    memory.failing.add(OFFSET_BASE + failing_row * STRIDE)
+    for addr, value in ((pxt_model.RING_SLOTS, 8), (pxt_model.SH_WIN_SIZE, 8 << 16 | 16), (pxt_model.CTRL, 3),
+                        (pxt_model.CAL_OFFSET_BASE, OFFSET_BASE), (pxt_model.CAL_GAIN_BASE, GAIN_BASE),
+                        (pxt_model.CAL_STRIDE, STRIDE), (pxt_model.CAL_CTRL, 1)):
+        assert not model.write(addr, value)
+    return model
+
+
+def error_causes(model):
+    return [(payload, frame) for kind, _, payload, frame in map(pxt_model.decode_event, model.events())
+            if kind == pxt_model.EV_ERROR]
+
+
+def test_start_with_last_on_failed_row_0():
+    model = failing_row_model(0)
+    model.push_beats([(300, 1, 1)])
+    assert error_causes(model) == [(pxt_model.ERR_CAL, 0), (pxt_model.ERR_SHORT_LINE, 0)]
+    assert model.counters()["CNT_CAL_ERRORS"] == 1
+
+    # The same pixel aborting a cut frame: the older frame's abort first
+    model.push_beats([(300, 1, 0)] + [(300, 0, 0)] * 4 + [(300, 1, 1)])
+    assert error_causes(model)[2:] == [(pxt_model.ERR_CAL, 1), (pxt_model.ERR_SOF_MID_LINE, 1),
+                                       (pxt_model.ERR_CAL, 2), (pxt_model.ERR_SHORT_LINE, 2)]
+
+
+def test_short_line_on_first_pixel_of_failed_row():
+    model = failing_row_model(3)
+    line = [(300, 0, 0)] * 15 + [(300, 0, 1)]
+    model.push_beats([(300, 1, 0)] + line[1:] + line * 2 + [(300, 0, 1)])
+    assert model.counters()["CNT_CAL_ERRORS"] == 0
+    assert error_causes(model) == [(pxt_model.ERR_SHORT_LINE, 0)]
+    model.push_beats([(300, 1, 0)] + line[1:] + line * 2 + [(300, 0, 0), (300, 0, 1)])
+    assert model.counters()["CNT_CAL_ERRORS"] == 1
+    assert error_causes(model)[1:] == [(pxt_model.ERR_CAL, 1), (pxt_model.ERR_SHORT_LINE, 1)]
+
+
+def test_abort_ends_the_row_for_replacement():
+    codes = [100, 32767, 200, 300, 400]
+    assert replace_row(codes, {2}, end=3)[:3] == [100, 32767, 32767]
+    assert replace_row(codes, {2}, end=4)[:3] == [100, 32767, (32767 + 300 + 1) >> 1]
+    assert replace_row(codes, {0, 1}, end=1)[:1] == [100]
+
+
 if __name__ == "__main__":
     raise SystemExit(pytest.main([__file__, "-v"]))

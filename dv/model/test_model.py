@@ -419,6 +419,26 @@ def test_register_header_addresses():
         assert int(defined[name], 16) == addr, name
 
 
+def test_version_and_status_fields_follow_the_header():
+    text = open(REGS_HEADER).read()
+    defined = {name: int(value, 0) for name, value in
+               re.findall(r"#define PXT_(\w+)\s+\(?(0x[0-9A-Fa-f]+|\d+)u?", text)}
+    assert defined["STATUS_RING_BUSY"] == 1 and "(1u << 3)" in text
+    version = pm.PxtModel().read(pm.VERSION)[0]
+    major = (version & defined["VERSION_MAJOR_MASK"]) >> defined["VERSION_MAJOR_SHIFT"]
+    minor = (version & defined["VERSION_MINOR_MASK"]) >> defined["VERSION_MINOR_SHIFT"]
+    assert (major, minor) == (1, 0)
+
+
+def test_ring_busy_while_a_frame_is_received():
+    model = fresh_model()
+    beats = frames.frame_beats(flat_frame())
+    model.push_beats(beats[:10])
+    assert model.read(pm.STATUS)[0] & pm.STATUS_RING_BUSY
+    model.push_beats(beats[10:])
+    assert not model.read(pm.STATUS)[0] & pm.STATUS_RING_BUSY
+
+
 # Framing
 
 @pytest.mark.parametrize("cause,code,counter", [
@@ -837,6 +857,31 @@ def test_order_report_series():
     assert payloads[1] & 0x7 == 0b110 and payloads[1] >> 18 & 0xF == 1 and payloads[1] >> 22 & 1
     assert not payloads[0] >> 22 & 1
     assert pm_perm.report_payloads([]) == [1 << 22]
+
+
+def test_held_reorders():
+    order = [(1, 0), (1, 1)]
+    output = pm_perm.ReorderOutput()
+    output.declare(5, 0x208000, order)
+    output.merged()
+    output.declare(6, 0x210000, order)
+    output.declare(7, 0x218000, order)
+    assert [event[3] for event in output.sent] == [5]
+    output.series_done()
+    reports = [(pm_perm.EV_ORDER_REPORT, 0, payload, 5) for payload in pm_perm.report_payloads(order)]
+    assert output.sent[1:] == reports + [(pm_perm.EV_REORDER, 2, 0x218000, 7)]
+    assert output.owed == (7, order)
+    output.series_done()
+    output.declare(8, 0x208000, order)
+    output.merged()
+    output.declare(9, 0x208000, order)
+    output.series_done()
+    assert output.sent[-1] == (pm_perm.EV_REORDER, 0, 0x208000, 9) and output.owed is None
+    output.declare(10, 0x208000, order, double=True)
+    for frame_num in range(11, 31):
+        output.declare(frame_num, 0x208000, order)
+    output.series_done()
+    assert output.sent[-1] == (pm_perm.EV_REORDER, 15, 0x208000, 30) and output.owed == (30, order)
 
 
 # Templates and species

@@ -22,6 +22,11 @@ the sequencer holds the stream, so the model leaves it out. For that case
 the confirmed order at the end of a frame, and ``history`` keeps that order
 for every frame by frame number.
 
+``ReorderOutput`` follows the search's hold register. You give it each
+declaration, each merge of a raised reorder by the event queue and the end
+of each series, in the order they happen, and ``sent`` lists the reorder and
+report events with their merged counts.
+
 The steps are also functions of their own, which a unit testbench can use
 apart: ``site_terms(entries, beats)`` gives ``m(i, s)``,
 ``hypotheses(mode, entries, beats, terms)`` every scored hypothesis with its

@@ -82,8 +82,8 @@ def mark_hot(images, bad, neighbours=((6, 49), (6, 51), (6, 59))):
 class StoreMonitor:
     """Every pixel ingest writes to the frame store, kept per frame until its eof pixel.
 
-    An aborted frame is dropped. Completed frames are compared in order with
-    the codes of the model's accepted frames."""
+    The pixels of an aborted frame go to aborted. Completed frames are
+    compared in order with the codes of the model's accepted frames."""
 
     def __init__(self, dut, checker):
         self.checker = checker
@@ -94,6 +94,7 @@ class StoreMonitor:
         except AttributeError as error:
             raise AssertionError(f"frame store write port not found in pxt_top: {error}") from error
         self.frames = []
+        self.aborted = []
         self.current = None
         self.compared = 0
 
@@ -108,6 +109,8 @@ class StoreMonitor:
             self.current = None
             return
         if self.abort.get() == 1:
+            if self.current is not None:
+                self.aborted.append(self.current)
             self.current = None
         if self.valid.get() != 1:
             return
@@ -160,6 +163,7 @@ class StoreMonitor:
     def restart(self):
         """After a reset the model starts afresh."""
         self.frames = []
+        self.aborted = []
         self.current = None
         self.compared = 0
 

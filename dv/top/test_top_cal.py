@@ -7,7 +7,7 @@ import numpy as np
 from cocotb.triggers import RisingEdge, Timer
 
 import cal_model
-from cal_setup import (BAD_BASE, GAIN_BASE, OFFSET_BASE, STRIDE, CalLayout, attach, check_read_order,
+from cal_setup import (BAD_BASE, GAIN_BASE, OFFSET_BASE, SATURATED, STRIDE, CalLayout, attach, check_read_order,
                        edge_case_list, effective_bad, enable_maps, log_reads, mark_hot)
 from env.apb import ApbTransfer
 from env.axi_mem import DECERR, SLVERR
@@ -15,10 +15,10 @@ from env.camera import frame_beats, malformed_beats
 from env.flow import bring_up, drain, finish
 from env.regs import REGS
 from env.scene import SCENE_REGISTERS, SCENE_SETUP, chain_frames
-from env.scoreboard import KIND_ERROR
+from env.scoreboard import ERROR_WRITE, KIND_ERROR
 from env.tb import RESET_QUIET_CYCLES, PxtTb, seed_from_env
 
-ERROR_CAL = 6
+ERROR_SHORT, ERROR_SOF_MID_LINE, ERROR_LINE_COUNT, ERROR_CAL = 0, 3, 4, 6
 
 
 def origin_word(x0, y0):
@@ -148,7 +148,7 @@ async def read_errors_under_traffic(dut):
     await finish(tb, host)
 
 
-async def errors_and_aborts(dut, seed, sequence):
+async def errors_and_aborts(dut, seed, sequence, per_frame=None, ingest_events=None):
     width, height, ions, origin = 64, 16, 3, (3, 4)
     tb, host, monitor, layout = await cal_bring_up(dut, seed, width, height, ions, origin, (24, 72),
                                                    camera_gap=0.05)
@@ -177,6 +177,16 @@ async def errors_and_aborts(dut, seed, sequence):
     want = tb.model.count["CNT_CAL_ERRORS"]
     seen = await tb.read_ok(REGS.CNT_CAL_ERRORS)
     dut._log.info("CNT_CAL_ERRORS %d, model %d", seen, want)
+    if per_frame is not None:
+        by_frame = [sum(1 for event in error_events(tb) if event & 0xFFFFFFFF == frame)
+                    for frame in range(len(sequence))]
+        tb.checker.expect(seen == sum(per_frame) and by_frame == per_frame, tb.cycle,
+                          f"CNT_CAL_ERRORS {seen}, calibration events by frame {by_frame}, {per_frame} expected")
+    if ingest_events is not None:
+        causes = [((event >> 32) & 0xF, event & 0xFFFFFFFF) for event in tb.sink.events
+                  if event >> 60 == KIND_ERROR and (event >> 32) & 0xF != ERROR_WRITE]
+        tb.checker.expect(causes == ingest_events, tb.cycle,
+                          f"ingest events (cause, frame) {causes}, {ingest_events} expected")
     monitor.compare(tb, tb.model)
     log_reads(tb)
     await finish(tb, host)
@@ -200,12 +210,30 @@ async def read_errors_and_aborts(dut):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def sof_with_last_on_failed_row(dut):
-    """A tuser pixel with tlast in a frame whose row 0 failed: short-line event, then the calibration event"""
+    """A tuser pixel with tlast in a frame whose row 0 failed: calibration event, then the short-line event"""
     await errors_and_aborts(dut, seed_from_env(614), [
         ("clean", None, None),
         ("sof_and_last", 0, 0),
         ("clean", None, None),
-    ])
+    ], per_frame=[2, 1, 2], ingest_events=[(ERROR_CAL, 0), (ERROR_CAL, 0), (ERROR_CAL, 1), (ERROR_SHORT, 1),
+                                           (ERROR_CAL, 2), (ERROR_CAL, 2)])
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def sof_with_last_aborting_a_frame(dut):
+    """The tuser pixel with tlast cuts a frame short by a line count and by a start in mid-line"""
+    await errors_and_aborts(dut, seed_from_env(619), [
+        ("clean", None, None),
+        ("line_count", 5, 0),
+        ("sof_and_last", 0, 0),
+        ("sof_mid_line", 3, 5),
+        ("sof_and_last", 0, 0),
+        ("clean", None, None),
+    ], per_frame=[2, 1, 1, 1, 1, 2], ingest_events=[
+        (ERROR_CAL, 0), (ERROR_CAL, 0),
+        (ERROR_CAL, 1), (ERROR_LINE_COUNT, 1), (ERROR_CAL, 2), (ERROR_SHORT, 2),
+        (ERROR_CAL, 3), (ERROR_SOF_MID_LINE, 3), (ERROR_CAL, 4), (ERROR_SHORT, 4),
+        (ERROR_CAL, 5), (ERROR_CAL, 5)])
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
@@ -216,6 +244,20 @@ async def short_line_on_failed_row(dut):
         ("short_line", 9, 0),
         ("clean", None, None),
     ])
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def short_line_first_pixel_counts_nothing(dut):
+    """Short lines on the first and second pixel of failed row 9: the first counts no calibration error"""
+    await errors_and_aborts(dut, seed_from_env(618), [
+        ("clean", None, None),
+        ("short_line", 9, 0),
+        ("clean", None, None),
+        ("short_line", 9, 1),
+        ("clean", None, None),
+    ], per_frame=[2, 1, 2, 2, 2], ingest_events=[
+        (ERROR_CAL, 0), (ERROR_CAL, 0), (ERROR_CAL, 1), (ERROR_SHORT, 1), (ERROR_CAL, 2), (ERROR_CAL, 2),
+        (ERROR_CAL, 3), (ERROR_CAL, 3), (ERROR_SHORT, 3), (ERROR_CAL, 4), (ERROR_CAL, 4)])
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
@@ -506,6 +548,63 @@ async def map_base_change_with_commit(dut):
     for image in images[2:]:
         tb.camera.send(frame_beats(image))
     await drain(tb, host)
+    monitor.compare(tb, tb.model)
+    log_reads(tb)
+    await finish(tb, host)
+
+
+def sensor_code(layout, origin, raw, x, y):
+    """Map calibration of one window pixel, from the layout in host memory."""
+    sensor_x, sensor_y = origin[0] + x, origin[1] + y
+    offset, gain = layout.offsets[sensor_y, sensor_x], layout.gains[sensor_y, sensor_x]
+    return int(cal_model.convert_pixels([raw], [offset], [gain])[0])
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def abort_in_bad_pixel_replacement(dut):
+    """A bad pixel right before a short line and before a start in mid-line takes its left neighbour alone"""
+    seed = seed_from_env(617)
+    width, height, ions, origin = 64, 16, 3, (3, 4)
+    tb, host, monitor, layout = await cal_bring_up(dut, seed, width, height, ions, origin, (24, 72))
+    tb.memory.read_latency = (2, 20)
+    cases = ((5, 20), (7, 32))
+    count = await enable_maps(tb, layout, [(origin[0] + x, origin[1] + y) for y, x in cases])
+
+    # Saturate the left neighbour of each bad pixel and keep the bad pixel itself unflagged
+    images = chain_frames(ions, 5, width, height, seed)
+    for image in images:
+        for y, x in cases:
+            image[y, x - 1] = SATURATED
+            image[y, x] = 300
+            image[y, x + 1] = 250
+
+    # Send a clean frame, a short line on the pixel after (20, 5), a clean frame, a start on the pixel
+    # after (32, 7), and a clean frame
+    short = frame_beats(images[1])
+    cut = 5 * width + 21
+    short = short[:cut] + [(short[cut][0], 0, 1)] + short[cut + 1:]
+    mid = frame_beats(images[3])[: 7 * width + 33]
+    for beats in (frame_beats(images[0]), short, frame_beats(images[2]), mid, frame_beats(images[4])):
+        tb.camera.send(beats)
+    await drain(tb, host)
+
+    # Flagged codes counted from the stimulus: two saturated neighbours a whole frame,
+    # and a bad pixel whose right neighbours were cut off copies its saturated left one
+    flagged = await tb.read_ok(REGS.CNT_FLAGGED_PIXELS)
+    want = 3 * 2 + 2 + 3
+    dut._log.info("CNT_FLAGGED_PIXELS %d, %d expected", flagged, want)
+    tb.checker.expect(flagged == want, tb.cycle, f"CNT_FLAGGED_PIXELS {flagged}, {want} expected")
+    tb.checker.expect(len(monitor.aborted) == 2, tb.cycle, f"{len(monitor.aborted)} aborted frames written")
+    left_only = 0x7FFF
+    both = (0x7FFF + sensor_code(layout, origin, 250, 21, 5) + 1) >> 1
+    expected = [{(5, 19): 0x7FFF, (5, 20): left_only}, {(5, 20): both, (7, 31): 0x7FFF, (7, 32): left_only}]
+    for number, (pixels, want_codes) in enumerate(zip(monitor.aborted, expected)):
+        last = max(pixels)
+        tb.checker.expect(last == max(want_codes), tb.cycle, f"aborted frame {number}: last pixel written {last}")
+        for (y, x), code in want_codes.items():
+            seen = pixels.get((y, x))
+            tb.checker.expect(seen == code, tb.cycle, f"aborted frame {number}: pixel ({x}, {y}) code "
+                                                      f"{seen if seen is None else hex(seen)}, {code:#06x} expected")
     monitor.compare(tb, tb.model)
     log_reads(tb)
     await finish(tb, host)

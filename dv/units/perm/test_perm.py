@@ -6,6 +6,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
+import perm_model
 from perm_bench import PermBench, pack_job, pack_site
 from perm_brute import (DOUBLE_EXCHANGE, DOUBLE_SWAP, EV_ORDER_ACQUIRED, EV_ORDER_REPORT,
                         EV_REORDER, EXCHANGE, LINEAR, LOSS, MODE_2D, ROTATE_LEFT, ROTATE_RIGHT,
@@ -704,3 +705,75 @@ async def candidate_limit_2d(dut):
            f"seventh: best {o.best.code:07x} gain {o.best.gain}, declared {o.declared}")
     await bench.drain()
     bench.finish()
+
+
+@cocotb.test()
+async def held_reorder_counts(dut):
+    """Merged counts and order-report series of reorders held in the search, against the model"""
+    rng = random.Random(SEED * 7 + 13)
+    bench = PermBench(dut, dut._log)
+    await bench.start()
+    frames = Frames(bench, reorder_margin=2000, reorder_frames=1)
+    crystal = Crystal(rng, [0, 1, 0, 0, 1, 1, 0, 1])
+    await frames.send(crystal.beats(read=clean_read), clear=1)
+    await acquire(frames, crystal, 2)
+    output = perm_model.ReorderOutput()
+
+    async def declare(site, merge=False):
+        number = frames.number
+        if merge:
+            bench.merge_next.add(number)
+        crystal.swap(site)
+        outcome = await frames.send(crystal.beats(read=clean_read))
+        expect(bench, outcome.declared, f"frame {number}: swap at {site} not declared")
+        output.declare(number, outcome.events[0][1], outcome.entries)
+        if merge and output.sent[-1][3] == number:
+            output.merged()
+        return number
+
+    async def release(cycles=300):
+        bench.report_hold = False
+        await bench.drain(cycles)
+        bench.report_hold = True
+
+    # Two reorders held behind the series of a merged one
+    bench.report_hold = True
+    await declare(1, merge=True)
+    await frames.send(crystal.beats(read=clean_read))
+    await declare(2)
+    await declare(5)
+    await bench.drain(60)
+    await release()
+    output.series_done()
+    output.series_done()
+
+    # One reorder held alone
+    await declare(5, merge=True)
+    await declare(2)
+    await bench.drain(40)
+    await release()
+    output.series_done()
+
+    # One reorder held alone, which the queue merges when it leaves
+    await declare(1, merge=True)
+    held = await declare(1)
+    bench.merge_next.add(held)
+    await bench.drain(40)
+    await release()
+    output.series_done()
+    output.merged()
+    output.series_done()
+
+    bench.report_hold = False
+    await bench.drain(200)
+    seen = [(e["kind"], e["merged"], e["payload"], e["frame"]) for e in bench.events
+            if e["kind"] in (EV_REORDER, EV_ORDER_REPORT)]
+    for event in seen:
+        dut._log.info("kind %d merged %d payload %06x frame %#x", *event)
+    expect(bench, seen == output.sent, f"reorder and report events {format_events(seen)}, "
+                                       f"model {format_events(output.sent)}")
+    bench.finish()
+
+
+def format_events(events):
+    return "[" + ", ".join(f"({k}, {m}, {p:06x}, {f:#x})" for k, m, p, f in events) + "]"

@@ -111,3 +111,24 @@ async def register_access(dut):
     tb.checker.expect(tb.irq.get() == 0, tb.cycle, "irq still high after W1C")
     await compare_all(tb, "end")
     tb.report_errors()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def version_reads_release(dut):
+    """VERSION reads release 1.0 through the header's fields, and writes to it are refused"""
+    tb = PxtTb(dut, seed_from_env(1102))
+    await tb.start()
+    release = (1, 0)
+    value = await tb.read_ok(REGS.VERSION)
+    major = REGS.field(value, REGS.VERSION_MAJOR_MASK)
+    minor = REGS.field(value, REGS.VERSION_MINOR_MASK)
+    dut._log.info("VERSION %#010x: release %d.%d", value, major, minor)
+    tb.checker.expect((major, minor) == release, tb.cycle, f"VERSION {value:#x} reads release {major}.{minor}")
+    tb.checker.expect(value == REGS.VERSION_VALUE, tb.cycle, f"VERSION {value:#x}, header {REGS.VERSION_VALUE:#x}")
+    tb.checker.expect(REGS.VERSION_MAJOR_SHIFT == 16 and REGS.VERSION_MINOR_SHIFT == 0, tb.cycle,
+                      "header field shifts differ from the interface chapter")
+    transfer = await tb.write(REGS.VERSION, 0x00020001, mirror=False)
+    again = await tb.read_ok(REGS.VERSION)
+    tb.checker.expect(transfer.slverr == 1 and again == value, tb.cycle,
+                      f"VERSION write: pslverr {transfer.slverr}, then reads {again:#x}")
+    tb.report_errors()

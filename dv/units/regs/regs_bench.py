@@ -138,6 +138,10 @@ def legal_value(rng, name, m):
     return v
 
 
+# Records owed are counted in four bits, saturating at both ends
+OWED_MAX = 15
+
+
 class RegModel:
     """Register state as the interface specification describes it."""
 
@@ -151,6 +155,8 @@ class RegModel:
         self.tmpl_set = 0
         self.irq_status = 0
         self.head = 0
+        self.owed = 0
+        self.accepting = 0
 
     def irq(self):
         return int(self.irq_status & self.values["IRQ_ENABLE"] != 0)
@@ -167,7 +173,8 @@ class RegModel:
         if name == "CTRL":
             return 0, self.enable | (self.pending << 1)
         if name == "STATUS":
-            return 0, self.pending | (self.tmpl_set << 2)
+            busy = int(self.owed != 0 or bool(self.accepting))
+            return 0, self.pending | (self.tmpl_set << 2) | (busy << 3)
         if name == "IRQ_STATUS":
             return 0, self.irq_status
         if name == "RING_HEAD":
@@ -215,6 +222,8 @@ class RegModel:
 
     def increment(self, fields):
         """Counter and interrupt effect of one cycle of increments."""
+        done = fields.get("record_written", 0) or fields.get("record_overflow", 0)
+        self.owed = min(max(self.owed + fields.get("frame_accepted", 0) - int(bool(done)), 0), OWED_MAX)
         for name, bit in fields.items():
             if name == "abort_cause":
                 for i in range(5):
@@ -314,7 +323,9 @@ class RegsBench:
             self.model.increment(inc)
             assert err == exp_err, f"write {data:#x} to {addr:#x}: pslverr {err}, expected {exp_err}"
         else:
+            self.model.accepting = inc.get("frame_accepted", 0)
             exp_err, exp_data = self.model.read(addr)
+            self.model.accepting = 0
             if capture:
                 self.model.capture()
             self.model.increment(inc)

@@ -287,3 +287,50 @@ async def test_reset_apb(dut):
     await bench.read("CAL_OFFSET")
     await bench.read("IRQ_ENABLE")
     dut._log.info("transfer started in the setup phase of the first cycle after reset")
+
+
+@cocotb.test()
+async def test_ring_busy(dut):
+    """STATUS.RING_BUSY from the accepted pulse until the record or overflow that settles it"""
+    bench = RegsBench(dut, 28)
+    await bench.start()
+    busy = R["STATUS_RING_BUSY"]
+
+    async def status(inc=None):
+        _, value = await bench.read("STATUS", inc=inc)
+        return value & busy
+
+    # Set in the cycle of the accepted pulse, held until the record counts it
+    assert not await status()
+    assert await status({"frame_accepted": 1})
+    assert await status()
+    await bench.cycle({"record_written": 1})
+    assert not await status()
+
+    # An accepted frame and an overflow of the one before in one cycle
+    await bench.cycle({"frame_accepted": 1})
+    await bench.cycle({"frame_accepted": 1, "record_overflow": 1})
+    assert await status()
+    await bench.cycle({"record_overflow": 1, "record_written": 1})
+    assert not await status()
+
+    # Saturation at 15 and at 0
+    for _ in range(17):
+        await bench.cycle({"frame_accepted": 1})
+    assert bench.model.owed == 15
+    for _ in range(15):
+        assert await status()
+        await bench.cycle({"record_written": 1})
+    assert not await status()
+    await bench.cycle({"record_written": 1})
+    assert not await status()
+
+    # Random pulses with reads in the cycle of a pulse
+    rng = bench.rng
+    for _ in range(300):
+        inc = {name: int(rng.random() < 0.3) for name in ("frame_accepted", "record_written", "record_overflow")}
+        if rng.random() < 0.3:
+            await bench.read("STATUS", inc=inc)
+        else:
+            await bench.cycle(inc)
+    dut._log.info("records owed at the end: %d", bench.model.owed)

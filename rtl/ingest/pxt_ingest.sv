@@ -78,6 +78,8 @@ module pxt_ingest
   logic                             start_last;
   logic                             start_short_q;
   logic                             start_short_d;
+  logic                             short_late_q;
+  logic                             short_raise;
 
   // Held start-of-frame pixel
   logic                             hold_valid_q;
@@ -185,7 +187,7 @@ module pxt_ingest
     // A start pixel with tlast is a short line, reported one cycle after
     // its start of frame so that the store opens the bank before the abort.
     pix_side.abort_frame = start_short_q;
-    err_valid            = start_short_q;
+    err_valid            = short_raise;
     err_code             = ErrShortLine;
     err_frame            = frame_cur_q;
 
@@ -264,6 +266,9 @@ module pxt_ingest
     end
   end
 
+  // Let the calibration event of a start pixel go ahead of its short line
+  assign short_raise = (start_short_q && !cal_pend_q) || short_late_q;
+
   // Capture a pending commit in a cycle with no frame in progress
   assign capture_d  = run_q && regs_ingest_commit_pending && !capture_q && (state_d != StFrame);
 
@@ -309,6 +314,7 @@ module pxt_ingest
       x_q           <= '0;
       y_q           <= '0;
       start_short_q <= 1'b0;
+      short_late_q  <= 1'b0;
       capture_q     <= 1'b0;
     end else begin
       run_q         <= 1'b1;
@@ -316,6 +322,7 @@ module pxt_ingest
       x_q           <= x_d;
       y_q           <= y_d;
       start_short_q <= start_short_d;
+      short_late_q  <= start_short_q && cal_pend_q;
       capture_q     <= capture_d;
     end
   end

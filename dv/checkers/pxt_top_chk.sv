@@ -2,7 +2,9 @@
 
 module pxt_top_chk
   import pxt_pkg::*;
-(
+#(
+    parameter int unsigned OwedW = 4
+) (
     input logic          clk,
     input logic          rst_n,
     input logic          frame_accepted,
@@ -10,7 +12,9 @@ module pxt_top_chk
     input logic          record_overflow,
     input logic          rec_valid,
     input logic          rec_ready,
-    input pxt_rec_word_t rec
+    input pxt_rec_word_t rec,
+    input logic          ring_busy,
+    input logic [OwedW-1:0] records_owed_count
 );
 
   localparam int unsigned MaxFramesInFlight = 8;
@@ -56,6 +60,15 @@ module pxt_top_chk
   a_no_report_without_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
     (record_written || record_overflow) |-> (frames_open != 0 || frame_accepted));
+
+  // The ring stays busy while a frame owes its record
+  a_ring_busy_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (frames_open != 0 || frame_accepted) |-> ring_busy);
+
+  a_ring_owed_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(records_owed_count) == frames_open);
 
   // Records leave in frame order
   a_record_order :

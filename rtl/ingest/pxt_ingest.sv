@@ -16,6 +16,7 @@ module pxt_ingest
     input  logic                                regs_ingest_commit_pending,
     output logic                                ingest_regs_capture,
     output logic                                ingest_regs_frame_active,
+    output logic                                ingest_regs_frame_held,
     output logic                                ingest_regs_frame_start,
     output logic                                ingest_regs_frame_set,
     // Only the calibration fields of the live set are used here
@@ -503,6 +504,7 @@ module pxt_ingest
 
   assign ingest_regs_capture         = capture_q;
   assign ingest_regs_frame_active    = state_q == StFrame;
+  assign ingest_regs_frame_held      = hold_valid_q;
   assign ingest_regs_frame_start     = cfg_load_q;
   assign ingest_regs_frame_set       = regs_ingest_cfg.tmpl_set;
   assign ingest_cal_take             = cal_take;

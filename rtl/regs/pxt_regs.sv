@@ -25,6 +25,7 @@ module pxt_regs
     output logic                                      regs_ingest_commit_pending,
     input  logic                                      ingest_regs_capture,
     input  logic                                      ingest_regs_frame_active,
+    input  logic                                      ingest_regs_frame_held,
     input  logic                                      ingest_regs_frame_start,
     input  logic                                      ingest_regs_frame_set,
     output pxt_live_t                                 regs_all_live,
@@ -93,7 +94,9 @@ module pxt_regs
   localparam logic [ApbAddrW-1:0] AddrGateFirst = 16'h0400;
 
   localparam logic [ApbDataW-1:0] IdValue = 32'h5058_5431;
-  localparam logic [ApbDataW-1:0] VersionValue = 32'h0001_0000;
+  localparam logic [15:0] VersionMajor = 16'd1;
+  localparam logic [15:0] VersionMinor = 16'd0;
+  localparam logic [ApbDataW-1:0] VersionValue = {VersionMajor, VersionMinor};
   localparam int unsigned NumCounters = 18;
   localparam int unsigned CountIdxW = $clog2(NumCounters);
   localparam int unsigned GateIdxW = $clog2(MaxIons);
@@ -205,6 +208,8 @@ module pxt_regs
   logic      [             NumIrq-1:0]             irq_enable;
   logic                                            irq_clear_valid;
   logic                                            irq_enable_valid;
+  logic                                            records_owed;
+  logic                                            ring_busy;
   logic      [           ApbDataW-1:0]             rd_data;
 
   function automatic logic [ApbDataW-1:0] mode_word(pxt_mode_e mode, logic [IonCntW-1:0] ions,
@@ -538,8 +543,11 @@ module pxt_regs
       .counters_value  (counters_value),
       .irq_status      (irq_status),
       .irq_enable      (irq_enable),
-      .irq             (irq)
+      .irq             (irq),
+      .records_owed    (records_owed)
   );
+
+  assign ring_busy = ingest_regs_frame_active || ingest_regs_frame_held || records_owed;
 
   // Read mux, from flops and the captured address
   always_comb begin
@@ -552,7 +560,7 @@ module pxt_regs
       AddrId: rd_data = IdValue;
       AddrVersion: rd_data = VersionValue;
       AddrCtrl: rd_data = {30'b0, pending_q, enable_q};
-      AddrStatus: rd_data = {29'b0, tmpl_set_q, ingest_regs_frame_active, pending_q};
+      AddrStatus: rd_data = {28'b0, ring_busy, tmpl_set_q, ingest_regs_frame_active, pending_q};
       AddrIrqStatus: rd_data = ApbDataW'(irq_status);
       AddrIrqEnable: rd_data = ApbDataW'(irq_enable);
       AddrShMode:

@@ -16,8 +16,13 @@ module pxt_regs_counters
     output logic           [NumCounters-1:0][CountW-1:0] counters_value,
     output logic           [     NumIrq-1:0]             irq_status,
     output logic           [     NumIrq-1:0]             irq_enable,
-    output logic                                         irq
+    output logic                                         irq,
+    output logic                                         records_owed
 );
+
+  // At most eight frames are in flight (checked at the top), so four bits
+  // never saturate
+  localparam int unsigned OwedW = 4;
 
   logic [NumCounters-1:0]             count_inc;
   logic [NumCounters-1:0][CountW-1:0] count_q;
@@ -27,6 +32,9 @@ module pxt_regs_counters
   logic [     NumIrq-1:0]             enable_q;
   logic [     NumIrq-1:0]             enable_d;
   logic                               irq_q;
+  logic [      OwedW-1:0]             owed_q;
+  logic                               owed_up;
+  logic                               owed_down;
 
   // Map increments to counters in address order
   always_comb begin
@@ -99,8 +107,27 @@ module pxt_regs_counters
     end
   end
 
-  assign irq_status = status_q;
-  assign irq_enable = enable_q;
-  assign irq        = irq_q;
+  // Count accepted frames whose record is not yet published or dropped
+  assign owed_up   = all_regs_count.frame_accepted && !(all_regs_count.record_written ||
+      all_regs_count.record_overflow);
+  assign owed_down = !all_regs_count.frame_accepted && (all_regs_count.record_written ||
+      all_regs_count.record_overflow);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else if (owed_up && owed_q != '1) begin
+      owed_q <= owed_q + 1'b1;
+    end else if (owed_down && owed_q != '0) begin
+      owed_q <= owed_q - 1'b1;
+    end
+  end
+
+  // Cover the cycle of an acceptance, before the count shows it
+  assign records_owed = all_regs_count.frame_accepted || (owed_q != '0);
+
+  assign irq_status   = status_q;
+  assign irq_enable   = enable_q;
+  assign irq          = irq_q;
 
 endmodule

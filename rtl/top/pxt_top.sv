@@ -86,6 +86,7 @@ module pxt_top
   logic                                                         regs_ingest_commit_pending;
   logic                                                         ingest_regs_capture;
   logic                                                         ingest_regs_frame_active;
+  logic                                                         ingest_regs_frame_held;
   logic                                                         ingest_regs_frame_start;
   logic                                                         ingest_regs_frame_set;
   pxt_live_t                                                    regs_all_live;
@@ -250,6 +251,7 @@ module pxt_top
       .regs_ingest_commit_pending(regs_ingest_commit_pending),
       .ingest_regs_capture       (ingest_regs_capture),
       .ingest_regs_frame_active  (ingest_regs_frame_active),
+      .ingest_regs_frame_held    (ingest_regs_frame_held),
       .ingest_regs_frame_start   (ingest_regs_frame_start),
       .ingest_regs_frame_set     (ingest_regs_frame_set),
       .regs_all_live             (regs_all_live),
@@ -288,6 +290,7 @@ module pxt_top
       .regs_ingest_commit_pending (regs_ingest_commit_pending),
       .ingest_regs_capture        (ingest_regs_capture),
       .ingest_regs_frame_active   (ingest_regs_frame_active),
+      .ingest_regs_frame_held     (ingest_regs_frame_held),
       .ingest_regs_frame_start    (ingest_regs_frame_start),
       .ingest_regs_frame_set      (ingest_regs_frame_set),
       .regs_ingest_live           (regs_all_live),

@@ -118,6 +118,7 @@ module pxt_ingest_tb
       .regs_ingest_commit_pending (regs_ingest_commit_pending),
       .ingest_regs_capture        (ingest_regs_capture),
       .ingest_regs_frame_active   (),
+      .ingest_regs_frame_held     (),
       .ingest_regs_frame_start    (),
       .ingest_regs_frame_set      (),
       .regs_ingest_live           (live),

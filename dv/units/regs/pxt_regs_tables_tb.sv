@@ -66,6 +66,7 @@ module pxt_regs_tables_tb
       .regs_ingest_commit_pending(commit_pending),
       .ingest_regs_capture       (capture),
       .ingest_regs_frame_active  (1'b0),
+      .ingest_regs_frame_held    (1'b0),
       .ingest_regs_frame_start   (frame_start),
       .ingest_regs_frame_set     (frame_start_set),
       .regs_all_live             (live),

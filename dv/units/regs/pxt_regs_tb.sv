@@ -133,6 +133,7 @@ module pxt_regs_tb
       .regs_ingest_commit_pending(commit_pending),
       .ingest_regs_capture       (capture),
       .ingest_regs_frame_active  (1'b0),
+      .ingest_regs_frame_held    (1'b0),
       .ingest_regs_frame_start   (1'b0),
       .ingest_regs_frame_set     (1'b0),
       .regs_all_live             (live),

@@ -460,8 +460,9 @@ Events and counters
 The error event and the counter increments for frames seen, frames accepted
 and abort causes are raised one cycle after the pixel that causes them. The
 abort cause index is the error code. The short-line event and count of a
-start pixel that carries ``tlast`` are raised two cycles after the pixel, or
-three when they wait behind a delayed calibration event of the same pixel.
+start pixel that carries ``tlast`` are raised two cycles after the pixel
+starts its frame, or three when they wait behind a delayed calibration event
+of the same pixel.
 The flagged pixel increment comes with the written pixel. The calibration
 error increment is raised one cycle after the first pixel of the row,
 together with its event unless that event is delayed by another one.

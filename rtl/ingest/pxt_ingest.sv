@@ -16,6 +16,7 @@ module pxt_ingest
     input  logic                                regs_ingest_commit_pending,
     output logic                                ingest_regs_capture,
     output logic                                ingest_regs_frame_active,
+    output logic                                ingest_regs_frame_held,
     output logic                                ingest_regs_frame_start,
     output logic                                ingest_regs_frame_set,
     // Only the calibration fields of the live set are used here
@@ -78,6 +79,8 @@ module pxt_ingest
   logic                             start_last;
   logic                             start_short_q;
   logic                             start_short_d;
+  logic                             short_late_q;
+  logic                             short_raise;
 
   // Held start-of-frame pixel
   logic                             hold_valid_q;
@@ -185,7 +188,7 @@ module pxt_ingest
     // A start pixel with tlast is a short line, reported one cycle after
     // its start of frame so that the store opens the bank before the abort.
     pix_side.abort_frame = start_short_q;
-    err_valid            = start_short_q;
+    err_valid            = short_raise;
     err_code             = ErrShortLine;
     err_frame            = frame_cur_q;
 
@@ -264,6 +267,9 @@ module pxt_ingest
     end
   end
 
+  // Let the calibration event of a start pixel go ahead of its short line
+  assign short_raise = (start_short_q && !cal_pend_q) || short_late_q;
+
   // Capture a pending commit in a cycle with no frame in progress
   assign capture_d  = run_q && regs_ingest_commit_pending && !capture_q && (state_d != StFrame);
 
@@ -309,6 +315,7 @@ module pxt_ingest
       x_q           <= '0;
       y_q           <= '0;
       start_short_q <= 1'b0;
+      short_late_q  <= 1'b0;
       capture_q     <= 1'b0;
     end else begin
       run_q         <= 1'b1;
@@ -316,6 +323,7 @@ module pxt_ingest
       x_q           <= x_d;
       y_q           <= y_d;
       start_short_q <= start_short_d;
+      short_late_q  <= start_short_q && cal_pend_q;
       capture_q     <= capture_d;
     end
   end
@@ -496,6 +504,7 @@ module pxt_ingest
 
   assign ingest_regs_capture         = capture_q;
   assign ingest_regs_frame_active    = state_q == StFrame;
+  assign ingest_regs_frame_held      = hold_valid_q;
   assign ingest_regs_frame_start     = cfg_load_q;
   assign ingest_regs_frame_set       = regs_ingest_cfg.tmpl_set;
   assign ingest_cal_take             = cal_take;

@@ -318,8 +318,9 @@ module pxt_result_writer
       .count    (w_fifo_count)
   );
 
+  // Hold WLAST low between bursts, so that it is known from reset on
   assign m_axi_wdata = w_fifo_out.data;
-  assign m_axi_wlast = w_fifo_out.last;
+  assign m_axi_wlast = m_axi_wvalid && w_fifo_out.last;
 
   // Response channel
   always_ff @(posedge clk or negedge rst_n) begin

@@ -4,22 +4,28 @@ module pxt_perm_chk
   import pxt_pkg::*;
   import pxt_perm_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             track_perm_job_valid,
-    input logic             track_perm_job_ready,
-    input pxt_perm_job_t    track_perm_job,
-    input logic             track_perm_site_valid,
-    input logic             track_perm_site_ready,
-    input pxt_perm_site_t   track_perm_site,
-    input logic             perm_track_answer_valid,
-    input logic             perm_track_answer_ready,
-    input pxt_perm_answer_t perm_track_answer,
-    input logic             perm_result_event_valid,
-    input pxt_event_t       perm_result_event,
-    input logic             perm_result_report_valid,
-    input logic             perm_result_report_ready,
-    input pxt_event_t       perm_result_report
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            track_perm_job_valid,
+    input logic                            track_perm_job_ready,
+    input pxt_perm_job_t                   track_perm_job,
+    input logic                            track_perm_site_valid,
+    input logic                            track_perm_site_ready,
+    input pxt_perm_site_t                  track_perm_site,
+    input logic                            perm_track_answer_valid,
+    input logic                            perm_track_answer_ready,
+    input pxt_perm_answer_t                perm_track_answer,
+    input logic                            perm_result_event_valid,
+    input pxt_event_t                      perm_result_event,
+    input logic                            perm_result_report_valid,
+    input logic                            perm_result_report_ready,
+    input pxt_event_t                      perm_result_report,
+    input logic                            events_frame_valid,
+    input logic                            events_declare,
+    input logic             [ IonCntW-1:0] events_acquired,
+    input logic                            events_raise_new,
+    input logic                            events_hold_valid,
+    input logic             [EvMergeW-1:0] events_hold_count
 );
 
   // Hold every offer until it is taken
@@ -83,5 +89,29 @@ module pxt_perm_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       perm_track_answer_valid |-> perm_track_answer.word3[63] == 1'b0)
   else $error("pxt_perm_chk %m: reserved answer bit set");
+
+  // Formal properties
+  a_frame_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) events_frame_valid |=> !events_frame_valid)
+  else $error("pxt_perm_chk %m: search ended frames in two adjacent cycles");
+
+  a_reorder_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      events_frame_valid && events_declare |=>
+      (perm_result_event_valid && perm_result_event.kind == EvReorder) ||
+      (events_hold_valid && events_hold_count != '0))
+  else $error("pxt_perm_chk %m: reorder neither raised nor held");
+
+  a_hold_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      events_hold_valid && !events_raise_new |=>
+      events_hold_valid || (perm_result_event_valid && perm_result_event.kind == EvReorder))
+  else $error("pxt_perm_chk %m: held reorder dropped");
+
+  a_acquired_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      events_frame_valid && events_acquired != '0 |=> ##1
+      perm_result_event_valid && perm_result_event.kind == EvOrderAcquired)
+  else $error("pxt_perm_chk %m: order-acquired event dropped");
 
 endmodule

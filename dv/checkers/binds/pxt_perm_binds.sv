@@ -16,5 +16,11 @@ bind pxt_perm pxt_perm_chk u_pxt_perm_chk (
     .perm_result_event       (perm_result_event),
     .perm_result_report_valid(perm_result_report_valid),
     .perm_result_report_ready(perm_result_report_ready),
-    .perm_result_report      (perm_result_report)
+    .perm_result_report      (perm_result_report),
+    .events_frame_valid      (u_events.events_frame_valid),
+    .events_declare          (u_events.events_declare),
+    .events_acquired         (u_events.events_acquired),
+    .events_raise_new        (u_events.raise_new),
+    .events_hold_valid       (u_events.hold_valid_q),
+    .events_hold_count       (u_events.hold_count_q)
 );

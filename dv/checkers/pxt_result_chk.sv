@@ -32,7 +32,13 @@ module pxt_result_chk
     input logic                                     result_count_write_error,
     input logic                                     writer_events_valid,
     input logic          [           FrameNumW-1:0] writer_events_frame,
-    input logic          [$clog2(QueueDepth+1)-1:0] event_queue_count
+    input logic          [$clog2(QueueDepth+1)-1:0] event_queue_count,
+    input logic          [                     3:0] event_raise_valid,
+    input pxt_event_t    [                     3:0] event_raise,
+    input logic          [                     3:0] event_raise_pend,
+    input logic          [                     4:0] event_pend_busy,
+    input logic                                     event_drain,
+    input logic          [                     2:0] event_drain_idx
 );
 
   localparam int unsigned RecWordsMax = RecHeaderWords + RecEntryWords * MaxIons;
@@ -204,5 +210,29 @@ module pxt_result_chk
       end
     end
   end
+
+  // Formal properties
+  for (genvar i = 0; i < 4; i++) begin : g_event_source
+    a_event_pend :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        event_raise_valid[i] && event_raise_pend[i] |->
+        event_raise[i].kind != EvFrameDone && event_raise[i].kind <= EvOrderReport ##1
+        event_pend_busy[3'($past(
+        event_raise[i].kind
+    ))-1])
+    else $error("pxt_result_chk %m: state-changing event from source %0d lost", i);
+  end
+
+  for (genvar p = 0; p < 5; p++) begin : g_event_pend
+    a_pend_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        event_pend_busy[p] && !(event_drain && event_drain_idx == 3'(p)) |=> event_pend_busy[p])
+    else $error("pxt_result_chk %m: pending event %0d left without entering the queue", p);
+  end
+
+  a_drain_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_drain |-> 32'(event_queue_count) < QueueDepth)
+  else $error("pxt_result_chk %m: pending event moved into a full queue");
 
 endmodule

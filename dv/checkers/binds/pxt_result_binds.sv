@@ -25,7 +25,13 @@ bind pxt_result pxt_result_chk u_pxt_result_chk (
     .result_count_write_error    (result_count_write_error),
     .writer_events_valid         (writer_events_valid),
     .writer_events_frame         (writer_events_event.frame_num),
-    .event_queue_count           (u_events.count_q)
+    .event_queue_count           (u_events.count_q),
+    .event_raise_valid           (u_events.raise_valid),
+    .event_raise                 (u_events.raise_event),
+    .event_raise_pend            (u_events.raise_pend),
+    .event_pend_busy             (u_events.pend_busy_q),
+    .event_drain                 (u_events.drain),
+    .event_drain_idx             (u_events.drain_idx)
 );
 
 bind pxt_result pxt_axi_chk u_pxt_axi_chk (

@@ -3,17 +3,23 @@
 module pxt_assign_chk
   import pxt_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            track_assign_job_valid,
-    input logic            track_assign_job_ready,
-    input pxt_assign_job_t track_assign_job,
-    input logic            track_assign_cost_valid,
-    input logic            track_assign_cost_ready,
-    input pxt_cost_row_t   track_assign_cost,
-    input logic            assign_track_match_valid,
-    input logic            assign_track_match_ready,
-    input pxt_match_t      assign_track_match
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       track_assign_job_valid,
+    input logic                                       track_assign_job_ready,
+    input pxt_assign_job_t                            track_assign_job,
+    input logic                                       track_assign_cost_valid,
+    input logic                                       track_assign_cost_ready,
+    input pxt_cost_row_t                              track_assign_cost,
+    input logic                                       assign_track_match_valid,
+    input logic                                       assign_track_match_ready,
+    input pxt_match_t                                 assign_track_match,
+    input logic            [MaxIons-1:0]              km_held,
+    input logic            [MaxIons-1:0]              km_held_real,
+    input logic            [MaxIons-1:0][IonIdxW-1:0] km_held_row,
+    input logic            [IonIdxW-1:0]              km_answer_site,
+    input logic                                       km_answer_matched,
+    input logic            [IonIdxW-1:0]              km_answer_ion
 );
 
   logic job_fire;
@@ -149,5 +155,30 @@ module pxt_assign_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       match_fire && job_open && assign_track_match.matched |-> !ion_seen[assign_track_match.ion])
   else $error("pxt_assign_chk %m: ion %0d matched twice", assign_track_match.ion);
+
+  // Formal properties
+  logic [MaxIons-1:0] km_row_taken;
+  logic               km_row_twice;
+
+  always_comb begin
+    km_row_taken = '0;
+    km_row_twice = 1'b0;
+    for (int unsigned j = 0; j < MaxIons; j++) begin
+      if (km_held[j]) begin
+        km_row_twice |= km_row_taken[km_held_row[j]];
+        km_row_taken[km_held_row[j]] = 1'b1;
+      end
+    end
+  end
+
+  a_km_site_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !km_row_twice)
+  else $error("pxt_assign_chk %m: solver holds one site for two ions");
+
+  a_km_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      km_answer_matched |-> km_held[km_answer_ion] && km_held_real[km_answer_ion] &&
+      km_held_row[km_answer_ion] == km_answer_site)
+  else $error("pxt_assign_chk %m: solver answer for site %0d not held", km_answer_site);
 
 endmodule

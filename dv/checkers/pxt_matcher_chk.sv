@@ -4,35 +4,41 @@ module pxt_matcher_chk
   import pxt_pkg::*;
   import pxt_match_pkg::*;
 (
-    input logic           clk,
+    input logic                          clk,
     // The reset clears the checker's flops and disables its properties
     /* verilator lint_off SYNCASYNCNET */
-    input logic           rst_n,
+    input logic                          rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic           det_match_valid,
-    input logic           det_match_ready,
+    input logic                          det_match_valid,
+    input logic                          det_match_ready,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the beat kind and the request type are watched
-    input pxt_cand_beat_t det_match_beat,
-    input logic           match_store_req_valid,
-    input logic           match_store_req_ready,
-    input pxt_seg_req_t   match_store_req,
-    input logic           store_match_resp_valid,
-    input logic           match_store_release,
-    input logic           regs_match_tmpl_valid,
-    input logic           match_regs_tmpl_ready,
-    input pxt_tmpl_req_t  regs_match_tmpl_req,
+    input pxt_cand_beat_t                det_match_beat,
+    input logic                          match_store_req_valid,
+    input logic                          match_store_req_ready,
+    input pxt_seg_req_t                  match_store_req,
+    input logic                          store_match_resp_valid,
+    input logic                          match_store_release,
+    input logic                          regs_match_tmpl_valid,
+    input logic                          match_regs_tmpl_ready,
+    input pxt_tmpl_req_t                 regs_match_tmpl_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic           match_regs_tmpl_rvalid,
-    input logic           match_regs_frame_done,
-    input logic           match_fit_valid,
-    input logic           match_fit_ready,
-    input pxt_fit_beat_t  match_fit_beat,
-    input logic           tag_fifo_ready,
-    input logic           result_fifo_ready,
-    input logic           result_push,
-    input logic           row_fifo_ready,
-    input logic           row_push
+    input logic                          match_regs_tmpl_rvalid,
+    input logic                          match_regs_frame_done,
+    input logic                          match_fit_valid,
+    input logic                          match_fit_ready,
+    input pxt_fit_beat_t                 match_fit_beat,
+    input logic                          tag_fifo_ready,
+    input logic                          result_fifo_ready,
+    input logic                          result_push,
+    input logic                          row_fifo_ready,
+    input logic                          row_push,
+    input logic           [    SeqW-1:0] start_count,
+    input logic           [    SeqW-1:0] loaded_count,
+    input logic           [    SeqW-1:0] mac_count,
+    input logic           [    SeqW-1:0] out_count,
+    input logic                          win_wr_en,
+    input logic           [WinAddrW-1:0] win_wr_addr
 );
 
   localparam int unsigned TallyW = 16;
@@ -242,5 +248,45 @@ module pxt_matcher_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       match_regs_frame_done |-> fit_accept && match_fit_beat.kind == BeatEof)
   else $error("pxt_matcher_chk: frame done without the EOF beat");
+
+  // Formal properties
+  logic [SeqW-1:0] slot_held;
+  logic [SeqW-1:0] slot_loaded;
+  logic [SeqW-1:0] slot_matched;
+  logic [SeqW-1:0] out_count_q;
+
+  assign slot_held    = start_count - out_count;
+  assign slot_loaded  = loaded_count - out_count;
+  assign slot_matched = mac_count - out_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_count_q <= '0;
+    end else begin
+      out_count_q <= out_count;
+    end
+  end
+
+  a_slots_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(slot_held) <= NumSlots && 32'(slot_loaded) <= 32'(slot_held) + 1 &&
+      32'(slot_loaded) <= NumSlots)
+  else $error("pxt_matcher_chk %m: %0d windows held, %0d loaded", slot_held, slot_loaded);
+
+  a_slots_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_matched <= slot_loaded && slot_matched <= slot_held &&
+      (out_count == out_count_q || (out_count == out_count_q + 1'b1 && start_count != out_count_q)))
+  else $error("pxt_matcher_chk %m: window matched or sent before it was loaded");
+
+  a_slot_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_wr_en |-> win_wr_addr[WinAddrW-1:WinRowW] == loaded_count[SlotW-1:0] &&
+      32'(slot_loaded) < NumSlots)
+  else
+    $error(
+        "pxt_matcher_chk %m: window row written into slot %0d, held by an earlier window",
+        win_wr_addr[WinAddrW-1:WinRowW]
+    );
 
 endmodule

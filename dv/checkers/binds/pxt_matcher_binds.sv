@@ -23,5 +23,11 @@ bind pxt_matcher pxt_matcher_chk u_pxt_matcher_chk (
     .result_fifo_ready     (u_out.res_in_ready),
     .result_push           (u_out.result_valid),
     .row_fifo_ready        (u_out.row_fifo_in_ready),
-    .row_push              (u_out.build_valid_q)
+    .row_push              (u_out.build_valid_q),
+    .start_count           (start_count),
+    .loaded_count          (loaded_count),
+    .mac_count             (u_mac.mac_count_q),
+    .out_count             (out_count),
+    .win_wr_en             (win_wr_en),
+    .win_wr_addr           (win_wr_addr)
 );

@@ -12,7 +12,9 @@ module pxt_cal_fetch_chk
     input logic                m_axi_arready,
     input logic [AxiAddrW-1:0] m_axi_araddr,
     input logic [ AxiLenW-1:0] m_axi_arlen,
+    input logic                m_axi_rvalid,
     input logic                m_axi_rready,
+    input logic                m_axi_rlast,
     input logic                cal_ingest_valid,
     input logic                ingest_cal_take,
     input logic [         3:0] desc_count,
@@ -20,13 +22,18 @@ module pxt_cal_fetch_chk
     input logic [         4:0] list_inflight,
     input logic [         1:0] half_full,
     input logic                half_release,
-    input logic                half_release_idx
+    input logic                half_release_idx,
+    input logic                r_valid,
+    input logic                beat_map,
+    input logic                beat_list
 );
 
   localparam int unsigned BlockBytes = 128;
   localparam int unsigned BeatBytes = 8;
   localparam int unsigned MaxOutstanding = 8;
   localparam int unsigned ListWords = 16;
+  localparam int unsigned PageBytes = 4096;
+  localparam int unsigned MaxBeats = 16;
 
   // Read address channel
   a_reset_quiet :
@@ -79,5 +86,53 @@ module pxt_cal_fetch_chk
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(cal_ingest_valid))
   else $error("pxt_cal_fetch_chk %m: X on the calibration valid");
+
+  // Formal properties. A beat with no read outstanding, which the top-level
+  // tests send on purpose, is accepted and must be dropped.
+  logic       reset_seen_q;
+  logic [4:0] open_q;
+  logic       beat_open_q;
+
+  always_ff @(posedge clk) begin
+    reset_seen_q <= !rst_n;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q      <= '0;
+      beat_open_q <= 1'b0;
+    end else begin
+      open_q <= open_q + 5'(m_axi_arvalid && m_axi_arready) -
+          5'(m_axi_rvalid && m_axi_rready && m_axi_rlast && open_q != '0);
+      beat_open_q <= m_axi_rvalid && m_axi_rready && open_q != '0;
+    end
+  end
+
+  a_burst_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> 32'(m_axi_arlen) < MaxBeats)
+  else $error("pxt_cal_fetch_chk %m: burst of %0d beats", m_axi_arlen + 1);
+
+  a_burst_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> 32'(m_axi_araddr[11:0]) + (32'(m_axi_arlen) + 1) * BeatBytes <= PageBytes)
+  else $error("pxt_cal_fetch_chk %m: burst at %h crosses 4 KB", m_axi_araddr);
+
+  a_reads_open :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(open_q) <= MaxOutstanding)
+  else $error("pxt_cal_fetch_chk %m: %0d reads outstanding", open_q);
+
+  a_beat_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid && beat_open_q |-> desc_count != '0)
+  else $error("pxt_cal_fetch_chk %m: beat of an outstanding read with no descriptor");
+
+  a_beat_used :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_map || beat_list |-> beat_open_q)
+  else $error("pxt_cal_fetch_chk %m: read data used with no read outstanding");
+
+  a_reset_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_seen_q |-> !m_axi_arvalid && !m_axi_rready)
+  else $error("pxt_cal_fetch_chk %m: read issued or accepted in the cycle after reset");
 
 endmodule

@@ -3,19 +3,32 @@
 module pxt_fitter_chk
   import pxt_pkg::*;
 (
-    input logic                        clk,
+    input logic                         clk,
     // The reset clears the checker's flops and disables its properties
     /* verilator lint_off SYNCASYNCNET */
-    input logic                        rst_n,
+    input logic                         rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                        match_fit_ready,
-    input logic                        fit_track_valid,
-    input logic                        fit_track_ready,
-    input pxt_ion_beat_t               fit_track_beat,
-    input logic                        upd_valid,
-    input logic                        engine_in_round,
-    input logic          [IonCntW-1:0] engine_count,
-    input logic          [IonCntW-1:0] engine_updates
+    input logic                         match_fit_ready,
+    input logic                         fit_track_valid,
+    input logic                         fit_track_ready,
+    input pxt_ion_beat_t                fit_track_beat,
+    input logic                         upd_valid,
+    input logic                         engine_in_round,
+    input logic          [ IonCntW-1:0] engine_count,
+    input logic          [ IonCntW-1:0] engine_updates,
+    input logic          [         1:0] half_filling,
+    input logic          [         1:0] half_full,
+    input logic                         fill_half,
+    input logic                         fit_half,
+    input logic          [         1:0] win_en,
+    input logic          [         1:0] win_we,
+    input logic                         release_half,
+    input logic                         engine_idle,
+    input logic                         engine_output,
+    input logic          [FitIterW-1:0] round,
+    input logic          [FitIterW-1:0] rounds,
+    input logic                         round_rd_en,
+    input logic          [   IonIdxW:0] round_rd_addr
 );
 
   logic             beat_accept;
@@ -105,5 +118,36 @@ module pxt_fitter_chk
       endcase
     end
   end
+
+  // Formal properties
+  a_fit_half_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (engine_idle || half_full[fit_half]) &&
+      (!(half_full[0] && half_full[1]) || fill_half == fit_half) &&
+      (!half_full[!fit_half] || half_full[fit_half]))
+  else $error("pxt_fitter_chk: window halves out of turn");
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    a_half_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        win_en[h] && win_we[h] |-> half_filling[h] && fill_half == 1'(h))
+    else $error("pxt_fitter_chk: window row written into half %0d, which is not filling", h);
+
+    a_half_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        half_full[h] && !(release_half && fit_half == 1'(h)) |=> half_full[h])
+    else $error("pxt_fitter_chk: full window half %0d emptied before its EOF beat left", h);
+  end
+
+  a_half_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_half |-> engine_output && half_full[fit_half])
+  else $error("pxt_fitter_chk: window half released outside the output");
+
+  a_round_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      round_rd_en |-> (engine_output ? round_rd_addr[IonIdxW] == round[0] && round == rounds :
+      round_rd_addr[IonIdxW] == !round[0]) && !(upd_valid && round_rd_addr[IonIdxW] == round[0]))
+  else $error("pxt_fitter_chk: round table read from the round being written");
 
 endmodule

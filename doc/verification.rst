@@ -384,7 +384,8 @@ a time, work folders in ``build/formal``, and prints one line per proof with
 its result, its kind and its depth, then a closing ``N passed, N failed``
 line. A failed proof, a proof still open after 400 s and an undecided
 k-induction all count as failures, and so does an unreached cover. The whole
-run takes about ten seconds, and CI runs it as part of ``make check``.
+run takes about four minutes (22 proofs, 460 s of proof time, on a shared
+machine), and CI runs it as part of ``make check``.
 
 Each unit has its own ``.sby`` file, with one task per proof and one for
 its covers, and a property module (``dv/formal/<unit>_prop.sv``) that is
@@ -401,6 +402,27 @@ record), and the harness counts the beats ahead of it. The picked beat must
 leave exactly when that count reaches zero, with its data unchanged, and
 while it is inside the count must stay below the number held.
 
+Where a unit is too large to prove whole, its property module states the
+control that matters and the script cuts the rest: ``cutpoint`` gives the
+outputs of a cut block, or a cut register, a free value in every cycle. The
+calibration fetch cuts its row reader, the matcher's window load cuts its
+candidate table, and the fitter cuts its neighbour search, parameter
+preparation, row pipeline and solver, which it reads as black boxes. The
+Kuhn-Munkres solver is proved at two and four ions. Its package constants
+come from ``dv/formal/pxt_pkg_km_small.sv`` and its argmin tree, which needs
+16 inputs or more, from a behavioural model with the same latency and tie
+rule (``dv/formal/pxt_assign_argmin_model.sv``). An inductive proof would
+need lemmas on the alternating paths behind each augmentation, which are not
+written, so this proof is bounded from reset. At four ions a job that
+matches every site finishes in 20 cycles, so depth 24 covers such jobs but
+not every longer search. The full-size property runs in the assignment
+tests through the checker.
+
+Note that the Yosys front end gives every read of an undriven signal a free
+value of its own. A free pick that is read in more than one place must
+therefore be registered first, as the event queue properties do, or its
+reads disagree and the proof fails on a trace that cannot happen.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 26 18 34
@@ -412,33 +434,69 @@ while it is inside the count must stay below the number held.
    * - ``pxt_fifo_d2``
      - Width 2, Depth 2
      - abc pdr
-     - Full proof, passed in 0.6 s
+     - Full proof, passed in 1.2 s
    * - ``pxt_fifo_d4``
      - Width 2, Depth 4
      - abc pdr
-     - Full proof, passed in 1.1 s
+     - Full proof, passed in 2.7 s
    * - ``pxt_skid_prove``
      - Width 2
      - abc pdr
-     - Full proof, passed in 0.5 s
+     - Full proof, passed in 0.9 s
    * - ``pxt_frame_store_prove``
      - Full geometry, macro read data free
      - abc pdr
-     - Full proof, passed in 6 s
+     - Full proof, passed in 13 s
    * - ``pxt_result_writer_prove``
      - Full geometry, staging read data free
      - smtbmc (yices), k-induction of depth 12
-     - Full proof, passed in 2 s
+     - Full proof, passed in 4 s
+   * - ``pxt_cal_fetch_prove``
+     - Full geometry, row reader cut, buffer read data free
+     - abc pdr
+     - Full proof, passed in 20 s
+   * - ``pxt_assign_km_i2``
+     - 2 ions, argmin model, costs free
+     - smtbmc (yices)
+     - Bounded, depth 40, passed in 77 s
+   * - ``pxt_assign_km_i4``
+     - 4 ions, argmin model, costs free
+     - smtbmc (yices)
+     - Bounded, depth 24, passed in 65 s
+   * - ``pxt_match_load_prove``
+     - Full size, candidate positions free
+     - abc pdr
+     - Full proof, passed in 40 s
+   * - ``pxt_perm_events_prove``
+     - Full size
+     - abc pdr
+     - Full proof, passed in 16 s
+   * - ``pxt_result_events_prove``
+     - Full size
+     - abc pdr
+     - Full proof, passed in 97 s
+   * - ``pxt_fitter_prove``
+     - Full size, fit computation cut, RAM read data free
+     - smtbmc (yices), k-induction of depth 4
+     - Full proof, passed in 5 s
    * - ``*_cover``
      - As the proof of the same unit
      - smtbmc (yices), bounded
-     - Every cover reached within 12 (skid), 16 (FIFO), 20 (frame store)
-       and 30 (result writer) cycles
+     - Every cover reached within 12 (skid), 16 (FIFO), 20 (frame store), 24
+       (Kuhn-Munkres), 30 (result writer, permutation events, event queue),
+       40 (calibration fetch, fitter) and 50 (matcher window load) cycles
 
 The cover runs show that the assumptions leave the interesting cases
 reachable: a full buffer, a beat that waited behind a full one, a freed and
 an aborted bank, a held and an early row read, a published, a failed and a
-discarded record.
+discarded record. The new units reach eight bursts outstanding, a 16-beat
+burst and one that ends at a page boundary, a four-ion job with every site
+matched and one with an ion on another site, a reorder held while a report
+waits, a pending event that drains while the result stream is held, both
+fitter halves full and a frame that waited behind another. The matcher
+covers reach only two held windows and a load that starts beside one,
+because four held windows need more than 70 cycles, beyond the time of a
+cover run.
 
 .. list-table::
    :header-rows: 1
@@ -469,10 +527,50 @@ discarded record.
        the head moves. Records finish in the order of their first words,
        each with exactly one outcome (an event or a discard), and a
        frame-done or error event carries the frame number of its own record.
+   * - ``pxt_cal_fetch``
+     - Every burst has at most 16 beats and ends within the 4 KB page it
+       starts in. At most eight bursts are outstanding, counted from the
+       accepted address to the last beat. Every beat of an outstanding burst
+       finds its descriptor, and a beat is written to a row buffer or the
+       list only if a burst was outstanding when it was accepted. In the
+       cycle after reset ``arvalid`` and ``rready`` are low.
+   * - ``pxt_assign_km``
+     - No site is held by two ions, and a matched answer names an ion that
+       holds the site asked for, so the answer is a partial permutation.
+   * - ``pxt_match_load``
+     - At most four windows are held from the start of their load to the end
+       of their fit output. A load starts, and each of its row reads is
+       issued, only while fewer than four are held, and every read carries
+       the slot of the window being loaded. A slot is therefore never
+       refilled before its window has left.
+   * - ``pxt_perm_events``
+     - A declared reorder is raised in the next cycle or held in the merge
+       register, which stays occupied with a count of one or more until it
+       raises the reorder. An order-acquired event is raised two cycles after
+       its frame. An order report that is not taken stays valid and
+       unchanged.
+   * - ``pxt_result_events``
+     - Every state-changing event (any kind but frame done), and every order
+       report taken, enters the queue or the pending register of its kind.
+       A pending register stays occupied until its event enters the queue,
+       and an event leaves the queue in its turn with its own kind, whether
+       ``m_axis_res_tready`` is held low or not. Only frame-done events are
+       dropped, and the queue never holds more than eight.
+   * - ``pxt_fitter``
+     - The engine works only on a full window half and the input side writes
+       only the half it fills. With both halves full the input waits on the
+       half the engine holds. A full half is emptied only when its EOF beat
+       leaves, frames leave in the order they arrived, and each EOF beat
+       carries the frame number it arrived with. A round reads the round
+       table of the round before it and never the one being written, and the
+       output reads the table of the last round.
 
 The result writer proof also asserts, and proves, lemmas on the internal
 state of the staging buffers and burst counters, because plain k-induction
-needs them. They are proof aids and are not in the checker.
+needs them. The calibration fetch (address alignment and the descriptor
+count), the event queue (the place of the followed event) and the fitter
+(the states of the window halves, the output queue, the followed frame and
+the round count) carry such lemmas too, so that PDR or k-induction closes. They are proof aids and are not in the checker.
 
 The environment is restricted by these assumptions:
 
@@ -482,6 +580,21 @@ The environment is restricted by these assumptions:
 * Result writer: a record of at most 132 words, a fixed ``RING_SLOTS`` of 2
   or more, and a write response only for a burst whose address was
   accepted. The last rule is looser than AXI, which also waits for the data.
+* Calibration fetch: a window of 16 to 512 by 8 to 128 pixels, map bases,
+  stride and list base that are multiples of 8 (the register rules), and read
+  data only while a burst is outstanding. The row reader is cut, so buffer
+  releases and frame ends come at any time.
+* Kuhn-Munkres solver: one job at a time, its shape and skip costs fixed
+  until it is done, and stored rows that only grow, up to the site count.
+* Matcher window load: the count of windows sent to the fitter steps by
+  one at most and stays below the count started. ``pxt_matcher_chk``
+  asserts this of the RTL (``a_slots_order``).
+* Permutation events: frames end at least two cycles apart, which
+  ``pxt_perm_chk`` asserts (``a_frame_spacing``).
+* Event queue: event kinds up to order report, and an order report offered
+  until it is taken.
+* Fitter: solver results only inside a round, at most one an ion, which
+  ``pxt_fitter_chk`` asserts (``a_update_in_round``).
 
 The following is not proved, and only simulation checks it:
 
@@ -494,10 +607,23 @@ The following is not proved, and only simulation checks it:
   and the data outputs are cut, so the proofs cover control only.
 * Progress that is not bounded by construction, such as a held frame-store
   request being accepted in the end, or a record finishing.
-* The event queue of ``pxt_result``. It takes up to three events a cycle,
-  drops frame-done events when full and merges pending events, and a proof
-  would need a model of these rules. Its queue bound and order are checked
-  by the result tests.
+* The merge counts and payloads of the event queue of ``pxt_result``, and
+  the order of events against each other. The proof follows one event
+  through the queue, so it shows that none is lost and that each leaves in
+  its turn, but not what a merged message holds.
+* The Kuhn-Munkres solver at 64 ions and beyond the bounded depth. The
+  checker asserts the same property at full size in every assignment test.
+* The window writes of the matcher (the slot each response row is written
+  to) and the reads of the MAC array and the fit output. They depend on the
+  response tag FIFO and on the search, and the checker asserts them in the
+  matcher tests (``a_slot_write``, ``a_slots_held``).
+* The fit computation of the fitter: neighbour search, parameter
+  preparation, row pipeline and solver, which the proof cuts.
+* Read beats that arrive with no burst accepted, which AXI forbids. The
+  top-level tests send such beats after a reset, and the checker lets the
+  fetch accept and drop them. A bounded run without the read-data
+  assumption shows that a beat of this kind is taken as burst data when it
+  arrives while the first granted burst still waits for ``arready``.
 
 Coverage
 --------

@@ -17,7 +17,6 @@ module pxt_assign_km_prop
     input logic                            answer_matched,
     input logic [IonIdxW-1:0]              answer_ion,
     // Internal state
-    input logic                            active,
     input logic [MaxIons-1:0]              held,
     input logic [MaxIons-1:0]              held_real,
     input logic [MaxIons-1:0][IonIdxW-1:0] held_row
@@ -128,7 +127,6 @@ bind pxt_assign_km pxt_assign_km_prop u_pxt_assign_km_prop (
     .answer_site   (answer_site),
     .answer_matched(answer_matched),
     .answer_ion    (answer_ion),
-    .active        (active_q),
     .held          (held_q),
     .held_real     (held_real_q),
     .held_row      (held_row_q)

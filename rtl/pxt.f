@@ -51,14 +51,12 @@ rtl/fit/pxt_fit_tables_pkg.sv
 rtl/fit/pxt_fit_delay.sv
 rtl/fit/pxt_fit_sum.sv
 rtl/fit/pxt_fit_mul.sv
-rtl/fit/pxt_fit_msub.sv
-rtl/fit/pxt_fit_unscale.sv
-rtl/fit/pxt_fit_inv.sv
 rtl/fit/pxt_fit_exp.sv
 rtl/fit/pxt_fit_nbr.sv
 rtl/fit/pxt_fit_prep.sv
 rtl/fit/pxt_fit_rows.sv
-rtl/fit/pxt_fit_ldl.sv
+rtl/fit/pxt_fit_hold.sv
+rtl/fit/pxt_fit_mac.sv
 rtl/fit/pxt_fit_solve.sv
 // perm:
 rtl/perm/pxt_perm_pkg.sv

@@ -15,7 +15,11 @@ module pxt_fitter_chk
     input logic                        upd_valid,
     input logic                        engine_in_round,
     input logic          [IonCntW-1:0] engine_count,
-    input logic          [IonCntW-1:0] engine_updates
+    input logic          [IonCntW-1:0] engine_updates,
+    input logic                        round_start,
+    input logic                        solve_sys_valid,
+    input logic                        solve_queue_ready,
+    input logic                        solve_busy
 );
 
   logic             beat_accept;
@@ -68,6 +72,16 @@ module pxt_fitter_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       upd_valid |-> engine_in_round && engine_updates < engine_count)
   else $error("pxt_fitter_chk: solver result outside a round or beyond the ion count");
+
+  // The solver's queue never refuses a system, and a round starts only on an
+  // idle solver, whose entry period restarts with it
+  a_solve_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) solve_sys_valid |-> solve_queue_ready)
+  else $error("pxt_fitter_chk: solver queue full when a system arrived");
+
+  a_solve_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) round_start |-> !solve_busy)
+  else $error("pxt_fitter_chk: round started while the solver was busy");
 
   // Each frame: one SOF, at most 64 ions (none when aborted), one EOF
   always @(posedge clk or negedge rst_n) begin

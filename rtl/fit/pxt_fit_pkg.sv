@@ -40,6 +40,19 @@ package pxt_fit_pkg;
   localparam int unsigned ShapeFrac = 24;
   localparam int unsigned ResFrac = 11;
 
+  // Shared multiply units of the solver
+  localparam int unsigned MacAW = 40;
+  localparam int unsigned MacBW = 42;
+  localparam int unsigned MacOutW = 56;
+
+  typedef enum logic [2:0] {
+    MacMul32,
+    MacMul40,
+    MacSub32,
+    MacSub40,
+    MacRaw
+  } pxt_fit_mac_op_e;
+
   // Model indices stop at the own model, so that no table read passes its end
   function automatic logic [ModelW-1:0] model_index(input logic [ModelW-1:0] model);
     return (model > ModelW'(MaxModels - 1)) ? ModelW'(MaxModels - 1) : model;

@@ -414,9 +414,11 @@ module pxt_fitter
   pxt_fit_solve u_solve (
       .clk               (clk),
       .rst_n             (rst_n),
+      .round_start       (round_start),
       .sys_valid         (sys_valid),
       .sys               (sys),
       .sys_own           (sys_own),
+      .damp_ion          ('0),
       .converge_threshold(converge_q),
       .win_width         (ctx_fit.cfg.win_width),
       .win_height        (ctx_fit.cfg.win_height),

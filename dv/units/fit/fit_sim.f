@@ -10,14 +10,12 @@ rtl/fit/pxt_fit_tables_pkg.sv
 rtl/fit/pxt_fit_delay.sv
 rtl/fit/pxt_fit_sum.sv
 rtl/fit/pxt_fit_mul.sv
-rtl/fit/pxt_fit_msub.sv
-rtl/fit/pxt_fit_unscale.sv
-rtl/fit/pxt_fit_inv.sv
 rtl/fit/pxt_fit_exp.sv
 rtl/fit/pxt_fit_nbr.sv
 rtl/fit/pxt_fit_prep.sv
 rtl/fit/pxt_fit_rows.sv
-rtl/fit/pxt_fit_ldl.sv
+rtl/fit/pxt_fit_hold.sv
+rtl/fit/pxt_fit_mac.sv
 rtl/fit/pxt_fit_solve.sv
 rtl/fit/pxt_fitter.sv
 dv/checkers/pxt_fitter_chk.sv

@@ -411,6 +411,15 @@ module pxt_fitter
       .sys_own      (sys_own)
   );
 
+  // Damp the steps of ions with neighbours from round 2 on
+  logic [MaxIons-1:0] damp_ion;
+
+  always_comb begin
+    for (int i = 0; i < MaxIons; i++) begin
+      damp_ion[i] = (round_q != FitIterW'(1)) && (nbrs_q[i].count != '0);
+    end
+  end
+
   pxt_fit_solve u_solve (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -418,7 +427,7 @@ module pxt_fitter
       .sys_valid         (sys_valid),
       .sys               (sys),
       .sys_own           (sys_own),
-      .damp_ion          ('0),
+      .damp_ion          (damp_ion),
       .converge_threshold(converge_q),
       .win_width         (ctx_fit.cfg.win_width),
       .win_height        (ctx_fit.cfg.win_height),

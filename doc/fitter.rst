@@ -446,9 +446,10 @@ Storage
      - 4 x about 2,500 bits
      - Model parameters and column factors of the ions about to stream
 
-The neighbour search compares the centre of one ion with all 64 centres of
-the frame in one cycle and then takes the nearest remaining candidate every
-three cycles through a minimum tree of three registered levels. Round 1 reads the initial estimates,
+The neighbour search measures all 64 ions of the frame against the window
+box and the centre of one ion in one cycle and qualifies them in the next.
+It then takes the nearest remaining candidate every three cycles through a
+minimum tree of three registered levels. Round 1 reads the initial estimates,
 round ``r`` reads the round table of parity ``r-1`` and writes the other one,
 and the output reads the table of round ``R``.
 

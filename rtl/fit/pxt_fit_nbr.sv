@@ -8,6 +8,7 @@ module pxt_fit_nbr
     input  logic                                          rst_n,
     input  logic                                          start,
     input  logic          [   IonCntW-1:0]                ion_count,
+    input  logic          [MaxSpecies-1:0][TmplSizeW-1:0] tmpl_size,
     input  logic          [MaxSpecies-1:0][PsfWidthW-1:0] psf_width,
     input  logic          [   MaxIons-1:0][       XW-1:0] cx,
     input  logic          [   MaxIons-1:0][       YW-1:0] cy,
@@ -17,12 +18,23 @@ module pxt_fit_nbr
     output pxt_fit_nbrs_t                                 list
 );
 
-  localparam int unsigned DistW = 13;
+  // The widest reach is 3 * 255 / 16 < 48 pixels, so box distances of 64 and
+  // more never qualify. A qualified ion then lies less than 64 + 7 pixels from
+  // the centre on each axis, which seven bits hold.
+  localparam int unsigned LimitW = 12;
+  localparam int unsigned HalfW = TmplSizeW - 1;
+  localparam int unsigned ReachW = 6;
+  localparam int unsigned ReachDistW = 2 * ReachW + 1;
+  localparam int unsigned CentreW = 7;
+  localparam int unsigned DistW = 2 * CentreW + 1;
   localparam int unsigned KeyW = DistW + 1;
   localparam logic [KeyW-1:0] KeyNone = {KeyW{1'b1}};
+  localparam int unsigned CoordW = XW + 2;
   localparam int unsigned Groups = 16;
   localparam int unsigned PerGroup = MaxIons / Groups;
   localparam int unsigned Quads = Groups / 4;
+
+  typedef logic signed [CoordW-1:0] coord_t;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -38,9 +50,19 @@ module pxt_fit_nbr
   state_e state_q;
   logic [IonCntW-1:0] count_q;
   logic [IonIdxW-1:0] ion_q;
-  logic [MaxSpecies-1:0][11:0] limit_q;
-  logic [MaxIons-1:0][6:0] adx_q;
-  logic [MaxIons-1:0][6:0] ady_q;
+  logic [MaxSpecies-1:0][LimitW-1:0] limit_q;
+  logic load_ion;
+  logic [IonIdxW-1:0] load_index;
+  coord_t centre_x_q;
+  coord_t centre_y_q;
+  coord_t box_x_low_q;
+  coord_t box_x_high_q;
+  coord_t box_y_low_q;
+  coord_t box_y_high_q;
+  logic [MaxIons-1:0][ReachW-1:0] box_dx_q;
+  logic [MaxIons-1:0][ReachW-1:0] box_dy_q;
+  logic [MaxIons-1:0][CentreW-1:0] centre_dx_q;
+  logic [MaxIons-1:0][CentreW-1:0] centre_dy_q;
   logic [MaxIons-1:0] near_q;
   logic [MaxIons-1:0][KeyW-1:0] key_q;
   logic [MaxIons-1:0] taken_q;
@@ -57,13 +79,13 @@ module pxt_fit_nbr
   logic [MaxIons-1:0] win_onehot_q;
   logic win_valid_q;
 
-  // Compare against three widths of each species, 256 d^2 <= 9 w^2
+  // Reach of each species, 256 d^2 <= 9 w^2 as d^2 <= floor(9 w^2 / 256)
   always_ff @(posedge clk) begin
     if (start) begin
       for (int s = 0; s < MaxSpecies; s++) begin
         logic [PsfWidthW-1:0] width;
-        width = (psf_width[s] < 8'd8) ? 8'd8 : psf_width[s];
-        limit_q[s] <= 12'((20'(width) * 20'(width) * 20'd9) >> 8);
+        width = (psf_width[s] < PsfWidthW'(8)) ? PsfWidthW'(8) : psf_width[s];
+        limit_q[s] <= LimitW'((20'(width) * 20'(width) * 20'd9) >> 8);
       end
     end
   end
@@ -121,29 +143,66 @@ module pxt_fit_nbr
     end
   end
 
-  // Distances to every ion of the frame
+  // Latch the centre and window box of the next ion
+  assign load_ion   = start || (state_q == StWrite);
+  assign load_index = start ? '0 : ion_q + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (load_ion) begin
+      logic [HalfW-1:0] half;
+      half = HalfW'(tmpl_size[species[load_index]] >> 1);
+      centre_x_q   <= coord_t'(cx[load_index]);
+      centre_y_q   <= coord_t'(cy[load_index]);
+      box_x_low_q  <= coord_t'(cx[load_index]) - coord_t'(half);
+      box_x_high_q <= coord_t'(cx[load_index]) + coord_t'(half);
+      box_y_low_q  <= coord_t'(cy[load_index]) - coord_t'(half);
+      box_y_high_q <= coord_t'(cy[load_index]) + coord_t'(half);
+    end
+  end
+
+  // Distances of every ion to the box and to the centre
   always_ff @(posedge clk) begin
     if (state_q == StNear) begin
       for (int j = 0; j < MaxIons; j++) begin
-        logic signed [XW:0] dx;
-        logic signed [XW:0] dy;
-        dx = $signed({1'b0, cx[ion_q]}) - $signed({1'b0, cx[j]});
-        dy = $signed({2'b0, cy[ion_q]}) - $signed({2'b0, cy[j]});
+        coord_t below_x;
+        coord_t above_x;
+        coord_t below_y;
+        coord_t above_y;
+        coord_t box_dx;
+        coord_t box_dy;
+        coord_t dx;
+        coord_t dy;
+        below_x = box_x_low_q - coord_t'(cx[j]);
+        above_x = coord_t'(cx[j]) - box_x_high_q;
+        below_y = box_y_low_q - coord_t'(cy[j]);
+        above_y = coord_t'(cy[j]) - box_y_high_q;
+        box_dx = (below_x > 0) ? below_x : (above_x > 0) ? above_x : '0;
+        box_dy = (below_y > 0) ? below_y : (above_y > 0) ? above_y : '0;
+        dx = centre_x_q - coord_t'(cx[j]);
+        dy = centre_y_q - coord_t'(cy[j]);
         if (dx < 0) dx = -dx;
         if (dy < 0) dy = -dy;
-        adx_q[j]  <= 7'(dx);
-        ady_q[j]  <= 7'(dy);
-        near_q[j] <= (dx < 64) && (dy < 64) && (IonCntW'(j) < count_q) && (IonIdxW'(j) != ion_q);
+        box_dx_q[j] <= ReachW'(box_dx);
+        box_dy_q[j] <= ReachW'(box_dy);
+        centre_dx_q[j] <= CentreW'(dx);
+        centre_dy_q[j] <= CentreW'(dy);
+        near_q[j] <= (box_dx < coord_t'(1 << ReachW)) && (box_dy < coord_t'(1 << ReachW)) &&
+            (IonCntW'(j) < count_q) && (IonIdxW'(j) != ion_q);
       end
     end
   end
 
+  // Qualify against the reach of each ion's species, keyed by centre distance
   always_ff @(posedge clk) begin
     if (state_q == StKeys) begin
       for (int j = 0; j < MaxIons; j++) begin
+        logic [ReachDistW-1:0] box_dist2;
         logic [DistW-1:0] dist2;
-        dist2 = DistW'(adx_q[j]) * DistW'(adx_q[j]) + DistW'(ady_q[j]) * DistW'(ady_q[j]);
-        if (near_q[j] && dist2 <= DistW'(limit_q[species[j]])) begin
+        box_dist2 = ReachDistW'(box_dx_q[j]) * ReachDistW'(box_dx_q[j]) +
+            ReachDistW'(box_dy_q[j]) * ReachDistW'(box_dy_q[j]);
+        dist2 = DistW'(centre_dx_q[j]) * DistW'(centre_dx_q[j]) +
+            DistW'(centre_dy_q[j]) * DistW'(centre_dy_q[j]);
+        if (near_q[j] && box_dist2 <= ReachDistW'(limit_q[species[j]])) begin
           key_q[j] <= {1'b0, dist2};
         end else begin
           key_q[j] <= KeyNone;
@@ -166,8 +225,8 @@ module pxt_fit_nbr
     end
   end
 
-  // Nearest remaining ion in three registered steps of four-way compares,
-  // lower index on ties
+  // Take the nearest remaining ion in three registered levels of four-way
+  // compares, the lower index on ties
   always_comb begin
     taken_now = taken_q;
     if (win_valid_q) begin

@@ -243,6 +243,7 @@ module pxt_fitter
       .rst_n     (rst_n),
       .start     (nbr_start),
       .ion_count (count_q),
+      .tmpl_size (ctx_fit.cfg.tmpl_size),
       .psf_width (ctx_fit.cfg.psf_width),
       .cx        (cx_q[fit_half_q]),
       .cy        (cy_q[fit_half_q]),

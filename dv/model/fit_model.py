@@ -28,6 +28,7 @@ PIVOT_RATIO = 2.0 ** -12
 MIN_SHAPE_ENERGY = 2.0 ** -4
 AMPLITUDE_RANGE = (1.0, 8191.0 + 63.0 / 64.0)
 BACKGROUND_RANGE = (-2048.0, 2047.0 + 63.0 / 64.0)
+RESIDUAL_RANGE = (-32768.0, 32768.0 - 2.0 ** -8)
 CODE_SCALE = 16.0
 Q8 = 256.0
 
@@ -68,7 +69,7 @@ class FitIon:
 
 @dataclass
 class FitResult:
-    """One fitted ion. ``step`` is the last round's unclipped (dx, dy, dA, dB),
+    """One fitted ion. ``step`` is the last round's damped, unclipped (dx, dy, dA, dB),
     ``moved`` the last round's x + sx and y + sy before the clamp,
     ``pivot_ratio`` the least D[k] / H[k][k] of the last round and
     ``history`` the parameters (None when singular) and pivot ratio of
@@ -106,19 +107,25 @@ def gaussian(grid_x, grid_y, x, y, sigma):
 def find_neighbours(ions, cfg):
     """Neighbour list of every ion, nearest first, and the crowded flags.
 
-    Ion j is a neighbour of ion i when 256 d^2 <= 9 max(psf_j, 8)^2 on the
-    integer window centres. Ties in distance go to the earlier ion.
+    Ion j is a neighbour of ion i when its integer window centre lies within
+    three of its own widths of ion i's window box, 256 (dx^2 + dy^2) <=
+    9 max(psf_j, 8)^2 with dx, dy the distances to the box. The qualifying
+    ions are ordered by their squared distance from i's centre, ties going
+    to the earlier ion.
     """
     lists = []
     crowded = []
     for i, ion in enumerate(ions):
+        half = cfg.tmpl_size[ion.species] // 2
         found = []
         for j, other in enumerate(ions):
             if j == i:
                 continue
-            dist2 = (ion.x - other.x) ** 2 + (ion.y - other.y) ** 2
+            box_x = max(abs(ion.x - other.x) - half, 0)
+            box_y = max(abs(ion.y - other.y) - half, 0)
             reach = max(cfg.psf_code[other.species], 8)
-            if 256 * dist2 <= 9 * reach * reach:
+            if 256 * (box_x ** 2 + box_y ** 2) <= 9 * reach * reach:
+                dist2 = (ion.x - other.x) ** 2 + (ion.y - other.y) ** 2
                 found.append((dist2, j))
         found.sort()
         lists.append([j for _, j in found[:MAX_NEIGHBOURS]])
@@ -157,11 +164,15 @@ def ldl_solve(matrix, rhs):
 
 
 def normal_equations(data, valid, grid_x, grid_y, params, sigma):
-    """H and b of one ion at params (x, y, A, B) over its valid pixels."""
+    """H and b of one ion at params (x, y, A, B) over its valid pixels.
+
+    ``data`` is the window less the neighbour models, and the residual is
+    saturated to the signed Q15.8 range.
+    """
     x, y, amplitude, background = params
     shape = gaussian(grid_x, grid_y, x, y, sigma)
     weight = valid.astype(np.float64).reshape(-1)
-    residual = (data - (amplitude * shape + background)).reshape(-1)
+    residual = np.clip(data - (amplitude * shape + background), *RESIDUAL_RANGE).reshape(-1)
     jac = np.stack([
         amplitude * shape * (grid_x - x) / (sigma * sigma),
         amplitude * shape * (grid_y - y) / (sigma * sigma),
@@ -205,7 +216,7 @@ def fit_frame(ions, windows, cfg, rounds=None):
     x_max = cfg.win_width - 1.0
     y_max = cfg.win_height - 1.0
 
-    for _ in range(rounds):
+    for round_index in range(rounds):
         previous = [p.copy() for p in params]
         for i, ion in enumerate(ions):
             grid_x, grid_y = grids[i]
@@ -225,6 +236,10 @@ def fit_frame(ions, windows, cfg, rounds=None):
                 last[i] = (None, None, ratio)
                 history[i].append((None, ratio))
                 continue
+
+            # Halve the step of a coupled ion from round 2 on
+            if round_index > 0 and neighbours[i]:
+                step = step / 2.0
 
             # Clip the position step, then clamp every parameter to its range
             x, y, amplitude, background = previous[i]

@@ -130,20 +130,144 @@ def test_initial_estimates_and_limits():
     assert fm.FitConfig(psf_code=(3, 8, 9, 32)).sigma(3) == 2.0
 
 
-def test_neighbour_rule():
-    cfg = fm.FitConfig(psf_code=(16, 32, 16, 16))
-    centre = fm.FitIon(species=0, x=20, y=10, amplitude=100, background=0)
-    ring = [fm.FitIon(species=0, x=20 + dx, y=10 + dy, amplitude=100, background=0)
-            for dx, dy in ((1, 0), (-1, 0), (0, 2), (0, -2), (2, 1), (-2, -1), (2, 2), (0, 3))]
-    far = fm.FitIon(species=0, x=24, y=10, amplitude=100, background=0)
-    wide = fm.FitIon(species=1, x=30, y=10, amplitude=100, background=0)
-    lists, crowded = fm.find_neighbours([centre] + ring + [far, wide], cfg)
-    assert crowded[0] and not crowded[9]
-    assert lists[0] == [1, 2, 3, 4, 5, 6]
-    # Species 0 reaches exactly 3 pixels and species 1 reaches 6
-    lists, crowded = fm.find_neighbours([centre, ring[7], far, wide], cfg)
-    assert lists[0] == [1] and lists[1] == [0]
-    assert lists[2] == [3] and lists[3] == []
+def ion_at(x, y, species=0):
+    return fm.FitIon(species=species, x=x, y=y, amplitude=100, background=0)
+
+
+def test_neighbour_rule_window_box():
+    # Species 0 reaches 3 pixels past a 9x9 box, species 1 reaches 6 past a 5x5 one
+    cfg = fm.FitConfig(psf_code=(16, 32, 16, 16), tmpl_size=(9, 5, 9, 9))
+    centre = ion_at(20, 10)
+    edge = ion_at(27, 10)
+    beyond = ion_at(28, 10)
+    corner = ion_at(26, 16)
+    past_corner = ion_at(27, 15)
+    lists, crowded = fm.find_neighbours([centre, edge, beyond, corner, past_corner], cfg)
+    assert lists[0] == [1, 3]
+    assert not any(crowded)
+
+    # Exactly three widths from the box qualifies in one direction only
+    wide = ion_at(30, 10, species=1)
+    lists, _ = fm.find_neighbours([centre, wide], cfg)
+    assert lists == [[1], []]
+    lists, _ = fm.find_neighbours([centre, ion_at(31, 10, species=1)], cfg)
+    assert lists == [[], []]
+
+
+def test_neighbour_rule_ties_and_crowding():
+    cfg = fm.FitConfig(psf_code=(16, 16, 16, 16))
+    centre = ion_at(20, 10)
+    # Equal distances from the centre keep the arrival order
+    ties = [ion_at(22, 10), ion_at(18, 10), ion_at(20, 12), ion_at(20, 8)]
+    lists, crowded = fm.find_neighbours([centre] + ties, cfg)
+    assert lists[0] == [1, 2, 3, 4] and not crowded[0]
+
+    # Six qualifying ions fit, a seventh makes the ion crowded and the farthest is dropped
+    six = ties + [ion_at(25, 10), ion_at(14, 10)]
+    lists, crowded = fm.find_neighbours([centre] + six, cfg)
+    assert lists[0] == [1, 2, 3, 4, 5, 6] and not crowded[0]
+    seven = six + [ion_at(27, 10)]
+    lists, crowded = fm.find_neighbours([centre] + seven, cfg)
+    assert lists[0] == [1, 2, 3, 4, 5, 6] and crowded[0]
+    # A tie at the cut goes to the earlier ion
+    tied_cut = ties + [ion_at(25, 10), ion_at(15, 10), ion_at(20, 15)]
+    lists, crowded = fm.find_neighbours([centre] + tied_cut, cfg)
+    assert lists[0] == [1, 2, 3, 4, 5, 6] and crowded[0]
+
+
+def gauss_newton_step(scene, params, index, neighbours):
+    """Undamped step of one ion at the given parameters, by numpy's solver."""
+    cfg = scene.cfg
+    ion = scene.ions[index]
+    size = cfg.tmpl_size[ion.species]
+    pix, valid = scene.windows[index]
+    grid_x, grid_y = fm.window_grid(ion.x, ion.y, size)
+    data = pix[:size, :size] / 16.0
+    for j in neighbours:
+        x, y, amplitude, _ = params[j]
+        data = data - amplitude * fm.gaussian(grid_x, grid_y, x, y, cfg.sigma(scene.ions[j].species))
+    normal, rhs = fm.normal_equations(data, valid[:size, :size], grid_x, grid_y, params[index],
+                                      cfg.sigma(ion.species))
+    return np.linalg.solve(normal, rhs)
+
+
+def test_damping_from_round_two():
+    rng = np.random.default_rng(17)
+    pair = ff.make_scene(rng, 48, 24, [18.3, 21.9, 38.2], [12.2, 11.8, 12.4], [3000, 2000, 2500],
+                         [0, 0, 0], (1.5,), 6)
+    one = fm.fit_frame(pair.ions, pair.windows, pair.cfg, rounds=1)
+    two = fm.fit_frame(pair.ions, pair.windows, pair.cfg, rounds=2)
+    assert [r.neighbours for r in one] == [[1], [0], []]
+    params = [np.array([r.x, r.y, r.amplitude, r.background]) for r in one]
+    for i, scale in ((0, 0.5), (1, 0.5), (2, 1.0)):
+        step = scale * gauss_newton_step(pair, params, i, one[i].neighbours)
+        assert np.allclose(two[i].step, step, rtol=1e-9, atol=1e-9)
+        assert abs(step[0]) < 1 and abs(step[1]) < 1
+        assert two[i].x == pytest.approx(params[i][0] + step[0], abs=1e-9)
+        assert two[i].y == pytest.approx(params[i][1] + step[1], abs=1e-9)
+
+    # Round 1 takes the full step for every ion
+    start = [fm.initial_params(ion) for ion in pair.ions]
+    for i in range(3):
+        step = gauss_newton_step(pair, start, i, one[i].neighbours)
+        assert np.allclose(one[i].step, step, rtol=1e-9, atol=1e-9)
+
+
+def test_coupled_fixed_point_matches_scipy():
+    rng = np.random.default_rng(18)
+    for spacing, sigma in ((2.5, 1.2), (2.5, 2.0), (3.0, 1.6)):
+        scene = ff.chain(rng, 4, spacing, sigma, 3000, 6, jitter=0.2)
+        results = fm.fit_frame(scene.ions, scene.windows, scene.cfg, rounds=150)
+        params = [np.array([r.x, r.y, r.amplitude, r.background]) for r in results]
+        for i, (ion, res) in enumerate(zip(scene.ions, results)):
+            assert res.neighbours, "chain ions should be coupled"
+            size = scene.cfg.tmpl_size[0]
+            pix, valid = scene.windows[i]
+            grid_x, grid_y = fm.window_grid(ion.x, ion.y, size)
+            mask = valid[:size, :size]
+            data = pix[:size, :size] / 16.0
+            for j in res.neighbours:
+                data = data - params[j][2] * fm.gaussian(grid_x, grid_y, params[j][0], params[j][1],
+                                                         scene.cfg.sigma(0))
+            px, py, values = grid_x[mask], grid_y[mask], data[mask]
+
+            def residual(p):
+                return p[3] + p[2] * fm.gaussian(px, py, p[0], p[1], scene.cfg.sigma(0)) - values
+
+            ref = least_squares(residual, params[i], method="lm", xtol=1e-14, ftol=1e-14,
+                                gtol=1e-14).x
+            assert abs(res.x - ref[0]) < 1e-6 and abs(res.y - ref[1]) < 1e-6, (spacing, i, res, ref)
+            assert res.amplitude == pytest.approx(ref[2], rel=1e-6)
+
+
+def test_residual_saturation():
+    rng = np.random.default_rng(19)
+    scene = ff.saturation_scene(rng, fit_iters=4)
+    results = fm.fit_frame(scene.ions, scene.windows, scene.cfg)
+    assert results[0].neighbours == [1, 2, 3, 4, 5] and not results[0].crowded
+    after_one = fm.fit_frame(scene.ions, scene.windows, scene.cfg, rounds=1)
+    assert all(r.amplitude == fm.AMPLITUDE_RANGE[1] for r in after_one[1:])
+
+    # The neighbour models of round 1 exceed the residual range on exactly one pixel
+    centre = scene.ions[0]
+    grid_x, grid_y = fm.window_grid(centre.x, centre.y, 9)
+    pile = sum(r.amplitude * fm.gaussian(grid_x, grid_y, r.x, r.y, scene.cfg.sigma(0))
+               for r in after_one[1:])
+    own = after_one[0]
+    raw = (scene.windows[0][0] / 16.0 - pile
+           - (own.amplitude * fm.gaussian(grid_x, grid_y, own.x, own.y, scene.cfg.sigma(0))
+              + own.background))
+    assert np.sum(raw < fm.RESIDUAL_RANGE[0]) == 1
+
+    # Without the limit the ion's round 2 differs
+    saved = fm.RESIDUAL_RANGE
+    try:
+        fm.RESIDUAL_RANGE = (-np.inf, np.inf)
+        open_range = fm.fit_frame(scene.ions, scene.windows, scene.cfg, rounds=2)[0]
+    finally:
+        fm.RESIDUAL_RANGE = saved
+    limited = fm.fit_frame(scene.ions, scene.windows, scene.cfg, rounds=2)[0]
+    assert abs(open_range.background - limited.background) > 1.0
 
 
 def test_step_clip_and_clamp():

@@ -173,3 +173,34 @@ def grid_scene(rng, width, height, pitch, sigma, photons, background, **options)
     counts = np.full(n_ions, float(photons))
     return make_scene(rng, width, height, xs, ys, counts, np.zeros(n_ions, dtype=int),
                       (sigma,), background, **options)
+
+
+def saturation_scene(rng, neighbours=5, sigma=1.2, fit_iters=2):
+    """An ion with several neighbours on one pixel whose amplitudes run to A_max in round 1.
+
+    Every neighbour's window has a flagged core and a bright ring two to
+    three pixels out, so its first step drives the amplitude to the clamp.
+    From round 2 on the neighbour models then pile up far beyond the
+    residual range on the one pixel of the ion's window that they share.
+    """
+    width, height = 40, 24
+    scene = make_scene(rng, width, height, [14.0], [12.0], [3000], [0], (sigma,), 5,
+                       fit_iters=fit_iters)
+    cx, cy = 16, 12
+    half = MAX_SIZE // 2
+    offsets = np.arange(MAX_SIZE) - half
+    radius = np.hypot(offsets[None, :], offsets[:, None])
+    ring = (radius >= 1.9) & (radius <= 3.2)
+    pix = np.where(ring, CODE_MAX - 1, 0).astype(np.int64)
+    valid = radius > 1.5
+    for _ in range(neighbours):
+        scene.ions.append(FitIon(species=0, x=cx, y=cy, amplitude=0, background=0,
+                                 scores=scene.ions[0].scores, best_score=scene.ions[0].best_score,
+                                 margin=scene.ions[0].margin))
+        scene.windows.append((pix.copy(), valid.copy()))
+    count = neighbours + 1
+    scene.truth_x = np.concatenate([scene.truth_x, np.full(neighbours, float(cx))])
+    scene.truth_y = np.concatenate([scene.truth_y, np.full(neighbours, float(cy))])
+    scene.photons = np.concatenate([scene.photons, np.zeros(neighbours)])
+    scene.species = np.zeros(count, dtype=np.int64)
+    return scene

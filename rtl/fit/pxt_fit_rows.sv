@@ -38,7 +38,12 @@ module pxt_fit_rows
   localparam int unsigned SumW = 23;
   localparam int unsigned ProdW = 28;
   localparam int unsigned AgW = 27;
-  localparam int unsigned NaccW = 27;
+  // The neighbour sum holds six saturated models, and the difference also the
+  // pixel, the own model and the background, so neither can wrap.
+  localparam int unsigned NaccW = ValW + 3;
+  localparam int unsigned DiffW = NaccW + 2;
+  localparam logic signed [DiffW-1:0] ResidMax = DiffW'((1 << (ValW - 1)) - 1);
+  localparam logic signed [DiffW-1:0] ResidMin = -DiffW'(1 << (ValW - 1));
 
   typedef struct packed {
     logic [SetW-1:0]     set;
@@ -254,15 +259,15 @@ module pxt_fit_rows
   always_ff @(posedge clk) begin
     if (valid_q[3] && tag_q[3].own) begin
       for (int c = 0; c < MaxTmplSize; c++) begin
-        logic signed [NaccW+1:0] diff;
+        logic signed [DiffW-1:0] diff;
         logic signed [ PixW-1:0] pix;
         pix = win_q3[c*PixW+:PixW];
-        diff = ((NaccW + 2)'(pix) <<< 4) - (NaccW + 2)'(nacc_q[c]) - (NaccW + 2)'(model[c]) -
-            ((NaccW + 2)'(set_own[tag_q[3].set].bg) <<< 2);
-        if (diff > (NaccW + 2)'((1 << (ValW - 1)) - 1)) begin
-          resid_q[c] <= {1'b0, {(ValW - 1) {1'b1}}};
-        end else if (diff < -(NaccW + 2)'(1 << (ValW - 1))) begin
-          resid_q[c] <= {1'b1, {(ValW - 1) {1'b0}}};
+        diff = (DiffW'(pix) <<< 4) - DiffW'(nacc_q[c]) - DiffW'(model[c]) -
+            (DiffW'(set_own[tag_q[3].set].bg) <<< 2);
+        if (diff > ResidMax) begin
+          resid_q[c] <= ValW'(ResidMax);
+        end else if (diff < ResidMin) begin
+          resid_q[c] <= ValW'(ResidMin);
         end else begin
           resid_q[c] <= ValW'(diff);
         end

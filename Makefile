@@ -55,6 +55,7 @@ help:
 	@echo "  coverage    line and branch coverage of every test row"
 	@echo "  accuracy    fitter position accuracy on the full parameter grid"
 	@echo "  reorder     reorder detection on 2,000 score sequences"
+	@echo "  fit-study   fitter round schemes against a joint least-squares fit, in float64"
 	@echo "  synth       synthesis of the top and every unit, see doc/synthesis.rst"
 	@echo "  versions    tool versions"
 	@echo "  clean       remove build/"
@@ -133,12 +134,16 @@ formal:
 
 # Targets of the specification measured at full size (not part of CI; CI
 # runs a subset of each through the rows fit.accuracy_ci and perm.reorder)
-.PHONY: accuracy reorder
+.PHONY: accuracy reorder fit-study
 accuracy:
 	@$(PYTHON) dv/scripts/fit_accuracy.py --ions 6000
 
 reorder:
 	@$(PYTHON) dv/scripts/reorder_target.py --sequences 2000
+
+# Round schemes of the fitter on chains and 2D crystals (float64, two processes)
+fit-study:
+	@$(PYTHON) dv/scripts/fit_study.py --frames 100 --jobs 2
 
 # Line and branch coverage of every test row on Verilator, report in
 # build/coverage/ (not part of CI). The line is marked recursive so that

@@ -352,8 +352,239 @@ Round scheme study
 ------------------
 
 ``make fit-study`` fits scenes in float64 with each candidate round scheme
-and with ``scipy.optimize.least_squares`` over all ions of the scene at once,
-which is the floor that no scheme of separate fits can beat.
+and with ``scipy.optimize.least_squares`` over all ions of a scene at once
+(one shared background, every pixel of the windows, started at the true
+parameters). It runs in about six minutes of processor time on two cores and
+writes its figures to ``fit_study/`` in the build folder.
+
+The scenes are chains of 12 ions and triangular crystals of 5 x 4 ions at
+1.5 to 4 widths spacing, each ion moved by up to 0.2 pixel and the scene by
+a random fraction of a pixel, at widths 1.2 and 2.0 and
+with 9x9 windows. Every ion has 500 to 5,000 photons (log-uniform) and every
+frame a Poisson background of 2 to 20 photons per pixel. The initial
+estimates stand in for the matcher as in the fitter's testbench. The window
+centre is the rounded true position, the background is the true one with a
+normal scatter of 10 % plus half a photon, and the amplitude is the centre
+pixel less that background. Neighbours follow `Neighbours`_ with at most
+six. Each scene has
+100 frames, and the figures are the RMS position error per coordinate
+against the truth with its standard error.
+
+The schemes differ only in how a round uses its steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Scheme
+     - Round
+   * - Damped
+     - As in `Rounds`_
+   * - Full-step Jacobi
+     - Full steps in every round
+   * - Half step
+     - Half steps for every ion in every round. Halving from round 2 on for
+       every ion is the damped scheme on these scenes, because every ion has
+       a neighbour.
+   * - Gauss-Seidel
+     - The neighbour graph, made symmetric, is coloured greedily, and the
+       colours are fitted in turn with full steps, each from the newest
+       parameters of the others
+
+A scheme meets the requirement on a scene when the RMS error after rounds 2,
+3 and 4 exceeds that after round 1 by at most two standard errors of the
+difference, paired by frame. Spacings below two widths are listed but not
+judged. The table gives the damped scheme round by round, the joint fit and
+the other schemes where they judge a scene otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 11 11 11 11 11 9 20
+
+   * - Scene
+     - Round 1
+     - Round 2
+     - Round 3
+     - Round 4
+     - Joint fit
+     - Damped
+     - Other schemes
+   * - chain 1.5 w, sigma 1.2
+     - 0.368 ± 0.008
+     - 0.529 ± 0.008
+     - 0.452 ± 0.009
+     - 0.436 ± 0.009
+     - 0.632 ± 0.020
+     - not judged
+     - same
+   * - chain 1.5 w, sigma 2
+     - 0.487 ± 0.008
+     - 0.379 ± 0.013
+     - 0.314 ± 0.011
+     - 0.297 ± 0.010
+     - 1.120 ± 0.044
+     - not judged
+     - same
+   * - chain 2 w, sigma 1.2
+     - 0.244 ± 0.005
+     - 0.237 ± 0.007
+     - 0.186 ± 0.005
+     - 0.174 ± 0.004
+     - 0.453 ± 0.020
+     - meets
+     - Full-step Jacobi misses
+   * - chain 2 w, sigma 2
+     - 0.353 ± 0.008
+     - 0.279 ± 0.007
+     - 0.259 ± 0.006
+     - 0.254 ± 0.006
+     - 0.687 ± 0.028
+     - meets
+     - Half step misses
+   * - chain 2.5 w, sigma 1.2
+     - 0.266 ± 0.008
+     - 0.234 ± 0.009
+     - 0.215 ± 0.008
+     - 0.207 ± 0.007
+     - 0.168 ± 0.007
+     - meets
+     - same
+   * - chain 2.5 w, sigma 2
+     - 0.318 ± 0.007
+     - 0.248 ± 0.007
+     - 0.236 ± 0.007
+     - 0.232 ± 0.007
+     - 0.260 ± 0.026
+     - meets
+     - same
+   * - chain 3 w, sigma 1.2
+     - 0.215 ± 0.006
+     - 0.133 ± 0.004
+     - 0.119 ± 0.004
+     - 0.112 ± 0.004
+     - 0.088 ± 0.003
+     - meets
+     - same
+   * - chain 3 w, sigma 2
+     - 0.275 ± 0.008
+     - 0.208 ± 0.007
+     - 0.186 ± 0.006
+     - 0.174 ± 0.006
+     - 0.146 ± 0.004
+     - meets
+     - same
+   * - chain 4 w, sigma 1.2
+     - 0.108 ± 0.003
+     - 0.075 ± 0.002
+     - 0.066 ± 0.002
+     - 0.062 ± 0.001
+     - 0.060 ± 0.001
+     - meets
+     - same
+   * - chain 4 w, sigma 2
+     - 0.143 ± 0.004
+     - 0.117 ± 0.003
+     - 0.110 ± 0.003
+     - 0.107 ± 0.003
+     - 0.107 ± 0.003
+     - meets
+     - same
+   * - 2D 1.5 w, sigma 1.2
+     - 0.793 ± 0.006
+     - 0.725 ± 0.007
+     - 1.168 ± 0.009
+     - 1.562 ± 0.010
+     - 0.694 ± 0.013
+     - not judged
+     - same
+   * - 2D 1.5 w, sigma 2
+     - 0.870 ± 0.005
+     - 0.747 ± 0.009
+     - 1.297 ± 0.009
+     - 1.841 ± 0.011
+     - 1.472 ± 0.041
+     - not judged
+     - same
+   * - 2D 2 w, sigma 1.2
+     - 0.573 ± 0.005
+     - 0.703 ± 0.006
+     - 1.249 ± 0.007
+     - 1.704 ± 0.011
+     - 0.540 ± 0.014
+     - misses
+     - same
+   * - 2D 2 w, sigma 2
+     - 0.716 ± 0.006
+     - 0.555 ± 0.007
+     - 1.000 ± 0.010
+     - 1.558 ± 0.012
+     - 0.940 ± 0.027
+     - misses
+     - same
+   * - 2D 2.5 w, sigma 1.2
+     - 0.359 ± 0.004
+     - 0.603 ± 0.006
+     - 1.075 ± 0.010
+     - 1.499 ± 0.013
+     - 0.208 ± 0.006
+     - misses
+     - same
+   * - 2D 2.5 w, sigma 2
+     - 0.445 ± 0.005
+     - 0.319 ± 0.005
+     - 0.373 ± 0.010
+     - 0.518 ± 0.017
+     - 0.355 ± 0.011
+     - misses
+     - same
+   * - 2D 3 w, sigma 1.2
+     - 0.291 ± 0.006
+     - 0.345 ± 0.007
+     - 0.557 ± 0.014
+     - 0.809 ± 0.020
+     - 0.122 ± 0.003
+     - misses
+     - same
+   * - 2D 3 w, sigma 2
+     - 0.348 ± 0.007
+     - 0.245 ± 0.006
+     - 0.219 ± 0.007
+     - 0.210 ± 0.007
+     - 0.175 ± 0.004
+     - meets
+     - same
+   * - 2D 4 w, sigma 1.2
+     - 0.145 ± 0.004
+     - 0.099 ± 0.003
+     - 0.086 ± 0.002
+     - 0.082 ± 0.002
+     - 0.069 ± 0.001
+     - meets
+     - same
+   * - 2D 4 w, sigma 2
+     - 0.177 ± 0.004
+     - 0.134 ± 0.003
+     - 0.121 ± 0.002
+     - 0.117 ± 0.002
+     - 0.113 ± 0.002
+     - meets
+     - same
+
+The damped scheme meets the requirement on every chain. Full steps miss on
+the chain at two widths and width 1.2, where the error grows from round 1
+to round 4. The damped scheme misses on the crystals at 2 and 2.5 widths and
+at 3 widths with width 1.2, where the error grows every round, and so does
+every other scheme. Nearly every ion there is crowded, because the 9x9 window box
+lets 12 to 18 ions of a crystal qualify, and the ions beyond the nearest six
+stay in the window unsubtracted. With the limit lifted
+(``dv/scripts/fit_study.py --geometry crystal --max-neighbours 64``, 40
+frames a scene), the damped scheme meets the requirement on every crystal
+from 2 widths up and is the only scheme that does.
+
+On the densest scenes the joint fit lies above the separate fits. Its least
+squares solution is poorly determined along a dense chain, while four
+rounds from the integer centres, with the step clip, stay close to the
+start. It is a floor only from about 3 widths up.
 
 Timing
 ------

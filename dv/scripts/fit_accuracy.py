@@ -34,7 +34,8 @@ def main():
                              cwd=ROOT)
 
     # Print the figures that the test wrote
-    figures = os.path.join(ROOT, "build", "tests", RUN_ID, "accuracy.json")
+    build = os.path.abspath(os.environ.get("PXT_BUILD", os.path.join(ROOT, "build")))
+    figures = os.path.join(build, "tests", RUN_ID, "accuracy.json")
     if not os.path.isfile(figures):
         print(f"fit accuracy: no figures in {os.path.relpath(figures, ROOT)}")
         return 1

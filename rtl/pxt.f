@@ -57,6 +57,9 @@ rtl/fit/pxt_fit_prep.sv
 rtl/fit/pxt_fit_rows.sv
 rtl/fit/pxt_fit_hold.sv
 rtl/fit/pxt_fit_mac.sv
+rtl/fit/pxt_fit_scale.sv
+rtl/fit/pxt_fit_ldl.sv
+rtl/fit/pxt_fit_update.sv
 rtl/fit/pxt_fit_solve.sv
 // perm:
 rtl/perm/pxt_perm_pkg.sv

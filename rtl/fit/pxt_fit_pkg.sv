@@ -40,7 +40,8 @@ package pxt_fit_pkg;
   localparam int unsigned ShapeFrac = 24;
   localparam int unsigned ResFrac = 11;
 
-  // Shared multiply units of the solver
+  // Solver: shifts, a = A / sigma and the shared multiply units
+  localparam int unsigned AProdW = AmpW + InvSigW + 2;
   localparam int unsigned MacAW = 40;
   localparam int unsigned MacBW = 42;
   localparam int unsigned MacOutW = 56;
@@ -52,6 +53,18 @@ package pxt_fit_pkg;
     MacSub40,
     MacRaw
   } pxt_fit_mac_op_e;
+
+  typedef logic signed [7:0] pxt_fit_shift_t;
+
+  // Index of the highest set bit, 0 for none
+  function automatic logic [5:0] msb_index(input logic [63:0] v);
+    logic [5:0] m;
+    m = '0;
+    for (int i = 0; i < 64; i++) begin
+      if (v[i]) m = 6'(i);
+    end
+    return m;
+  endfunction
 
   // Model indices stop at the own model, so that no table read passes its end
   function automatic logic [ModelW-1:0] model_index(input logic [ModelW-1:0] model);

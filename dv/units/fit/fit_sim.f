@@ -16,6 +16,9 @@ rtl/fit/pxt_fit_prep.sv
 rtl/fit/pxt_fit_rows.sv
 rtl/fit/pxt_fit_hold.sv
 rtl/fit/pxt_fit_mac.sv
+rtl/fit/pxt_fit_scale.sv
+rtl/fit/pxt_fit_ldl.sv
+rtl/fit/pxt_fit_update.sv
 rtl/fit/pxt_fit_solve.sv
 rtl/fit/pxt_fitter.sv
 dv/checkers/pxt_fitter_chk.sv

@@ -586,6 +586,45 @@ squares solution is poorly determined along a dense chain, while four
 rounds from the integer centres, with the step clip, stay close to the
 start. It is a floor only from about 3 widths up.
 
+Solver
+------
+
+One solver serves every ion of a round. It scales the system, factors
+``H = L D L^T``, solves for ``d`` and updates the parameters as `Rounds`_
+and `Formats and accuracy`_ describe. The row pipeline hands it the normal
+equations and the parameters of an ion through a queue of two places.
+
+The solver takes a system from the queue on the first cycle of every period
+of five cycles, counted from the start of the round. Every system then
+follows the same schedule, in which no unit is needed twice at the same
+point of the period, so the systems in flight never meet on a unit. An ion
+costs the row pipeline at least five cycles, so at most one system arrives
+in a period and the queue never fills.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 10 48
+
+   * - Unit
+     - Count
+     - Use
+   * - Multiply unit: a 40 by 42-bit product rounded to 24 fraction bits,
+       saturated, or subtracted from a third operand and saturated
+     - 7
+     - 34 of the 35 cycles that the seven have in a period: the factor, the
+       substitutions and ``z / a`` of the two positions
+   * - Reciprocal (``pxt_recip``): a table seed and two Newton-Raphson steps
+     - 1
+     - Every cycle: the four pivots and ``a = A / sigma``
+   * - Step shifter
+     - 2
+     - The amplitude and background steps, and the two position steps
+
+The update of a system leaves the solver 91 cycles after the queue hands
+the system over, so 92 to 96 cycles after it arrives. The steps of a damped
+ion are shifted back to the parameter scales by one place more than the
+others, which halves them exactly before the clip.
+
 Timing
 ------
 
@@ -595,29 +634,34 @@ neighbours first and its own model last, so an ion costs
 ``P_i = (1 + n_i) * k_i`` cycles, with ``n_i`` neighbours and window size
 ``k_i``. Two table units compute the exponentials: one the column factors
 of the ions ahead (up to three), the other the row factors as the rows go
-by. The solver takes one system per cycle. A barrier follows every round.
+by. The solver takes a system every five cycles. A barrier follows every
+round.
 
-A round of ``N`` ions takes
-
-.. code-block:: text
-
-   T_round = P_0 + sum over i of P_i + 127
-
-cycles when every ``P_i`` is at least 18. The first term is the column
-factors of the first ion, and the 127 cycles are the row pipeline, the
-solver and the barrier. An ion with ``P_i`` below 18 can add up to
-``18 - P_i`` cycles, because the column factors of the ions ahead then
-cannot be refilled in time. A frame takes
+Round ``r`` of a frame of ``N`` ions takes
 
 .. code-block:: text
 
-   T_frame = R * T_round + N + 3 * n_0 + 11
+   T_r = 5 * ceil((Q_r + 3) / 5) + 130
+
+   Q_1 = P_0 + sum over i of P_i + 3 * n_0
+   Q_r = P_0 + sum over i of P_i                 (r >= 2)
+
+cycles when every ``P_i`` is at least 18. The term ``P_0`` is the column
+factors of the first ion, ``3 * n_0`` is the neighbour search of the first
+ion, which round 1 waits for, and the rounding up is the wait for the
+solver's next period. The 130 cycles are the row pipeline, the solver and
+the barrier. An ion with ``P_i`` below 18 can add up to ``18 - P_i`` cycles
+to ``Q_r``, because the column factors of the ions ahead then cannot be
+refilled in time. A frame takes
+
+.. code-block:: text
+
+   T_frame = T_1 + T_2 + ... + T_R + N + 11
 
 cycles from the cycle its EOF beat is taken, with the fit engine idle, to
 the cycle its own EOF beat leaves, with ``fit_track_ready`` held high. The
-term ``3 * n_0`` is the neighbour search of the first ion, and ``N`` is the
-output. A frame without ions, or an aborted one, gives its two beats within
-4 cycles of being taken.
+term ``N`` is the output. A frame without ions, or an aborted one, gives its
+two beats within 4 cycles of being taken.
 
 .. list-table::
    :header-rows: 1
@@ -628,17 +672,17 @@ output. A frame without ions, or an aborted one, gives its two beats within
      - Measured
      - Measured by
    * - 64 ions, 6 neighbours each
-     - 16,981
-     - 16,981
+     - 17,015
+     - 17,015
      - ``make test-fit.review``
    * - 32 ions in a chain, 2 neighbours each
-     - 4,121
-     - 4,121
+     - 4,148
+     - 4,148
      - ``make test-fit.review``
 
 Against the specification's rates, the 64-ion frame needs 16,128 cycles of
-streaming and 853 cycles of barriers and search, and the 32-ion frame,
-budgeted at about 3,700 cycles, takes 4,121.
+streaming and 887 cycles of barriers, search and solver, and the 32-ion
+frame, budgeted at about 3,700 cycles, takes 4,148.
 
 Storage
 -------
@@ -676,6 +720,13 @@ Storage
    * - Column-factor sets (flops)
      - 4 x about 2,500 bits
      - Model parameters and column factors of the ions about to stream
+   * - Solver queue (flops)
+     - 2 x 559 bits
+     - Normal equations and parameters of up to two ions
+   * - Solver stages (flops)
+     - about 8,200 bits
+     - Intermediate values of the up to 18 systems in flight, each moved on
+       once a period
 
 The neighbour search measures all 64 ions of the frame against the window
 box and the centre of one ion in one cycle and qualifies them in the next.
@@ -693,7 +744,9 @@ were written from this chapter without reading the RTL. The checker
 until taken, that no control output or beat is unknown, that each frame
 gives one SOF beat, at most 64 ion beats and one EOF beat in order, that an
 aborted frame gives no ion beat, that every ion lies inside the frame window
-and that solver results arrive only inside a round, one per ion.
+and that solver results arrive only inside a round, one per ion. It also
+checks that the solver's queue never refuses a system and that a round
+starts only when the solver is idle.
 
 .. list-table::
    :header-rows: 1
@@ -708,6 +761,6 @@ and that solver results arrive only inside a round, one per ion.
    * - ``make test-fit.accuracy_ci``
      - Passes, with the figures of `Formats and accuracy`_
    * - ``make synth-pxt_fitter``
-     - 537,678 cells, 92,948 um² of which 18,850 um² of macros, layout
-       estimate +4 ps, ideal-clock slack +70 ps (met) on a partial product
-       of the reciprocal in the solver
+     - 307,752 cells, 60,653 um² of which 18,162 um² of macros, layout
+       estimate +21 ps (met), ideal-clock slack -316 ps (marginal) from the
+       operand select of a solver multiply unit into its partial products

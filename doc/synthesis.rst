@@ -234,13 +234,13 @@ includes the macros.
      - 8 ``fakeregfile_64x64``
      - ``make synth-pxt_matcher``
    * - ``pxt_fitter``
-     - 537,892
-     - 92,967
-     - 86
-     - 25
-     - 1,325
-     - met
-     - 6 ``fakeram7_256x256``, 6 ``fakeregfile_128x64``, 3 ``fakeregfile_64x64``
+     - 307,752
+     - 60,653
+     - -316
+     - 21
+     - 1,254
+     - marginal
+     - 6 ``fakeram7_256x256``, 6 ``fakeregfile_128x64``
      - ``make synth-pxt_fitter``
    * - ``pxt_perm``
      - 68,358

@@ -110,12 +110,17 @@ Unit tests
      - The fitter against the float64 model on random frames, close pairs,
        edge ions, saturated pixels, crowded ions, 1 to 4 rounds, singular
        systems, aborted frames, back-to-back frames, reset in mid-frame, the
-       64-ion limit, a long output hold and the convergence threshold
+       64-ion limit, a long output hold, the convergence threshold, negative
+       amplitude fields, residual saturation and the edges of the neighbour
+       rule
    * - ``fit.random_start``
      - ``fit.unit`` with every flop starting from a random value
    * - ``fit.review``
      - Chains of 1, 2 and 32 ions at two-width spacing with and without
        backpressure, a bright narrow ion and edge ions, and the cycle formula
+   * - ``fit.rounds``
+     - Chains and a 2D crystal fitted with 1 to 4 rounds against the model,
+       and the RMS error against the truth round by round
    * - ``fit.accuracy_ci``
      - The position-accuracy target on a subset of about 1,000 ions
    * - ``perm.unit``

@@ -204,3 +204,18 @@ def saturation_scene(rng, neighbours=5, sigma=1.2, fit_iters=2):
     scene.photons = np.concatenate([scene.photons, np.zeros(neighbours)])
     scene.species = np.zeros(count, dtype=np.int64)
     return scene
+
+
+def crystal(rng, columns, rows, spacing_widths, sigma, photons, background, jitter=0.2,
+            margin=12, **options):
+    """Triangular lattice at a spacing of spacing_widths PSF widths, odd rows shifted by half."""
+    pitch = spacing_widths * sigma
+    xs = np.array([pitch * (c + 0.5 * (r % 2)) for r in range(rows) for c in range(columns)])
+    ys = np.array([pitch * np.sqrt(3.0) / 2.0 * r for r in range(rows) for _ in range(columns)])
+    width = int(np.ceil(xs.max() + 2 * margin))
+    height = int(np.ceil(ys.max() + 2 * margin))
+    xs = xs + margin + rng.uniform(0.0, 1.0) + rng.uniform(-jitter, jitter, xs.size)
+    ys = ys + margin + rng.uniform(0.0, 1.0) + rng.uniform(-jitter, jitter, ys.size)
+    counts = np.full(xs.size, float(photons)) if np.isscalar(photons) else photons
+    return make_scene(rng, width, height, xs, ys, counts, np.zeros(xs.size, dtype=int),
+                      (sigma,), background, **options)

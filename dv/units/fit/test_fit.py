@@ -6,6 +6,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import fit_beats as fb
 import fit_frames as ff
+import fit_model as fm
 from fit_bench import FitBench, FrameCheck, expected_frame
 
 
@@ -315,3 +316,84 @@ async def test_converge_threshold(dut):
         dut._log.info("FIT_CONVERGE %#x: converged flags %s", code, flags)
         if code == 0:
             assert not any(flags)
+
+
+@cocotb.test()
+async def test_negative_amplitude(dut):
+    """Amplitude fields below zero start the fit at A = 1, like a flagged centre."""
+    rng = np.random.default_rng(5114)
+    scenes = []
+    for codes in ((-1, -200, -0x8000), (-0x4000, 0, -16)):
+        scene = ff.make_scene(rng, 48, 20, [10.3, 24.0, 37.6], [9.8, 10.4, 10.0],
+                              [2500, 1500, 4000], [0, 0, 0], (1.5,), 8)
+        for ion, code in zip(scene.ions, codes):
+            ion.amplitude = code
+        scenes.append(scene)
+    await run_scenes(dut, 14, scenes, p_ready=0.8)
+
+
+@cocotb.test()
+async def test_residual_saturation(dut):
+    """Neighbour models far above the pixels on one pixel: the residual saturates to Q15.8."""
+    scenes = [ff.saturation_scene(np.random.default_rng(seed), neighbours=count, fit_iters=rounds)
+              for rounds in (2, 3) for seed, count in ((5115, 5), (5116, 6))]
+    for scene in scenes:
+        limited = expected_frame(scene, 0)[1][0]
+        saved = fm.RESIDUAL_RANGE
+        try:
+            fm.RESIDUAL_RANGE = (-np.inf, np.inf)
+            open_range = expected_frame(scene, 0)[1][0]
+        finally:
+            fm.RESIDUAL_RANGE = saved
+        dut._log.info("saturated ion: (%.4f, %.4f, %.2f, %.2f), without the limit (%.4f, %.4f, "
+                      "%.2f, %.2f)", limited.x, limited.y, limited.amplitude, limited.background,
+                      open_range.x, open_range.y, open_range.amplitude, open_range.background)
+        moved = max(abs(limited.x - open_range.x), abs(limited.y - open_range.y)) > 1 / 256
+        assert moved or abs(limited.amplitude - open_range.amplitude) > 1 or abs(
+            limited.background - open_range.background) > 1, "no residual saturated"
+
+    # Compare the neighbours only up to round 2. In round 3 they start at A = 1, where
+    # their position steps rest on sums that cancel to within the exponential table's error.
+    _, _, check = await run_scenes(dut, 15, scenes, strict=False)
+    dut._log.info("positions of the neighbours after round 3 are logged above but not judged")
+    problems = [line for line in check.failures + check.position_failures
+                if not (line.startswith(("frame 2 ion", "frame 3 ion"))
+                        and not line.startswith(("frame 2 ion 0 ", "frame 3 ion 0 ")))]
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+
+def placed_scene(rng, placements, sigmas, photons=2000, width=64, height=32, sizes=(9, 9, 9, 9)):
+    """Ions on exact integer centres: (x, y, species) each."""
+    xs = [float(x) for x, _, _ in placements]
+    ys = [float(y) for _, y, _ in placements]
+    species = [s for _, _, s in placements]
+    counts = photons if not np.isscalar(photons) else [photons] * len(xs)
+    return ff.make_scene(rng, width, height, xs, ys, counts, species, sigmas, 6, sizes=sizes,
+                         species_count=max(species) + 1,
+                         centres=[(x, y) for x, y, _ in placements])
+
+
+@cocotb.test()
+async def test_neighbour_rule_edges(dut):
+    """Seventh ion exactly three widths from the window box or one pixel beyond, and ties."""
+    rng = np.random.default_rng(5117)
+    inner = [(30, 14, 0), (32, 14, 0), (28, 14, 0), (30, 16, 0), (30, 12, 0), (33, 17, 0),
+             (27, 11, 0)]
+    scenes = []
+    # Width code 16 reaches 3 pixels past the box, code 32 reaches 6
+    for seventh, crowded in (((37, 14, 0), True), ((38, 14, 0), False),
+                             ((40, 14, 1), True), ((41, 14, 1), False),
+                             ((30, 21, 0), True), ((30, 22, 0), False)):
+        scene = placed_scene(rng, inner + [seventh], (1.0, 2.0))
+        results = expected_frame(scene, 0)[1]
+        assert results[0].crowded == crowded, (seventh, results[0].neighbours)
+        scenes.append(scene)
+
+    # Eight ions tie at distance 5; the two that arrive last are bright and dropped
+    ring = [(35, 14), (25, 14), (30, 19), (30, 9), (33, 18), (27, 10), (33, 10), (27, 18)]
+    tied = placed_scene(rng, [(30, 14, 0)] + [(x, y, 0) for x, y in ring], (1.0,),
+                        photons=[800] + [600] * 6 + [9000, 9000])
+    results = expected_frame(tied, 0)[1]
+    assert results[0].crowded and results[0].neighbours == [1, 2, 3, 4, 5, 6]
+    scenes.append(tied)
+    await run_scenes(dut, 16, scenes, p_ready=0.8)

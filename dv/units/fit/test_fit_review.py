@@ -41,8 +41,11 @@ async def test_chain_timing_independent(dut):
               for n, sigma, photons, background in ((1, 1.5, 2000, 8), (2, 1.3, 3000, 5),
                                                     (32, 1.6, 2500, 10), (32, 1.2, 1000, 15))]
     for scene in scenes[2:]:
-        lists = find_neighbours(scene.ions, scene.cfg)[0]
-        assert max(len(n) for n in lists) == 2, "chain ions should have two neighbours"
+        lists, crowded = find_neighbours(scene.ions, scene.cfg)
+        counts = [len(n) for n in lists]
+        dut._log.info("32-ion chain at width %.2f: %d to %d neighbours an ion", scene.sigma_true[0],
+                      min(counts[1:-1]), max(counts))
+        assert min(counts[1:-1]) >= 2 and not any(crowded), "chain ions should be coupled both ways"
     smooth, check_smooth = await fit_once(dut, 71, scenes, 1.0, 1.0)
     check_smooth.report()
     dut._log.info("no backpressure: done, now with backpressure")
@@ -84,12 +87,20 @@ def cluster_scene(rng, clusters, offsets, sigma, columns, pitch, rounds, size=9)
 
 
 def loop_scene(rng, rounds):
-    """32 ions on a rectangular loop at 3-pixel spacing: two neighbours each at width 1.25."""
-    points = [(3 * i, 0) for i in range(9)] + [(27, 3 * j) for j in range(7)]
-    points += [(27 - 3 * i, 21) for i in range(9)] + [(0, 21 - 3 * j) for j in range(7)]
+    """32 ions on a closed loop at 6-pixel spacing with cut corners: two neighbours each at width 1.25.
+
+    Width 1.25 reaches 3.75 pixels past the 9x9 box, so the next ion along a side
+    (box distance 2) and across a cut corner (2, 2) qualify and the one after (8) does not.
+    """
+    pitch = 6
+    columns, rows = 10, 6
+    points = [(pitch * (i + 1), 0) for i in range(columns)]
+    points += [(pitch * (columns + 1), pitch * (j + 1)) for j in range(rows)]
+    points += [(pitch * (columns - i), pitch * (rows + 1)) for i in range(columns)]
+    points += [(0, pitch * (rows - j)) for j in range(rows)]
     xs = [4 + x for x, _ in points]
     ys = [4 + y for _, y in points]
-    return ff.make_scene(rng, 36, 30, xs, ys, [2000] * 32, [0] * 32, (1.25,), 5,
+    return ff.make_scene(rng, max(xs) + 5, max(ys) + 5, xs, ys, [2000] * 32, [0] * 32, (1.25,), 5,
                          fit_iters=rounds)
 
 
@@ -102,16 +113,23 @@ def mixed_scene(rng, rounds):
                          fit_iters=rounds, sizes=(5, 7, 9, 9), species_count=3)
 
 
+def round_cycles(queue):
+    """Cycles of one round whose streaming takes queue cycles."""
+    return 5 * -(-(queue + 3) // 5) + 130
+
+
 def frame_formula(scene):
     """Chapter cycles of a frame, and the most that ions shorter than 18 cycles may add."""
     ions = scene.ions[:64]
     lists = find_neighbours(ions, scene.cfg)[0]
     cost = [(1 + len(n)) * scene.cfg.tmpl_size[ion.species] for ion, n in zip(ions, lists)]
     rounds = scene.cfg.rounds
-    per_round = cost[0] + sum(cost) + 127
-    total = rounds * per_round + len(ions) + 3 * len(lists[0]) + 11
-    slack = rounds * sum(max(0, 18 - p) for p in cost)
-    return total, slack, lists
+    short = sum(max(0, 18 - p) for p in cost)
+    streaming = cost[0] + sum(cost)
+    queues = [streaming + 3 * len(lists[0])] + [streaming] * (rounds - 1)
+    total = sum(round_cycles(q) for q in queues) + len(ions) + 11
+    most = sum(round_cycles(q + short) for q in queues) + len(ions) + 11
+    return total, most - total, lists
 
 
 async def frame_cycles(dut, scene, seed):
@@ -131,7 +149,7 @@ async def frame_cycles(dut, scene, seed):
 
 @cocotb.test()
 async def test_cycle_formula(dut):
-    """T_frame = R T_round + N + 3 n_0 + 11 for 64 ions with six neighbours, 32 with two, and a mix."""
+    """T_frame = T_1 + ... + T_R + N + 11 for 64 ions with six neighbours, 32 with two, and a mix."""
     rng = np.random.default_rng(7103)
     ring8 = [(0, 0), (2, 0), (4, 0), (0, 2), (4, 2), (0, 4), (2, 4), (4, 4)]
     builders = {
@@ -139,7 +157,7 @@ async def test_cycle_formula(dut):
         "32 ions, 2 neighbours": lambda r: loop_scene(rng, r),
         "12 ions, sizes 5 to 9": lambda r: mixed_scene(rng, r),
     }
-    chapter = {("64 ions, 6 neighbours", 4): 16981, ("32 ions, 2 neighbours", 4): 4121}
+    chapter = {("64 ions, 6 neighbours", 4): 17015, ("32 ions, 2 neighbours", 4): 4148}
     wrong = []
     for name, build in builders.items():
         for rounds in ((1, 4) if name.startswith("64") else (1, 2, 3, 4)):

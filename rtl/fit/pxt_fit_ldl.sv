@@ -6,35 +6,35 @@ module pxt_fit_ldl
 #(
     parameter int unsigned AtW = 90
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic        [    AtW-1:0] at,
-    input  logic signed [       31:0] hs      [10],
-    input  logic signed [       39:0] bs      [ 4],
-    input  logic                      zero0,
-    input  logic signed [       41:0] inv0,
-    input  logic signed [       41:0] inv1,
-    input  logic signed [       41:0] inv2,
-    input  logic signed [       41:0] inv3,
-    input  logic        [       25:0] arecip,
-    output logic signed [       31:0] d1,
-    output logic signed [       31:0] d2,
-    output logic signed [       31:0] d3,
-    output logic signed [       39:0] z3,
-    output logic signed [       39:0] e2,
-    output logic signed [MacOutW-1:0] py,
-    output logic signed [MacOutW-1:0] px,
-    output logic                      singular
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic        [      AtW-1:0] at,
+    input  logic signed [SolveMatW-1:0] hs      [10],
+    input  logic signed [SolveVecW-1:0] bs      [ 4],
+    input  logic                        zero0,
+    input  logic signed [SolveInvW-1:0] inv0,
+    input  logic signed [SolveInvW-1:0] inv1,
+    input  logic signed [SolveInvW-1:0] inv2,
+    input  logic signed [SolveInvW-1:0] inv3,
+    input  logic        [  ARecipW-1:0] arecip,
+    output logic signed [SolveMatW-1:0] d1,
+    output logic signed [SolveMatW-1:0] d2,
+    output logic signed [SolveMatW-1:0] d3,
+    output logic signed [SolveVecW-1:0] z3,
+    output logic signed [SolveVecW-1:0] e2,
+    output logic signed [  MacOutW-1:0] py,
+    output logic signed [  MacOutW-1:0] px,
+    output logic                        singular
 );
 
   // Offsets are those of the solver's schedule: the scaled matrix is there
   // from 2, the right-hand side from 4, the reciprocals of the pivots from
   // 15, 34, 53 and 72 and that of a from 16
   localparam int unsigned Period = 5;
-  localparam int unsigned HW = 32;
-  localparam int unsigned VW = 40;
+  localparam int unsigned HW = SolveMatW;
+  localparam int unsigned VW = SolveVecW;
   localparam int unsigned NumMacs = 7;
-  localparam int unsigned RecipW = 26;
+  localparam int unsigned RecipW = ARecipW;
 
   typedef logic signed [HW-1:0] h_t;
   typedef logic signed [VW-1:0] v_t;

@@ -40,8 +40,13 @@ package pxt_fit_pkg;
   localparam int unsigned ShapeFrac = 24;
   localparam int unsigned ResFrac = 11;
 
-  // Solver: shifts, a = A / sigma and the shared multiply units
+  // Solver: matrix and L, solution, pivot reciprocals, a = A / sigma and
+  // its reciprocal, and the shared multiply units
+  localparam int unsigned SolveMatW = 32;
+  localparam int unsigned SolveVecW = 40;
+  localparam int unsigned SolveInvW = 42;
   localparam int unsigned AProdW = AmpW + InvSigW + 2;
+  localparam int unsigned ARecipW = 26;
   localparam int unsigned MacAW = 40;
   localparam int unsigned MacBW = 42;
   localparam int unsigned MacOutW = 56;

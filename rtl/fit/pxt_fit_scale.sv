@@ -4,20 +4,20 @@ module pxt_fit_scale
   import pxt_pkg::*;
   import pxt_fit_pkg::*;
 (
-    input  logic                         clk,
-    input  logic           [        3:0] at,
-    input  pxt_fit_sys_t                 sys,
-    input  pxt_fit_own_t                 own,
-    input  logic           [MaxIons-1:0] damp_ion,
-    output logic                         zero0,
-    output logic           [ AProdW-1:0] a_prod,
-    output logic signed    [       31:0] hs      [10],
-    output logic signed    [       39:0] bs      [ 4],
-    output pxt_fit_shift_t [        3:0] base
+    input  logic                           clk,
+    input  logic           [          3:0] at,
+    input  pxt_fit_sys_t                   sys,
+    input  pxt_fit_own_t                   own,
+    input  logic           [  MaxIons-1:0] damp_ion,
+    output logic                           zero0,
+    output logic           [   AProdW-1:0] a_prod,
+    output logic signed    [SolveMatW-1:0] hs      [10],
+    output logic signed    [SolveVecW-1:0] bs      [ 4],
+    output pxt_fit_shift_t [          3:0] base
 );
 
-  localparam int unsigned HW = 32;
-  localparam int unsigned VW = 40;
+  localparam int unsigned HW = SolveMatW;
+  localparam int unsigned VW = SolveVecW;
 
   typedef pxt_fit_shift_t shift_t;
   typedef logic signed [HW-1:0] h_t;

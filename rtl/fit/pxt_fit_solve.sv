@@ -27,11 +27,11 @@ module pxt_fit_solve
   localparam int unsigned Period = 5;
   localparam int unsigned Last = 89;
   localparam int unsigned AtW = Last + 1;
-  localparam int unsigned HW = 32;
-  localparam int unsigned VW = 40;
-  localparam int unsigned IW = 42;
+  localparam int unsigned HW = SolveMatW;
+  localparam int unsigned VW = SolveVecW;
+  localparam int unsigned IW = SolveInvW;
   localparam int unsigned MantW = 24;
-  localparam int unsigned RecipW = MantW + 2;
+  localparam int unsigned RecipW = ARecipW;
 
   typedef pxt_fit_shift_t shift_t;
   typedef logic signed [HW-1:0] h_t;

@@ -612,18 +612,20 @@ in a period and the queue never fills.
        saturated, or subtracted from a third operand and saturated
      - 7
      - 34 of the 35 cycles that the seven have in a period: the factor, the
-       substitutions and ``z / a`` of the two positions
+       substitutions and the two position steps over ``a``
    * - Reciprocal (``pxt_recip``): a table seed and two Newton-Raphson steps
      - 1
-     - Every cycle: the four pivots and ``a = A / sigma``
+     - Every cycle: the four pivots and ``a``
    * - Step shifter
      - 2
      - The amplitude and background steps, and the two position steps
 
-The update of a system leaves the solver 91 cycles after the queue hands
-the system over, so 92 to 96 cycles after it arrives. The steps of a damped
-ion are shifted back to the parameter scales by one place more than the
-others, which halves them exactly before the clip.
+The row pipeline sums the position columns of ``J`` without their common
+factor ``a = A / sigma``, so the solver divides the two position steps by
+``a`` at the end. The steps of a damped ion are shifted back to the
+parameter scales by one place more than the others, which halves them
+exactly before the clip. The update of a system leaves the solver 91 cycles
+after the queue hands the system over, so 92 to 96 cycles after it arrives.
 
 Timing
 ------
@@ -755,7 +757,7 @@ starts only when the solver is idle.
    * - Run
      - Result
    * - ``make test-fit.unit``
-     - 13 of 13 testcases pass
+     - 16 of 16 testcases pass
    * - ``make test-fit.review``
      - 3 of 3 testcases pass, including the cycle formula of `Timing`_
    * - ``make test-fit.accuracy_ci``

@@ -713,6 +713,10 @@ Storage
    * - Neighbour lists (flops)
      - 64 x 40 bits
      - Six ion indices, a count and the crowded flag per ion
+   * - Neighbour search (flops)
+     - about 3,500 bits
+     - Box and centre distances and sort keys of the 64 candidates of one
+       ion, and the minimum tree
    * - Round tables (``pxt_ram_1r1w``)
      - 2 x 64 x 87 bits
      - Parameters of the odd and even rounds
@@ -763,6 +767,6 @@ starts only when the solver is idle.
    * - ``make test-fit.accuracy_ci``
      - Passes, with the figures of `Formats and accuracy`_
    * - ``make synth-pxt_fitter``
-     - 307,752 cells, 60,653 um² of which 18,162 um² of macros, layout
-       estimate +21 ps (met), ideal-clock slack -316 ps (marginal) from the
+     - 255,006 cells, 55,176 um² of which 18,162 um² of macros, layout
+       estimate +16 ps (met), ideal-clock slack -228 ps (marginal) from the
        operand select of a solver multiply unit into its partial products

@@ -234,11 +234,11 @@ includes the macros.
      - 8 ``fakeregfile_64x64``
      - ``make synth-pxt_matcher``
    * - ``pxt_fitter``
-     - 307,752
-     - 60,653
-     - -316
-     - 21
-     - 1,254
+     - 255,006
+     - 55,176
+     - -228
+     - 16
+     - 1,261
      - marginal
      - 6 ``fakeram7_256x256``, 6 ``fakeregfile_128x64``
      - ``make synth-pxt_fitter``

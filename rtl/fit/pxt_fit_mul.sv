@@ -15,13 +15,19 @@ module pxt_fit_mul #(
 );
 
   // Operands are cut into slices of at most 16 bits, so that the first stage
-  // holds only 16x16 products; the second adds them up.
+  // holds only 16x16 products and the second adds them up.
   localparam int unsigned SliceW = 16;
   localparam int unsigned NumA = (AW + SliceW - 1) / SliceW;
   localparam int unsigned NumB = (BW + SliceW - 1) / SliceW;
   localparam int unsigned PartW = 2 * SliceW + 2;
   localparam int unsigned FullW = AW + BW + 1;
-  localparam int HeadW = int'(FullW) - int'(Shift) - int'(OutW) + 1;
+
+  localparam int unsigned ShiftedW = FullW - Shift;
+
+  typedef logic signed [FullW-1:0] full_t;
+  typedef logic signed [ShiftedW-1:0] shifted_t;
+
+  localparam full_t Half = full_t'(Shift > 0) <<< (Shift > 0 ? Shift - 1 : 0);
 
   if (OutW > FullW) begin : g_bad_size
     $error("pxt_fit_mul: output wider than the product");
@@ -29,10 +35,10 @@ module pxt_fit_mul #(
 
   logic signed [NumA*SliceW-1:0] a_ext;
   logic signed [NumB*SliceW-1:0] b_ext;
-  logic signed [PartW-1:0] part[NumA][NumB];
+  logic signed [PartW-1:0] part_q[NumA][NumB];
   logic valid_q;
-  logic signed [FullW-1:0] full;
-  logic signed [FullW-Shift-1:0] shifted;
+  full_t full;
+  shifted_t shifted;
   logic signed [OutW-1:0] sat;
 
   assign a_ext = (NumA * SliceW)'(a);
@@ -46,12 +52,11 @@ module pxt_fit_mul #(
     end
   end
 
-  // Partial products: the top slice of each operand is signed, the others not
+  // Slice products: the top slice of each operand is signed, the others not
   for (genvar i = 0; i < NumA; i++) begin : g_a
     for (genvar j = 0; j < NumB; j++) begin : g_b
-      logic signed [ SliceW:0] a_slice;
-      logic signed [ SliceW:0] b_slice;
-      logic signed [PartW-1:0] part_q;
+      logic signed [SliceW:0] a_slice;
+      logic signed [SliceW:0] b_slice;
       if (i == NumA - 1) begin : g_a_top
         assign a_slice = (SliceW + 1)'($signed(a_ext[i*SliceW+:SliceW]));
       end else begin : g_a_low
@@ -63,54 +68,30 @@ module pxt_fit_mul #(
         assign b_slice = {1'b0, b_ext[j*SliceW+:SliceW]};
       end
 
-      // Rows of the slice product. The sign bit of b weighs -2^SliceW, so its
-      // row is inverted and the one that completes the negation is added.
-      logic [PartW-1:0] row[SliceW+2];
-      logic [PartW-1:0] a_wide;
-      logic [PartW-1:0] product;
+      logic signed [PartW-1:0] product;
 
-      assign a_wide = PartW'(a_slice);
-
-      always_comb begin
-        for (int r = 0; r < SliceW; r++) begin
-          row[r] = b_slice[r] ? (a_wide << r) : '0;
-        end
-        row[SliceW]   = b_slice[SliceW] ? ~(a_wide << SliceW) : '0;
-        row[SliceW+1] = PartW'(b_slice[SliceW]);
-      end
-
-      pxt_fit_sum #(
-          .Width(PartW),
-          .Rows (SliceW + 2)
-      ) u_product (
-          .rows(row),
-          .sum (product)
-      );
+      assign product = a_slice * b_slice;
 
       always_ff @(posedge clk) begin
         if (in_valid) begin
-          part_q <= product;
+          part_q[i][j] <= product;
         end
       end
-
-      assign part[i][j] = part_q;
     end
   end
 
-  // Sum and round half up
-  localparam int unsigned SumRows = NumA * NumB + (Shift > 0 ? 1 : 0);
+  // Add the slice products and round half up
+  localparam int unsigned SumRows = NumA * NumB + 1;
 
   logic [FullW-1:0] sum_row[SumRows];
 
   always_comb begin
-    for (int i = 0; i < NumA; i++) begin
-      for (int j = 0; j < NumB; j++) begin
-        sum_row[i*NumB+j] = FullW'(part[i][j]) <<< (SliceW * (i + j));
+    for (int i = 0; i < int'(NumA); i++) begin
+      for (int j = 0; j < int'(NumB); j++) begin
+        sum_row[i*NumB+j] = full_t'(part_q[i][j]) <<< (SliceW * (i + j));
       end
     end
-    if (Shift > 0) begin
-      sum_row[SumRows-1] = FullW'(1) <<< (Shift > 0 ? Shift - 1 : 0);
-    end
+    sum_row[SumRows-1] = Half;
   end
 
   pxt_fit_sum #(
@@ -121,25 +102,20 @@ module pxt_fit_mul #(
       .sum (full)
   );
 
-  assign shifted = (FullW - Shift)'(full >>> Shift);
+  assign shifted = shifted_t'(full >>> Shift);
 
-  // Saturate where the bits from the output's sign up are not all equal
-  if (HeadW > 1) begin : g_sat
-    logic [HeadW-1:0] head;
-    logic over;
-
-    assign head = shifted[FullW-Shift-1:OutW-1];
-    assign over = !((&head) || !(|head));
+  // Saturate where the shifted product is wider than the output
+  if (ShiftedW > OutW) begin : g_sat
+    localparam shifted_t OutMax = shifted_t'({1'b0, {(OutW - 1) {1'b1}}});
+    localparam shifted_t OutMin = -OutMax - shifted_t'(1);
 
     always_comb begin
-      for (int k = 0; k < OutW; k++) begin
-        if (!over) begin
-          sat[k] = shifted[k];
-        end else if (k == OutW - 1) begin
-          sat[k] = head[HeadW-1];
-        end else begin
-          sat[k] = !head[HeadW-1];
-        end
+      if (shifted > OutMax) begin
+        sat = OutW'(OutMax);
+      end else if (shifted < OutMin) begin
+        sat = OutW'(OutMin);
+      end else begin
+        sat = OutW'(shifted);
       end
     end
   end else begin : g_fit

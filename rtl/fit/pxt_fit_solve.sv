@@ -147,7 +147,10 @@ module pxt_fit_solve
   logic rcp_norm_valid_q;
   logic [MantW-1:0] rcp_mant_q;
   logic [5:0] rcp_msb_q;
+  // The schedule times every use of the reciprocal, so its valid is not read
+  /* verilator lint_off UNUSEDSIGNAL */
   logic rcp_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [RecipW-1:0] rcp_out;
   logic [5:0] rcp_msb_d;
   logic signed [IW+MantW:0] inv_wide;
@@ -232,12 +235,6 @@ module pxt_fit_solve
       inv_sat = IW'(inv_wide);
     end
   end
-
-  // The result queue of the reciprocal is not read: uses are timed by at
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic rcp_valid_unused;
-  assign rcp_valid_unused = rcp_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (at[14]) inv0_q <= inv_sat;

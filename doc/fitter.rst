@@ -744,8 +744,12 @@ and the output reads the table of round ``R``.
 Verification
 ------------
 
-The testbench, float64 model and accuracy measurement in ``dv/units/fit``
-were written from this chapter without reading the RTL. The checker
+The testbench, float64 model, accuracy measurement and round scheme study
+in ``dv/units/fit``, ``dv/model`` and ``dv/scripts`` were written from this
+chapter without reading the RTL. The model is checked against
+``scipy.optimize.least_squares`` on isolated ions and at the fixed point of
+coupled chains, where every ion's fit must equal a SciPy fit of its window
+less its converged neighbours. The checker
 ``pxt_fitter_chk`` is bound to the unit. It checks that the ion beat holds
 until taken, that no control output or beat is unknown, that each frame
 gives one SOF beat, at most 64 ion beats and one EOF beat in order, that an
@@ -762,10 +766,27 @@ starts only when the solver is idle.
      - Result
    * - ``make test-fit.unit``
      - 16 of 16 testcases pass
+   * - ``make test-fit.random_start``
+     - 16 of 16 testcases pass
    * - ``make test-fit.review``
-     - 3 of 3 testcases pass, including the cycle formula of `Timing`_
+     - 3 of 3 testcases pass, including the cycle formula of `Timing`_,
+       exact for both frames of its table
+   * - ``make test-fit.rounds``
+     - Fails on the 5x4 crystal at three widths and width 1.2, where the
+       RMS error against the truth grows from 0.272 pixel after round 1 to
+       0.397, 0.643 and 0.905 after rounds 2 to 4, as the `Round scheme
+       study`_ predicts for crowded crystals. The chains and the crystal at
+       width 2.0 meet the requirement, and every position lies within 1/64
+       pixel of the model.
    * - ``make test-fit.accuracy_ci``
      - Passes, with the figures of `Formats and accuracy`_
+   * - ``make test-top.measure``
+     - The row of 32 ions in two staggered rows 7 pixels apart fits 26 ions
+       with 1 to 4 neighbours each and publishes its record at most 13,487
+       cycles after the last pixel. The detector resolves too few ions of a
+       denser chain for every ion to reach six neighbours.
+   * - ``make fit-study``
+     - The table of `Round scheme study`_
    * - ``make synth-pxt_fitter``
      - 255,006 cells, 55,176 um² of which 18,162 um² of macros, layout
        estimate +16 ps (met), ideal-clock slack -228 ps (marginal) from the

@@ -196,8 +196,9 @@ the pipeline takes the ions.
    half the step, ``s = d / 2``, in all four parameters. The halving is
    exact (a shift of the solver's result).
 
-6. Update. When the system is singular, ``theta_i(r) = theta_i(r-1)``.
-   Otherwise, with ``W`` and ``H`` the frame window size:
+6. Update. When the system is singular, and from round 2 on for a crowded
+   ion, ``theta_i(r) = theta_i(r-1)``. Otherwise, with ``W`` and ``H`` the
+   frame window size:
 
    .. code-block:: text
 
@@ -212,7 +213,16 @@ chains. At 1.5 to 2 widths a neighbour's model moves as far as the ion's own
 estimate in the same round, and the error after four rounds was larger than
 after one. Halving the step of coupled ions from round 2 on damps that
 oscillation, while an isolated ion, which has nothing to oscillate against,
-keeps its full Gauss-Newton step. The choice rests on the float64 study of
+keeps its full Gauss-Newton step.
+
+A crowded ion has qualifying neighbours that are not subtracted. In a 2D
+crystal below about 3.5 widths, a 9x9 window qualifies 12 to 18 ions, so the
+light of the unsubtracted ones pulls every further round deeper into the
+wrong place, and the error of such crystals grew three-fold over four
+rounds. A crowded ion therefore takes its round-1 step only and then keeps
+its parameters, which its neighbours use in their own later rounds. Its
+``converged`` and ``clipped`` flags are clear when ``R`` is 2 or more, as
+after a singular round. The choice rests on the float64 study of
 `Round scheme study`_.
 
 Flags and output

@@ -232,6 +232,10 @@ def fit_frame(ions, windows, cfg, rounds=None):
             step, ratio = ldl_solve(normal, rhs)
             if normal[2, 2] < MIN_SHAPE_ENERGY:
                 step = None
+
+            # A crowded ion keeps its round-1 parameters, as after a singular round
+            if round_index > 0 and crowded[i]:
+                step = None
             if step is None:
                 last[i] = (None, None, ratio)
                 history[i].append((None, ratio))

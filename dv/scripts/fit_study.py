@@ -92,6 +92,7 @@ class Frame:
         for i, found in enumerate(self.neighbours):
             self.table[i, :len(found)] = found
         self.coupled = np.array([len(found) > 0 for found in self.neighbours])
+        self.held = np.array(self.crowded, dtype=bool)
         self.start = np.array([fm.initial_params(ion) for ion in scene.ions])
         self.colours = colour_graph(self.neighbours)
 
@@ -158,6 +159,7 @@ class Frame:
                     scale = np.ones(self.count)
                 elif scheme == "damped":
                     scale = np.where(self.coupled & (round_index > 0), 0.5, 1.0)
+                    scale = np.where(self.held & (round_index > 0), 0.0, scale)
                 else:
                     scale = np.full(self.count, 0.5)
                 params = self.update(params, everyone, step, singular, scale)

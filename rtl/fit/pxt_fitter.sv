@@ -412,12 +412,15 @@ module pxt_fitter
       .sys_own      (sys_own)
   );
 
-  // Damp the steps of ions with neighbours from round 2 on
+  // Damp the steps of ions with neighbours from round 2 on, and hold crowded
+  // ions at their round-1 parameters
   logic [MaxIons-1:0] damp_ion;
+  logic [MaxIons-1:0] hold_ion;
 
   always_comb begin
     for (int i = 0; i < MaxIons; i++) begin
       damp_ion[i] = (round_q != FitIterW'(1)) && (nbrs_q[i].count != '0);
+      hold_ion[i] = (round_q != FitIterW'(1)) && nbrs_q[i].crowded;
     end
   end
 
@@ -429,6 +432,7 @@ module pxt_fitter
       .sys               (sys),
       .sys_own           (sys_own),
       .damp_ion          (damp_ion),
+      .hold_ion          (hold_ion),
       .converge_threshold(converge_q),
       .win_width         (ctx_fit.cfg.win_width),
       .win_height        (ctx_fit.cfg.win_height),

@@ -213,6 +213,32 @@ def test_damping_from_round_two():
         assert np.allclose(one[i].step, step, rtol=1e-9, atol=1e-9)
 
 
+def test_crowded_ion_held_after_round_one():
+    rng = np.random.default_rng(20)
+    offsets = [(0, 0), (3, 0), (-3, 0), (0, 3), (0, -3), (2, 2), (-2, -2), (2, -2), (-2, 2)]
+    xs = [20.2 + dx for dx, _ in offsets] + [40.6]
+    ys = [12.3 + dy for _, dy in offsets] + [11.6]
+    scene = ff.make_scene(rng, 48, 24, xs, ys, [2000] * 10, [0] * 10, (2.0,), 5)
+    one = fm.fit_frame(scene.ions, scene.windows, scene.cfg, rounds=1)
+    assert one[0].crowded
+
+    # Round 1 takes the full step, later rounds keep its result and clear the flags
+    start = [fm.initial_params(ion) for ion in scene.ions]
+    step = gauss_newton_step(scene, start, 0, one[0].neighbours)
+    assert np.allclose(one[0].step, step, rtol=1e-9, atol=1e-9)
+    for rounds in (2, 3, 4):
+        later = fm.fit_frame(scene.ions, scene.windows, scene.cfg, rounds=rounds)
+        for res, first in zip(later, one):
+            if not res.crowded:
+                continue
+            assert (res.x, res.y, res.amplitude, res.background) == (
+                first.x, first.y, first.amplitude, first.background)
+            assert not res.converged and not res.clipped
+    # The lone ion is fitted on
+    assert not later[9].crowded and not one[9].neighbours
+    assert (later[9].x, later[9].y) != (one[9].x, one[9].y)
+
+
 def test_coupled_fixed_point_matches_scipy():
     rng = np.random.default_rng(18)
     for spacing, sigma in ((2.5, 1.2), (2.5, 2.0), (3.0, 1.6)):

@@ -364,8 +364,9 @@ Round scheme study
 ``make fit-study`` fits scenes in float64 with each candidate round scheme
 and with ``scipy.optimize.least_squares`` over all ions of a scene at once
 (one shared background, every pixel of the windows, started at the true
-parameters). It runs in about six minutes of processor time on two cores and
-writes its figures to ``fit_study/`` in the build folder.
+parameters). It runs in under ten minutes on two cores, writes its figures
+to ``fit_study/`` in the build folder and fails when the damped scheme
+misses the requirement stated below.
 
 The scenes are chains of 12 ions and triangular crystals of 5 x 4 ions at
 1.5 to 4 widths spacing, each ion moved by up to 0.2 pixel and the scene by
@@ -389,7 +390,8 @@ The schemes differ only in how a round uses its steps.
    * - Scheme
      - Round
    * - Damped
-     - As in `Rounds`_
+     - As in `Rounds`_, with half steps for coupled ions from round 2 on
+       and crowded ions held after round 1
    * - Full-step Jacobi
      - Full steps in every round
    * - Half step
@@ -421,9 +423,9 @@ the other schemes where they judge a scene otherwise.
      - Other schemes
    * - chain 1.5 w, sigma 1.2
      - 0.368 ± 0.008
-     - 0.529 ± 0.008
-     - 0.452 ± 0.009
-     - 0.436 ± 0.009
+     - 0.425 ± 0.007
+     - 0.404 ± 0.008
+     - 0.432 ± 0.010
      - 0.632 ± 0.020
      - not judged
      - same
@@ -501,73 +503,73 @@ the other schemes where they judge a scene otherwise.
      - same
    * - 2D 1.5 w, sigma 1.2
      - 0.793 ± 0.006
-     - 0.725 ± 0.007
-     - 1.168 ± 0.009
-     - 1.562 ± 0.010
+     - 0.793 ± 0.006
+     - 0.793 ± 0.006
+     - 0.793 ± 0.006
      - 0.694 ± 0.013
      - not judged
      - same
    * - 2D 1.5 w, sigma 2
      - 0.870 ± 0.005
-     - 0.747 ± 0.009
-     - 1.297 ± 0.009
-     - 1.841 ± 0.011
+     - 0.870 ± 0.005
+     - 0.870 ± 0.005
+     - 0.870 ± 0.005
      - 1.472 ± 0.041
      - not judged
      - same
    * - 2D 2 w, sigma 1.2
      - 0.573 ± 0.005
-     - 0.703 ± 0.006
-     - 1.249 ± 0.007
-     - 1.704 ± 0.011
+     - 0.573 ± 0.005
+     - 0.573 ± 0.005
+     - 0.573 ± 0.005
      - 0.540 ± 0.014
-     - misses
-     - same
+     - meets
+     - Full-step Jacobi misses, half step misses, gauss-seidel misses
    * - 2D 2 w, sigma 2
      - 0.716 ± 0.006
-     - 0.555 ± 0.007
-     - 1.000 ± 0.010
-     - 1.558 ± 0.012
+     - 0.716 ± 0.006
+     - 0.716 ± 0.006
+     - 0.716 ± 0.006
      - 0.940 ± 0.027
-     - misses
-     - same
+     - meets
+     - Full-step Jacobi misses, half step misses, gauss-seidel misses
    * - 2D 2.5 w, sigma 1.2
      - 0.359 ± 0.004
-     - 0.603 ± 0.006
-     - 1.075 ± 0.010
-     - 1.499 ± 0.013
+     - 0.359 ± 0.004
+     - 0.359 ± 0.004
+     - 0.359 ± 0.004
      - 0.208 ± 0.006
-     - misses
-     - same
+     - meets
+     - Full-step Jacobi misses, half step misses, gauss-seidel misses
    * - 2D 2.5 w, sigma 2
      - 0.445 ± 0.005
-     - 0.319 ± 0.005
-     - 0.373 ± 0.010
-     - 0.518 ± 0.017
+     - 0.436 ± 0.005
+     - 0.434 ± 0.005
+     - 0.435 ± 0.005
      - 0.355 ± 0.011
-     - misses
-     - same
+     - meets
+     - Full-step Jacobi misses, half step misses, gauss-seidel misses
    * - 2D 3 w, sigma 1.2
      - 0.291 ± 0.006
-     - 0.345 ± 0.007
-     - 0.557 ± 0.014
-     - 0.809 ± 0.020
+     - 0.289 ± 0.006
+     - 0.294 ± 0.006
+     - 0.298 ± 0.006
      - 0.122 ± 0.003
      - misses
      - same
    * - 2D 3 w, sigma 2
      - 0.348 ± 0.007
-     - 0.245 ± 0.006
-     - 0.219 ± 0.007
-     - 0.210 ± 0.007
+     - 0.309 ± 0.007
+     - 0.304 ± 0.007
+     - 0.306 ± 0.008
      - 0.175 ± 0.004
      - meets
      - same
    * - 2D 4 w, sigma 1.2
      - 0.145 ± 0.004
-     - 0.099 ± 0.003
-     - 0.086 ± 0.002
-     - 0.082 ± 0.002
+     - 0.124 ± 0.004
+     - 0.120 ± 0.004
+     - 0.120 ± 0.004
      - 0.069 ± 0.001
      - meets
      - same
@@ -580,16 +582,24 @@ the other schemes where they judge a scene otherwise.
      - meets
      - same
 
-The damped scheme meets the requirement on every chain. Full steps miss on
-the chain at two widths and width 1.2, where the error grows from round 1
-to round 4. The damped scheme misses on the crystals at 2 and 2.5 widths and
-at 3 widths with width 1.2, where the error grows every round, and so does
-every other scheme. Nearly every ion there is crowded, because the 9x9 window box
-lets 12 to 18 ions of a crystal qualify, and the ions beyond the nearest six
-stay in the window unsubtracted. With the limit lifted
-(``dv/scripts/fit_study.py --geometry crystal --max-neighbours 64``, 40
-frames a scene), the damped scheme meets the requirement on every crystal
-from 2 widths up and is the only scheme that does.
+The damped scheme, with crowded ions held after round 1, meets the
+requirement on every chain and on every crystal except the one at 3 widths
+with width 1.2. There the error rises by 0.007 pixel from round 1 to round
+4, a little more than twice its standard error. The rise comes from the
+ions that are not crowded (about one in ten), because the held ions do not
+move after round 1. On the crystals
+below 3 widths nearly every ion is crowded, so the error stays at its
+round-1 value. Full steps miss on the chain at two widths and width 1.2,
+where the error grows from round 1 to round 4, and the schemes without the
+hold miss on every crystal from 2 to 3 widths, where the error grows every
+round.
+
+The hold trades the later rounds of a crowded crystal for stability. With
+the limit of six neighbours lifted (``dv/scripts/fit_study.py --geometry
+crystal --max-neighbours 64``, 40 frames a scene), no ion is crowded, the
+damped scheme meets the requirement on every crystal from 2 widths up and
+the error at 3 widths and width 1.2 falls from 0.278 to 0.178 pixel over
+four rounds.
 
 On the densest scenes the joint fit lies above the separate fits. Its least
 squares solution is poorly determined along a dense chain, while four

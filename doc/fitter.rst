@@ -793,13 +793,15 @@ starts only when the solver is idle.
        exact for both frames of its table
    * - ``make test-fit.rounds``
      - Fails on the 5x4 crystal at three widths and width 1.2, where the
-       RMS error against the truth grows from 0.272 pixel after round 1 to
-       0.397, 0.643 and 0.905 after rounds 2 to 4, as the `Round scheme
-       study`_ predicts for crowded crystals. The chains and the crystal at
-       width 2.0 meet the requirement, and every position lies within 1/64
-       pixel of the model.
-   * - ``make test-fit.accuracy_ci``
-     - Passes, with the figures of `Formats and accuracy`_
+       RMS error against the truth rises from 0.2724 pixel after round 1 to
+       0.2750, 0.2777 and 0.2805 after rounds 2 to 4 (0.0082 pixel at round
+       4, 2.05 standard errors), as the `Round scheme study`_ predicts. The
+       chains and the crystal at width 2.0 meet the requirement, and all
+       1,056 positions lie within 1/64 pixel of the model.
+   * - ``make accuracy``
+     - 6,734 ions, all within 1/64 pixel of the model, largest difference
+       0.0021 pixel. The fitter's RMS error against the truth is 1.0001
+       (x) and 1.0002 (y) times the model's.
    * - ``make test-top.measure``
      - The row of 32 ions in two staggered rows 7 pixels apart fits 26 ions
        with 1 to 4 neighbours each and publishes its record at most 13,487

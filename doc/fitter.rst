@@ -798,6 +798,8 @@ starts only when the solver is idle.
        4, 2.05 standard errors), as the `Round scheme study`_ predicts. The
        chains and the crystal at width 2.0 meet the requirement, and all
        1,056 positions lie within 1/64 pixel of the model.
+   * - ``make test-fit.accuracy_ci``
+     - Passes, with the figures of `Formats and accuracy`_
    * - ``make accuracy``
      - 6,734 ions, all within 1/64 pixel of the model, largest difference
        0.0021 pixel. The fitter's RMS error against the truth is 1.0001

@@ -183,6 +183,11 @@ the pipeline takes the ions.
 
       H = sum of w * J^T * J        b = sum of w * J^T * e
 
+   The four sums of ``b``, taken without the factor ``A / sigma_i`` of the
+   position terms, are accumulated window row by window row and saturate at
+   the signed Q20.11 range, ``[-2^20, 2^20 - 2^-11]``, after every row. Only
+   saturated residuals over most of a wide window reach that limit.
+
 4. Solve ``H d = b`` by ``H = L D L^T`` (``L`` unit lower triangular) in
    the order ``x, y, A, B``. The system is singular when a pivot
    ``D[k] <= 2^-12 * H[k][k]`` for any ``k`` (this includes

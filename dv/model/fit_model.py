@@ -29,6 +29,7 @@ MIN_SHAPE_ENERGY = 2.0 ** -4
 AMPLITUDE_RANGE = (1.0, 8191.0 + 63.0 / 64.0)
 BACKGROUND_RANGE = (-2048.0, 2047.0 + 63.0 / 64.0)
 RESIDUAL_RANGE = (-32768.0, 32768.0 - 2.0 ** -8)
+RESIDUAL_SUM_RANGE = (-2.0 ** 20, 2.0 ** 20 - 2.0 ** -11)
 CODE_SCALE = 16.0
 Q8 = 256.0
 
@@ -180,7 +181,17 @@ def normal_equations(data, valid, grid_x, grid_y, params, sigma):
         np.ones_like(shape),
     ]).reshape(4, -1)
     jac_w = jac * weight
-    return jac_w @ jac.T, jac_w @ residual
+
+    # The residual sums, taken without the factor A / sigma of the position
+    # terms, saturate row by row at their 32-bit Q20.11 range
+    size = grid_x.shape[0]
+    unscaled = np.array([sigma / amplitude, sigma / amplitude, 1.0, 1.0])
+    rows_w = (jac_w * unscaled[:, None]).reshape(4, size, size)
+    rows_e = residual.reshape(size, size)
+    sums = np.zeros(4)
+    for r in range(size):
+        sums = np.clip(sums + rows_w[:, r, :] @ rows_e[r], *RESIDUAL_SUM_RANGE)
+    return jac_w @ jac.T, sums / unscaled
 
 
 def initial_params(ion):

@@ -477,11 +477,30 @@ module pxt_fit_rows
   assign row_term[9]  = AccW'(count_w_dd) <<< ShapeFrac;
   assign row_term[13] = AccW'(rsum_dd) <<< (ResFrac - ValFrac);
 
-  // Accumulate over the rows of the ion
+  // Accumulate over the rows of the ion. The residual sums saturate at
+  // their 32 bits, because a window full of saturated residuals under
+  // neighbour models far above the pixel values would wrap them.
+  localparam int unsigned FirstResSum = 10;
+
+  function automatic acc_t add_sat(input acc_t a, input acc_t b);
+    logic signed [AccW:0] sum;
+    sum = (AccW + 1)'(a) + (AccW + 1)'(b);
+    if (sum[AccW] != sum[AccW-1]) begin
+      return sum[AccW] ? {1'b1, {(AccW - 1) {1'b0}}} : {1'b0, {(AccW - 1) {1'b1}}};
+    end
+    return sum[AccW-1:0];
+  endfunction
+
   always_ff @(posedge clk) begin
     if (valid_q[10] && tag_q[10].own) begin
       for (int k = 0; k < 14; k++) begin
-        acc_q[k] <= tag_q[10].first_row ? row_term[k] : acc_q[k] + row_term[k];
+        if (tag_q[10].first_row) begin
+          acc_q[k] <= row_term[k];
+        end else if (k >= FirstResSum) begin
+          acc_q[k] <= add_sat(acc_q[k], row_term[k]);
+        end else begin
+          acc_q[k] <= acc_q[k] + row_term[k];
+        end
       end
     end
   end

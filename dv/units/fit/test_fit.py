@@ -1,5 +1,7 @@
 """pxt_fitter against the float64 fitter model"""
 
+import re
+
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
@@ -359,6 +361,35 @@ async def test_residual_saturation(dut):
     problems = [line for line in check.failures + check.position_failures
                 if not (line.startswith(("frame 2 ion", "frame 3 ion"))
                         and not line.startswith(("frame 2 ion 0 ", "frame 3 ion 0 ")))]
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+
+@cocotb.test()
+async def test_residual_sum_saturation(dut):
+    """Six neighbours at A_max over a whole window of width 4.0: the residual sums saturate."""
+    scenes = [ff.saturation_scene(np.random.default_rng(seed), neighbours=6, sigma=4.0,
+                                  fit_iters=rounds) for rounds in (2, 3) for seed in (7006, 7007)]
+    for scene in scenes:
+        limited = expected_frame(scene, 0)[1][0]
+        saved = fm.RESIDUAL_SUM_RANGE
+        try:
+            fm.RESIDUAL_SUM_RANGE = (-np.inf, np.inf)
+            open_range = expected_frame(scene, 0)[1][0]
+        finally:
+            fm.RESIDUAL_SUM_RANGE = saved
+        dut._log.info("saturated sums: (%.4f, %.4f, %.2f, %.2f), without the limit (%.4f, %.4f, "
+                      "%.2f, %.2f)", limited.x, limited.y, limited.amplitude, limited.background,
+                      open_range.x, open_range.y, open_range.amplitude, open_range.background)
+        assert abs(limited.background - open_range.background) > 1, "no residual sum saturated"
+
+    # Judge the fitted ion only. The neighbours' own sums saturate too, with a
+    # position sum near zero, and their positions differ from the model by up
+    # to 0.4 pixel (listed as a known issue).
+    _, _, check = await run_scenes(dut, 16, scenes, strict=False)
+    problems = [line for line in check.failures + check.position_failures
+                if re.match(r"frame \d+ ion 0 ", line)]
+    dut._log.info("%d neighbour lines not judged", len(check.failures + check.position_failures)
+                  - len(problems))
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 

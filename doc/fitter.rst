@@ -790,9 +790,9 @@ starts only when the solver is idle.
    * - Run
      - Result
    * - ``make test-fit.unit``
-     - 16 of 16 testcases pass
+     - 17 of 17 testcases pass
    * - ``make test-fit.random_start``
-     - 16 of 16 testcases pass
+     - 17 of 17 testcases pass
    * - ``make test-fit.review``
      - 3 of 3 testcases pass, including the cycle formula of `Timing`_,
        exact for both frames of its table

@@ -183,6 +183,11 @@ the pipeline takes the ions.
 
       H = sum of w * J^T * J        b = sum of w * J^T * e
 
+   The four sums of ``b``, taken without the factor ``A / sigma_i`` of the
+   position terms, are accumulated window row by window row and saturate at
+   the signed Q20.11 range, ``[-2^20, 2^20 - 2^-11]``, after every row. Only
+   saturated residuals over most of a wide window reach that limit.
+
 4. Solve ``H d = b`` by ``H = L D L^T`` (``L`` unit lower triangular) in
    the order ``x, y, A, B``. The system is singular when a pivot
    ``D[k] <= 2^-12 * H[k][k]`` for any ``k`` (this includes
@@ -196,8 +201,9 @@ the pipeline takes the ions.
    half the step, ``s = d / 2``, in all four parameters. The halving is
    exact (a shift of the solver's result).
 
-6. Update. When the system is singular, ``theta_i(r) = theta_i(r-1)``.
-   Otherwise, with ``W`` and ``H`` the frame window size:
+6. Update. When the system is singular, and from round 2 on for a crowded
+   ion, ``theta_i(r) = theta_i(r-1)``. Otherwise, with ``W`` and ``H`` the
+   frame window size:
 
    .. code-block:: text
 
@@ -212,7 +218,16 @@ chains. At 1.5 to 2 widths a neighbour's model moves as far as the ion's own
 estimate in the same round, and the error after four rounds was larger than
 after one. Halving the step of coupled ions from round 2 on damps that
 oscillation, while an isolated ion, which has nothing to oscillate against,
-keeps its full Gauss-Newton step. The choice rests on the float64 study of
+keeps its full Gauss-Newton step.
+
+A crowded ion has qualifying neighbours that are not subtracted. In a 2D
+crystal below about 3.5 widths, a 9x9 window qualifies 12 to 18 ions, so the
+light of the unsubtracted ones pulls every further round deeper into the
+wrong place, and the error of such crystals grew three-fold over four
+rounds. A crowded ion therefore takes its round-1 step only and then keeps
+its parameters, which its neighbours use in their own later rounds. Its
+``converged`` and ``clipped`` flags are clear when ``R`` is 2 or more, as
+after a singular round. The choice rests on the float64 study of
 `Round scheme study`_.
 
 Flags and output
@@ -352,8 +367,290 @@ Round scheme study
 ------------------
 
 ``make fit-study`` fits scenes in float64 with each candidate round scheme
-and with ``scipy.optimize.least_squares`` over all ions of the scene at once,
-which is the floor that no scheme of separate fits can beat.
+and with ``scipy.optimize.least_squares`` over all ions of a scene at once
+(one shared background, every pixel of the windows, started at the true
+parameters). It runs in under ten minutes on two cores, writes its figures
+to ``fit_study/`` in the build folder and fails when the damped scheme
+misses the requirement stated below.
+
+The scenes are chains of 12 ions and triangular crystals of 5 x 4 ions at
+1.5 to 4 widths spacing, each ion moved by up to 0.2 pixel and the scene by
+a random fraction of a pixel, at widths 1.2 and 2.0 and
+with 9x9 windows. Every ion has 500 to 5,000 photons (log-uniform) and every
+frame a Poisson background of 2 to 20 photons per pixel. The initial
+estimates stand in for the matcher as in the fitter's testbench. The window
+centre is the rounded true position, the background is the true one with a
+normal scatter of 10 % plus half a photon, and the amplitude is the centre
+pixel less that background. Neighbours follow `Neighbours`_ with at most
+six. Each scene has
+100 frames, and the figures are the RMS position error per coordinate
+against the truth with its standard error.
+
+The schemes differ only in how a round uses its steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Scheme
+     - Round
+   * - Damped
+     - As in `Rounds`_, with half steps for coupled ions from round 2 on
+       and crowded ions held after round 1
+   * - Full-step Jacobi
+     - Full steps in every round
+   * - Half step
+     - Half steps for every ion in every round. Halving from round 2 on for
+       every ion is the damped scheme on these scenes, because every ion has
+       a neighbour.
+   * - Gauss-Seidel
+     - The neighbour graph, made symmetric, is coloured greedily, and the
+       colours are fitted in turn with full steps, each from the newest
+       parameters of the others
+
+A scheme meets the requirement on a scene when the RMS error after rounds 2,
+3 and 4 exceeds that after round 1 by at most two standard errors of the
+difference, paired by frame. Spacings below two widths are listed but not
+judged. The table gives the damped scheme round by round, the joint fit and
+the other schemes where they judge a scene otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 11 11 11 11 11 9 20
+
+   * - Scene
+     - Round 1
+     - Round 2
+     - Round 3
+     - Round 4
+     - Joint fit
+     - Damped
+     - Other schemes
+   * - chain 1.5 w, sigma 1.2
+     - 0.368 ± 0.008
+     - 0.425 ± 0.007
+     - 0.404 ± 0.008
+     - 0.432 ± 0.010
+     - 0.632 ± 0.020
+     - not judged
+     - same
+   * - chain 1.5 w, sigma 2
+     - 0.487 ± 0.008
+     - 0.379 ± 0.013
+     - 0.314 ± 0.011
+     - 0.297 ± 0.010
+     - 1.120 ± 0.044
+     - not judged
+     - same
+   * - chain 2 w, sigma 1.2
+     - 0.244 ± 0.005
+     - 0.237 ± 0.007
+     - 0.186 ± 0.005
+     - 0.174 ± 0.004
+     - 0.453 ± 0.020
+     - meets
+     - Full-step Jacobi misses
+   * - chain 2 w, sigma 2
+     - 0.353 ± 0.008
+     - 0.279 ± 0.007
+     - 0.259 ± 0.006
+     - 0.254 ± 0.006
+     - 0.687 ± 0.028
+     - meets
+     - Half step misses
+   * - chain 2.5 w, sigma 1.2
+     - 0.266 ± 0.008
+     - 0.234 ± 0.009
+     - 0.215 ± 0.008
+     - 0.207 ± 0.007
+     - 0.168 ± 0.007
+     - meets
+     - same
+   * - chain 2.5 w, sigma 2
+     - 0.318 ± 0.007
+     - 0.248 ± 0.007
+     - 0.236 ± 0.007
+     - 0.232 ± 0.007
+     - 0.260 ± 0.026
+     - meets
+     - same
+   * - chain 3 w, sigma 1.2
+     - 0.215 ± 0.006
+     - 0.133 ± 0.004
+     - 0.119 ± 0.004
+     - 0.112 ± 0.004
+     - 0.088 ± 0.003
+     - meets
+     - same
+   * - chain 3 w, sigma 2
+     - 0.275 ± 0.008
+     - 0.208 ± 0.007
+     - 0.186 ± 0.006
+     - 0.174 ± 0.006
+     - 0.146 ± 0.004
+     - meets
+     - same
+   * - chain 4 w, sigma 1.2
+     - 0.108 ± 0.003
+     - 0.075 ± 0.002
+     - 0.066 ± 0.002
+     - 0.062 ± 0.001
+     - 0.060 ± 0.001
+     - meets
+     - same
+   * - chain 4 w, sigma 2
+     - 0.143 ± 0.004
+     - 0.117 ± 0.003
+     - 0.110 ± 0.003
+     - 0.107 ± 0.003
+     - 0.107 ± 0.003
+     - meets
+     - same
+   * - 2D 1.5 w, sigma 1.2
+     - 0.793 ± 0.006
+     - 0.793 ± 0.006
+     - 0.793 ± 0.006
+     - 0.793 ± 0.006
+     - 0.694 ± 0.013
+     - not judged
+     - same
+   * - 2D 1.5 w, sigma 2
+     - 0.870 ± 0.005
+     - 0.870 ± 0.005
+     - 0.870 ± 0.005
+     - 0.870 ± 0.005
+     - 1.472 ± 0.041
+     - not judged
+     - same
+   * - 2D 2 w, sigma 1.2
+     - 0.573 ± 0.005
+     - 0.573 ± 0.005
+     - 0.573 ± 0.005
+     - 0.573 ± 0.005
+     - 0.540 ± 0.014
+     - meets
+     - Full-step Jacobi misses, half step misses, gauss-seidel misses
+   * - 2D 2 w, sigma 2
+     - 0.716 ± 0.006
+     - 0.716 ± 0.006
+     - 0.716 ± 0.006
+     - 0.716 ± 0.006
+     - 0.940 ± 0.027
+     - meets
+     - Full-step Jacobi misses, half step misses, gauss-seidel misses
+   * - 2D 2.5 w, sigma 1.2
+     - 0.359 ± 0.004
+     - 0.359 ± 0.004
+     - 0.359 ± 0.004
+     - 0.359 ± 0.004
+     - 0.208 ± 0.006
+     - meets
+     - Full-step Jacobi misses, half step misses, gauss-seidel misses
+   * - 2D 2.5 w, sigma 2
+     - 0.445 ± 0.005
+     - 0.436 ± 0.005
+     - 0.434 ± 0.005
+     - 0.435 ± 0.005
+     - 0.355 ± 0.011
+     - meets
+     - Full-step Jacobi misses, half step misses, gauss-seidel misses
+   * - 2D 3 w, sigma 1.2
+     - 0.291 ± 0.006
+     - 0.289 ± 0.006
+     - 0.294 ± 0.006
+     - 0.298 ± 0.006
+     - 0.122 ± 0.003
+     - misses
+     - same
+   * - 2D 3 w, sigma 2
+     - 0.348 ± 0.007
+     - 0.309 ± 0.007
+     - 0.304 ± 0.007
+     - 0.306 ± 0.008
+     - 0.175 ± 0.004
+     - meets
+     - same
+   * - 2D 4 w, sigma 1.2
+     - 0.145 ± 0.004
+     - 0.124 ± 0.004
+     - 0.120 ± 0.004
+     - 0.120 ± 0.004
+     - 0.069 ± 0.001
+     - meets
+     - same
+   * - 2D 4 w, sigma 2
+     - 0.177 ± 0.004
+     - 0.134 ± 0.003
+     - 0.121 ± 0.002
+     - 0.117 ± 0.002
+     - 0.113 ± 0.002
+     - meets
+     - same
+
+The damped scheme, with crowded ions held after round 1, meets the
+requirement on every chain and on every crystal except the one at 3 widths
+with width 1.2. There the error rises by 0.007 pixel from round 1 to round
+4, a little more than twice its standard error. The rise comes from the
+ions that are not crowded (about one in ten), because the held ions do not
+move after round 1. On the crystals
+below 3 widths nearly every ion is crowded, so the error stays at its
+round-1 value. Full steps miss on the chain at two widths and width 1.2,
+where the error grows from round 1 to round 4, and the schemes without the
+hold miss on every crystal from 2 to 3 widths, where the error grows every
+round.
+
+The hold trades the later rounds of a crowded crystal for stability. With
+the limit of six neighbours lifted (``dv/scripts/fit_study.py --geometry
+crystal --max-neighbours 64``, 40 frames a scene), no ion is crowded, the
+damped scheme meets the requirement on every crystal from 2 widths up and
+the error at 3 widths and width 1.2 falls from 0.278 to 0.178 pixel over
+four rounds.
+
+On the densest scenes the joint fit lies above the separate fits. Its least
+squares solution is poorly determined along a dense chain, while four
+rounds from the integer centres, with the step clip, stay close to the
+start. It is a floor only from about 3 widths up.
+
+Solver
+------
+
+One solver serves every ion of a round. It scales the system, factors
+``H = L D L^T``, solves for ``d`` and updates the parameters as `Rounds`_
+and `Formats and accuracy`_ describe. The row pipeline hands it the normal
+equations and the parameters of an ion through a queue of two places.
+
+The solver takes a system from the queue on the first cycle of every period
+of five cycles, counted from the start of the round. Every system then
+follows the same schedule, in which no unit is needed twice at the same
+point of the period, so the systems in flight never meet on a unit. An ion
+costs the row pipeline at least five cycles, so at most one system arrives
+in a period and the queue never fills.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 10 48
+
+   * - Unit
+     - Count
+     - Use
+   * - Multiply unit: a 40 by 42-bit product rounded to 24 fraction bits,
+       saturated, or subtracted from a third operand and saturated
+     - 7
+     - 34 of the 35 cycles that the seven have in a period: the factor, the
+       substitutions and the two position steps over ``a``
+   * - Reciprocal (``pxt_recip``): a table seed and two Newton-Raphson steps
+     - 1
+     - Every cycle: the four pivots and ``a``
+   * - Step shifter
+     - 2
+     - The amplitude and background steps, and the two position steps
+
+The row pipeline sums the position columns of ``J`` without their common
+factor ``a = A / sigma``, so the solver divides the two position steps by
+``a`` at the end. The steps of a damped ion are shifted back to the
+parameter scales by one place more than the others, which halves them
+exactly before the clip. The update of a system leaves the solver 91 cycles
+after the queue hands the system over, so 92 to 96 cycles after it arrives.
 
 Timing
 ------
@@ -364,29 +661,34 @@ neighbours first and its own model last, so an ion costs
 ``P_i = (1 + n_i) * k_i`` cycles, with ``n_i`` neighbours and window size
 ``k_i``. Two table units compute the exponentials: one the column factors
 of the ions ahead (up to three), the other the row factors as the rows go
-by. The solver takes one system per cycle. A barrier follows every round.
+by. The solver takes a system every five cycles. A barrier follows every
+round.
 
-A round of ``N`` ions takes
-
-.. code-block:: text
-
-   T_round = P_0 + sum over i of P_i + 127
-
-cycles when every ``P_i`` is at least 18. The first term is the column
-factors of the first ion, and the 127 cycles are the row pipeline, the
-solver and the barrier. An ion with ``P_i`` below 18 can add up to
-``18 - P_i`` cycles, because the column factors of the ions ahead then
-cannot be refilled in time. A frame takes
+Round ``r`` of a frame of ``N`` ions takes
 
 .. code-block:: text
 
-   T_frame = R * T_round + N + 3 * n_0 + 11
+   T_r = 5 * ceil((Q_r + 3) / 5) + 130
+
+   Q_1 = P_0 + sum over i of P_i + 3 * n_0
+   Q_r = P_0 + sum over i of P_i                 (r >= 2)
+
+cycles when every ``P_i`` is at least 18. The term ``P_0`` is the column
+factors of the first ion, ``3 * n_0`` is the neighbour search of the first
+ion, which round 1 waits for, and the rounding up is the wait for the
+solver's next period. The 130 cycles are the row pipeline, the solver and
+the barrier. An ion with ``P_i`` below 18 can add up to ``18 - P_i`` cycles
+to ``Q_r``, because the column factors of the ions ahead then cannot be
+refilled in time. A frame takes
+
+.. code-block:: text
+
+   T_frame = T_1 + T_2 + ... + T_R + N + 11
 
 cycles from the cycle its EOF beat is taken, with the fit engine idle, to
 the cycle its own EOF beat leaves, with ``fit_track_ready`` held high. The
-term ``3 * n_0`` is the neighbour search of the first ion, and ``N`` is the
-output. A frame without ions, or an aborted one, gives its two beats within
-4 cycles of being taken.
+term ``N`` is the output. A frame without ions, or an aborted one, gives its
+two beats within 4 cycles of being taken.
 
 .. list-table::
    :header-rows: 1
@@ -397,17 +699,17 @@ output. A frame without ions, or an aborted one, gives its two beats within
      - Measured
      - Measured by
    * - 64 ions, 6 neighbours each
-     - 16,981
-     - 16,981
+     - 17,015
+     - 17,015
      - ``make test-fit.review``
    * - 32 ions in a chain, 2 neighbours each
-     - 4,121
-     - 4,121
+     - 4,148
+     - 4,148
      - ``make test-fit.review``
 
 Against the specification's rates, the 64-ion frame needs 16,128 cycles of
-streaming and 853 cycles of barriers and search, and the 32-ion frame,
-budgeted at about 3,700 cycles, takes 4,121.
+streaming and 887 cycles of barriers, search and solver, and the 32-ion
+frame, budgeted at about 3,700 cycles, takes 4,148.
 
 Storage
 -------
@@ -436,6 +738,10 @@ Storage
    * - Neighbour lists (flops)
      - 64 x 40 bits
      - Six ion indices, a count and the crowded flag per ion
+   * - Neighbour search (flops)
+     - about 3,500 bits
+     - Box and centre distances and sort keys of the 64 candidates of one
+       ion, and the minimum tree
    * - Round tables (``pxt_ram_1r1w``)
      - 2 x 64 x 87 bits
      - Parameters of the odd and even rounds
@@ -445,23 +751,37 @@ Storage
    * - Column-factor sets (flops)
      - 4 x about 2,500 bits
      - Model parameters and column factors of the ions about to stream
+   * - Solver queue (flops)
+     - 2 x 559 bits
+     - Normal equations and parameters of up to two ions
+   * - Solver stages (flops)
+     - about 8,200 bits
+     - Intermediate values of the up to 18 systems in flight, each moved on
+       once a period
 
-The neighbour search compares the centre of one ion with all 64 centres of
-the frame in one cycle and then takes the nearest remaining candidate every
-three cycles through a minimum tree of three registered levels. Round 1 reads the initial estimates,
+The neighbour search measures all 64 ions of the frame against the window
+box and the centre of one ion in one cycle and qualifies them in the next.
+It then takes the nearest remaining candidate every three cycles through a
+minimum tree of three registered levels. Round 1 reads the initial estimates,
 round ``r`` reads the round table of parity ``r-1`` and writes the other one,
 and the output reads the table of round ``R``.
 
 Verification
 ------------
 
-The testbench, float64 model and accuracy measurement in ``dv/units/fit``
-were written from this chapter without reading the RTL. The checker
+The testbench, float64 model, accuracy measurement and round scheme study
+in ``dv/units/fit``, ``dv/model`` and ``dv/scripts`` were written from this
+chapter without reading the RTL. The model is checked against
+``scipy.optimize.least_squares`` on isolated ions and at the fixed point of
+coupled chains, where every ion's fit must equal a SciPy fit of its window
+less its converged neighbours. The checker
 ``pxt_fitter_chk`` is bound to the unit. It checks that the ion beat holds
 until taken, that no control output or beat is unknown, that each frame
 gives one SOF beat, at most 64 ion beats and one EOF beat in order, that an
 aborted frame gives no ion beat, that every ion lies inside the frame window
-and that solver results arrive only inside a round, one per ion.
+and that solver results arrive only inside a round, one per ion. It also
+checks that the solver's queue never refuses a system and that a round
+starts only when the solver is idle.
 
 .. list-table::
    :header-rows: 1
@@ -470,12 +790,33 @@ and that solver results arrive only inside a round, one per ion.
    * - Run
      - Result
    * - ``make test-fit.unit``
-     - 13 of 13 testcases pass
+     - 17 of 17 testcases pass
+   * - ``make test-fit.random_start``
+     - 17 of 17 testcases pass
    * - ``make test-fit.review``
-     - 3 of 3 testcases pass, including the cycle formula of `Timing`_
+     - 3 of 3 testcases pass, including the cycle formula of `Timing`_,
+       exact for both frames of its table
+   * - ``make test-fit.rounds``
+     - Fails on the 5x4 crystal at three widths and width 1.2, where the
+       RMS error against the truth rises from 0.2724 pixel after round 1 to
+       0.2750, 0.2777 and 0.2805 after rounds 2 to 4 (0.0082 pixel at round
+       4, 2.05 standard errors), as the `Round scheme study`_ predicts. The
+       chains and the crystal at width 2.0 meet the requirement, and all
+       1,056 positions lie within 1/64 pixel of the model.
    * - ``make test-fit.accuracy_ci``
      - Passes, with the figures of `Formats and accuracy`_
+   * - ``make accuracy``
+     - 6,734 ions, all within 1/64 pixel of the model, largest difference
+       0.0021 pixel. The fitter's RMS error against the truth is 1.0001
+       (x) and 1.0002 (y) times the model's.
+   * - ``make test-top.measure``
+     - The row of 32 ions in two staggered rows 7 pixels apart fits 26 ions
+       with 1 to 4 neighbours each and publishes its record at most 13,487
+       cycles after the last pixel. The detector resolves too few ions of a
+       denser chain for every ion to reach six neighbours.
+   * - ``make fit-study``
+     - The table of `Round scheme study`_
    * - ``make synth-pxt_fitter``
-     - 537,678 cells, 92,948 um² of which 18,850 um² of macros, layout
-       estimate +4 ps, ideal-clock slack +70 ps (met) on a partial product
-       of the reciprocal in the solver
+     - 255,006 cells, 55,176 um² of which 18,162 um² of macros, layout
+       estimate +16 ps (met), ideal-clock slack -228 ps (marginal) from the
+       operand select of a solver multiply unit into its partial products

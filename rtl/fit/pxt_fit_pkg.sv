@@ -40,6 +40,37 @@ package pxt_fit_pkg;
   localparam int unsigned ShapeFrac = 24;
   localparam int unsigned ResFrac = 11;
 
+  // Solver: matrix and L, solution, pivot reciprocals, a = A / sigma and
+  // its reciprocal, and the shared multiply units
+  localparam int unsigned SolveMatW = 32;
+  localparam int unsigned SolveVecW = 40;
+  localparam int unsigned SolveInvW = 42;
+  localparam int unsigned AProdW = AmpW + InvSigW + 2;
+  localparam int unsigned ARecipW = 26;
+  localparam int unsigned MacAW = 40;
+  localparam int unsigned MacBW = 42;
+  localparam int unsigned MacOutW = 56;
+
+  typedef enum logic [2:0] {
+    MacMul32,
+    MacMul40,
+    MacSub32,
+    MacSub40,
+    MacRaw
+  } pxt_fit_mac_op_e;
+
+  typedef logic signed [7:0] pxt_fit_shift_t;
+
+  // Index of the highest set bit, 0 for none
+  function automatic logic [5:0] msb_index(input logic [63:0] v);
+    logic [5:0] m;
+    m = '0;
+    for (int i = 0; i < 64; i++) begin
+      if (v[i]) m = 6'(i);
+    end
+    return m;
+  endfunction
+
   // Model indices stop at the own model, so that no table read passes its end
   function automatic logic [ModelW-1:0] model_index(input logic [ModelW-1:0] model);
     return (model > ModelW'(MaxModels - 1)) ? ModelW'(MaxModels - 1) : model;

@@ -38,7 +38,12 @@ module pxt_fit_rows
   localparam int unsigned SumW = 23;
   localparam int unsigned ProdW = 28;
   localparam int unsigned AgW = 27;
-  localparam int unsigned NaccW = 27;
+  // The neighbour sum holds six saturated models, and the difference also the
+  // pixel, the own model and the background, so neither can wrap.
+  localparam int unsigned NaccW = ValW + 3;
+  localparam int unsigned DiffW = NaccW + 2;
+  localparam logic signed [DiffW-1:0] ResidMax = DiffW'((1 << (ValW - 1)) - 1);
+  localparam logic signed [DiffW-1:0] ResidMin = -DiffW'(1 << (ValW - 1));
 
   typedef struct packed {
     logic [SetW-1:0]     set;
@@ -254,15 +259,15 @@ module pxt_fit_rows
   always_ff @(posedge clk) begin
     if (valid_q[3] && tag_q[3].own) begin
       for (int c = 0; c < MaxTmplSize; c++) begin
-        logic signed [NaccW+1:0] diff;
+        logic signed [DiffW-1:0] diff;
         logic signed [ PixW-1:0] pix;
         pix = win_q3[c*PixW+:PixW];
-        diff = ((NaccW + 2)'(pix) <<< 4) - (NaccW + 2)'(nacc_q[c]) - (NaccW + 2)'(model[c]) -
-            ((NaccW + 2)'(set_own[tag_q[3].set].bg) <<< 2);
-        if (diff > (NaccW + 2)'((1 << (ValW - 1)) - 1)) begin
-          resid_q[c] <= {1'b0, {(ValW - 1) {1'b1}}};
-        end else if (diff < -(NaccW + 2)'(1 << (ValW - 1))) begin
-          resid_q[c] <= {1'b1, {(ValW - 1) {1'b0}}};
+        diff = (DiffW'(pix) <<< 4) - DiffW'(nacc_q[c]) - DiffW'(model[c]) -
+            (DiffW'(set_own[tag_q[3].set].bg) <<< 2);
+        if (diff > ResidMax) begin
+          resid_q[c] <= ValW'(ResidMax);
+        end else if (diff < ResidMin) begin
+          resid_q[c] <= ValW'(ResidMin);
         end else begin
           resid_q[c] <= ValW'(diff);
         end
@@ -472,11 +477,30 @@ module pxt_fit_rows
   assign row_term[9]  = AccW'(count_w_dd) <<< ShapeFrac;
   assign row_term[13] = AccW'(rsum_dd) <<< (ResFrac - ValFrac);
 
-  // Accumulate over the rows of the ion
+  // Accumulate over the rows of the ion. The residual sums saturate at
+  // their 32 bits, because a window full of saturated residuals under
+  // neighbour models far above the pixel values would wrap them.
+  localparam int unsigned FirstResSum = 10;
+
+  function automatic acc_t add_sat(input acc_t a, input acc_t b);
+    logic signed [AccW:0] sum;
+    sum = (AccW + 1)'(a) + (AccW + 1)'(b);
+    if (sum[AccW] != sum[AccW-1]) begin
+      return sum[AccW] ? {1'b1, {(AccW - 1) {1'b0}}} : {1'b0, {(AccW - 1) {1'b1}}};
+    end
+    return sum[AccW-1:0];
+  endfunction
+
   always_ff @(posedge clk) begin
     if (valid_q[10] && tag_q[10].own) begin
       for (int k = 0; k < 14; k++) begin
-        acc_q[k] <= tag_q[10].first_row ? row_term[k] : acc_q[k] + row_term[k];
+        if (tag_q[10].first_row) begin
+          acc_q[k] <= row_term[k];
+        end else if (k >= FirstResSum) begin
+          acc_q[k] <= add_sat(acc_q[k], row_term[k]);
+        end else begin
+          acc_q[k] <= acc_q[k] + row_term[k];
+        end
       end
     end
   end

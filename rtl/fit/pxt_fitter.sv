@@ -243,6 +243,7 @@ module pxt_fitter
       .rst_n     (rst_n),
       .start     (nbr_start),
       .ion_count (count_q),
+      .tmpl_size (ctx_fit.cfg.tmpl_size),
       .psf_width (ctx_fit.cfg.psf_width),
       .cx        (cx_q[fit_half_q]),
       .cy        (cy_q[fit_half_q]),
@@ -411,12 +412,27 @@ module pxt_fitter
       .sys_own      (sys_own)
   );
 
+  // Damp the steps of ions with neighbours from round 2 on, and hold crowded
+  // ions at their round-1 parameters
+  logic [MaxIons-1:0] damp_ion;
+  logic [MaxIons-1:0] hold_ion;
+
+  always_comb begin
+    for (int i = 0; i < MaxIons; i++) begin
+      damp_ion[i] = (round_q != FitIterW'(1)) && (nbrs_q[i].count != '0);
+      hold_ion[i] = (round_q != FitIterW'(1)) && nbrs_q[i].crowded;
+    end
+  end
+
   pxt_fit_solve u_solve (
       .clk               (clk),
       .rst_n             (rst_n),
+      .round_start       (round_start),
       .sys_valid         (sys_valid),
       .sys               (sys),
       .sys_own           (sys_own),
+      .damp_ion          (damp_ion),
+      .hold_ion          (hold_ion),
       .converge_threshold(converge_q),
       .win_width         (ctx_fit.cfg.win_width),
       .win_height        (ctx_fit.cfg.win_height),

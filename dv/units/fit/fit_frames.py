@@ -173,3 +173,49 @@ def grid_scene(rng, width, height, pitch, sigma, photons, background, **options)
     counts = np.full(n_ions, float(photons))
     return make_scene(rng, width, height, xs, ys, counts, np.zeros(n_ions, dtype=int),
                       (sigma,), background, **options)
+
+
+def saturation_scene(rng, neighbours=5, sigma=1.2, fit_iters=2):
+    """An ion with several neighbours on one pixel whose amplitudes run to A_max in round 1.
+
+    Every neighbour's window has a flagged core and a bright ring two to
+    three pixels out, so its first step drives the amplitude to the clamp.
+    From round 2 on the neighbour models then pile up far beyond the
+    residual range on the one pixel of the ion's window that they share.
+    """
+    width, height = 40, 24
+    scene = make_scene(rng, width, height, [14.0], [12.0], [3000], [0], (sigma,), 5,
+                       fit_iters=fit_iters)
+    cx, cy = 16, 12
+    half = MAX_SIZE // 2
+    offsets = np.arange(MAX_SIZE) - half
+    radius = np.hypot(offsets[None, :], offsets[:, None])
+    ring = (radius >= 1.9) & (radius <= 3.2)
+    pix = np.where(ring, CODE_MAX - 1, 0).astype(np.int64)
+    valid = radius > 1.5
+    for _ in range(neighbours):
+        scene.ions.append(FitIon(species=0, x=cx, y=cy, amplitude=0, background=0,
+                                 scores=scene.ions[0].scores, best_score=scene.ions[0].best_score,
+                                 margin=scene.ions[0].margin))
+        scene.windows.append((pix.copy(), valid.copy()))
+    count = neighbours + 1
+    scene.truth_x = np.concatenate([scene.truth_x, np.full(neighbours, float(cx))])
+    scene.truth_y = np.concatenate([scene.truth_y, np.full(neighbours, float(cy))])
+    scene.photons = np.concatenate([scene.photons, np.zeros(neighbours)])
+    scene.species = np.zeros(count, dtype=np.int64)
+    return scene
+
+
+def crystal(rng, columns, rows, spacing_widths, sigma, photons, background, jitter=0.2,
+            margin=12, **options):
+    """Triangular lattice at a spacing of spacing_widths PSF widths, odd rows shifted by half."""
+    pitch = spacing_widths * sigma
+    xs = np.array([pitch * (c + 0.5 * (r % 2)) for r in range(rows) for c in range(columns)])
+    ys = np.array([pitch * np.sqrt(3.0) / 2.0 * r for r in range(rows) for _ in range(columns)])
+    width = int(np.ceil(xs.max() + 2 * margin))
+    height = int(np.ceil(ys.max() + 2 * margin))
+    xs = xs + margin + rng.uniform(0.0, 1.0) + rng.uniform(-jitter, jitter, xs.size)
+    ys = ys + margin + rng.uniform(0.0, 1.0) + rng.uniform(-jitter, jitter, ys.size)
+    counts = np.full(xs.size, float(photons)) if np.isscalar(photons) else photons
+    return make_scene(rng, width, height, xs, ys, counts, np.zeros(xs.size, dtype=int),
+                      (sigma,), background, **options)

@@ -88,6 +88,10 @@ DRAWS = {
     "cal": {"files": ["rtl/ingest/pxt_cal_fetch.sv", "rtl/ingest/pxt_cal_list.sv",
                       "rtl/ingest/pxt_cal_read.sv", "rtl/ingest/pxt_ingest_replace.sv"],
             "control": 2, "data": 1, "skip_reset": True},
+    "solver": {"files": ["rtl/fit/pxt_fit_solve.sv", "rtl/fit/pxt_fit_ldl.sv",
+                         "rtl/fit/pxt_fit_update.sv", "rtl/fit/pxt_fit_mac.sv",
+                         "rtl/fit/pxt_fit_hold.sv"],
+               "control": 1, "data": 2, "skip_reset": True},
 }
 
 # Catching test of each folder or file (a file entry wins over its folder)
@@ -110,6 +114,8 @@ TESTS = {
     "rtl/ingest/pxt_ingest_replace.sv": "top.cal",
 }
 TEST_LISTS = ["dv/units/tests.list", "dv/top/tests.list"]
+# Highest id of a row that has left the table, so that no id is used twice
+LAST_DROPPED = 31
 RESET_IF = re.compile(r"^\s*if \(!rst_n\) begin")
 CHECKER_ERROR = re.compile(r"^ERROR: \S+/dv/checkers/pxt_\w+_chk\.sv:\d+: ")
 
@@ -348,7 +354,7 @@ def draw(name):
         if taken < spec[group]:
             print(f"only {taken} {group} lines", file=sys.stderr)
 
-    first = 1 + max((int(r["id"][1:]) for r in rows), default=0)
+    first = 1 + max([int(r["id"][1:]) for r in rows] + [LAST_DROPPED], default=0)
     for i, (group, rel, n, op, old, new) in enumerate(picked, first):
         rows.append({"id": f"m{i:02d}", "kind": group, "file": rel, "line": n, "op": op,
                      "old": old.strip(), "new": new.strip(), "test": catching_test(rel),

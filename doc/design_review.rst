@@ -4,7 +4,8 @@ Design review
 The design was reviewed before the RTL was written, by reviewers who had no
 part in it. They worked concrete cases through it and reported the faults
 they could show. A second set of cases was found later by checking the
-design against the requirements. The table keeps each failing case, its
+design against the requirements, and cases 18 to 21 by a review of the built
+fitter against a float64 run of its algorithm. The table keeps each failing case, its
 severity, the fix and the test or run that covers it, named by its row in the
 tests lists and its testcase.
 
@@ -33,7 +34,7 @@ tests lists and its testcase.
      - An abort also goes straight to the frame store, which marks the bank
        complete and answers pending reads at once as invalid. A bank is freed
        only when both readers have released it.
-     - ``top.review::abort_mid_frame_then_two_frames``, ``store::test_abort_with_waiting_matcher``, frame store checker
+     - ``top.review::abort_mid_frame_then_two_frames`` (no matcher read waits on the cut row there), ``store::test_abort_with_waiting_matcher`` (the waiting matcher read), frame store checker
    * - 3
      - The result stream is held, the event queue is full and a reorder
        event is dropped, so the sequencer never learns of it.
@@ -67,7 +68,7 @@ tests lists and its testcase.
      - high
      - Initial-estimate table and two round tables by parity, with a barrier
        per round.
-     - ``fit.review::test_chain_timing_independent`` (1, 2 and 32 ions at two-width spacing, with and without backpressure), ``fit.unit::test_close_pairs``
+     - ``fit.review::test_chain_timing_independent`` (1, 2 and 32 ions at two-width spacing, with and without backpressure), ``fit.unit::test_close_pairs``, ``fit.rounds::test_rounds_against_truth`` (error against truth round by round)
    * - 8
      - In 2D, a per-track argmax hypothesis turns one misread into a false
        reorder that changes species counts.
@@ -88,7 +89,7 @@ tests lists and its testcase.
      - high
      - Reported positions are clamped Q10.8 with a clipped flag, internal
        formats are wider.
-     - ``fit.review::test_bright_narrow_and_edge``, ``fit.unit::test_edges``
+     - ``fit.review::test_bright_narrow_and_edge`` (ions at 510.6 and 511.3 of a 512-pixel window, 5,000 photons at width 1.2), ``fit.unit::test_edges``. No test starts a fit past x = 511, which the window clamp rules out.
    * - 11
      - Bad pixels at x = 100 and 101: one pixel of look-ahead averages pixel
        100 with the uncorrected pixel 101.
@@ -142,3 +143,45 @@ tests lists and its testcase.
        site acquires its species alone (:doc:`tracking`,
        :doc:`permutation`).
      - ``perm.unit::remove_and_insert``, ``perm.unit::single_site_insert``
+   * - 18
+     - A chain at three-width spacing, width 1.2, with 9x9 windows. Ions 4
+       pixels away fall outside a neighbour rule measured from the fitted
+       ion's centre, while their peaks lie inside its window, so the
+       position error is about ten times that of an isolated ion.
+     - high
+     - A neighbour is counted by its reach into the window box of the fitted
+       ion (:doc:`fitter`, Neighbours).
+     - ``fit.unit::test_neighbour_rule_edges``, ``fit.rounds::test_rounds_against_truth`` (chains at 2, 2.5 and 3 widths and a 2D crystal, widths 1.2 and 2.0), ``make fit-study``
+   * - 19
+     - A chain at 1.5 to 2 widths with full-step rounds. The rounds
+       oscillate, and four rounds end farther from the truth than one.
+     - high
+     - From round 2 on, an ion with neighbours takes half its step and a
+       crowded ion keeps its round-1 parameters (:doc:`fitter`, Rounds). A
+       2D crystal at three widths and width 1.2 still gains 3 % of error
+       over four rounds (:doc:`known_issues`).
+     - ``fit.rounds::test_rounds_against_truth``, ``make fit-study``
+   * - 20
+     - A dense 32-ion chain in which the new neighbour rule gives every ion
+       six neighbours puts the fitter at about 8,900 cycles and the record
+       near the 20,000-cycle limit.
+     - medium
+     - Measured on the densest chain that the detector resolves (one to four
+       neighbours an ion): 13,487 cycles. The six-neighbour case is not
+       reached at the top level (:doc:`known_issues`).
+     - ``top.measure::latency_32_ions_dense``, ``fit.review::test_cycle_formula``
+   * - 21
+     - The fitter's solver accepted one system per cycle, while a system
+       arrives at most every five cycles, and took about half of the
+       fitter's 537,678 cells.
+     - medium
+     - One time-shared LDL-transpose solver on a five-cycle period with a
+       two-place queue (:doc:`fitter`, Timing): 255,006 cells for the fitter.
+     - ``fit.review::test_cycle_formula``, the queue and idle-solver assertions of the fitter checker, ``make synth-pxt_fitter``
+   * - 22
+     - Software that moves the host ring after clearing ``ENABLE`` cannot
+       tell when the records of frames in flight have been written.
+     - medium
+     - ``STATUS.RING_BUSY`` and the sequence of :doc:`interface`, Moving the
+       ring.
+     - ``top.ring::ring_moved_with_frames_in_flight``, ``top.ring::ring_busy_with_start_held``, ``regs::test_ring_busy``

@@ -92,6 +92,8 @@ DRAWS = {
                          "rtl/fit/pxt_fit_update.sv", "rtl/fit/pxt_fit_mac.sv",
                          "rtl/fit/pxt_fit_hold.sv"],
                "control": 1, "data": 2, "skip_reset": True},
+    "ring": {"files": ["rtl/regs/pxt_regs_counters.sv"], "control": 1, "data": 0,
+             "skip_reset": True},
 }
 
 # Catching test of each folder or file (a file entry wins over its folder)

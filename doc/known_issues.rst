@@ -14,37 +14,35 @@ or ``ID::testcase`` for one testcase.
 
    * - Test id
      - Reason
-   * - ``top.cal::sof_with_last_on_failed_row``
-     - A frame whose first pixel carries both ``tuser`` and ``tlast`` on a
-       row whose calibration read failed. The calibration error event leaves
-       before the short-line event, while the ingest chapter raises the
-       short-line event first. The counters agree with the model.
+   * - ``fit.rounds::test_rounds_against_truth``
+     - On the 5 x 4 crystal at three widths spacing and width 1.2, the RMS
+       error against the truth rises from 0.2724 pixel after round 1 to
+       0.2805 after round 4, 2.05 standard errors, where the row allows 2.
+       Most ions of that crystal are crowded and keep their round-1 fit, and
+       the others settle against those fits. ``make fit-study`` predicts the
+       rise (0.2906 to 0.2980 pixel on 100 frames), and lifting the
+       six-neighbour limit removes it. The fitter agrees with the float64
+       model on all 1,056 ions of the row. Every chain and every other
+       crystal from two widths up meets the requirement.
 
-.. list-table:: Features not built
+.. list-table:: Checks not run or not finished
    :header-rows: 1
    :widths: 30 70
 
-   * - Feature
-     - Effect
-   * - Place and route, gate-level simulation, equivalence of the new units
-     - Not run. Synthesis of each unit and of the whole design is
-       documented in :doc:`synthesis`. The block is about 980,000 cells,
-       far past the size at which the release flow takes units at reduced
-       sizes, and that set-up does not exist yet.
-   * - Coverage in CI
-     - ``make coverage`` (lines 99.2%, branches 97.6% over the units, see
-       :doc:`verification`, Coverage) took about 53 minutes on a loaded
-       eight-core machine, past the half-hour aim of CI, so CI does not run
-       it. Its last run did not finish three top-level rows on Verilator
-       (``top.clean``, ``top.clean_random`` and ``top.order`` ran out of
-       time), and the row time limits have been raised since without a new
-       run. The test plan's cover points are not collected, because no
-       checker carries a ``cover`` property yet.
-   * - Formal proofs of the new units
-     - ``make formal`` proves the FIFO, skid buffer, frame store and result
-       writer control. The matcher, fitter, Kuhn-Munkres solver,
-       permutation search and calibration fetch are checked by simulation
-       and their bound checkers only.
+   * - Check
+     - Reason
+   * - Layout of the whole ``pxt_top``
+     - ``make pnr`` was started on the 1.14 M-cell netlist of the earlier
+       fitter and stopped in global placement after about 39 minutes, with
+       the machine short of memory (placement held 7.5 GB beside other runs).
+       The units are routed one by one from the same configuration and
+       constraints instead (see :doc:`synthesis`, Layout), which the
+       requirements allow past 40,000 cells.
+   * - Gate-level simulation of ``pxt_top``
+     - The top-level netlist ran at about 35 cycles a minute in the
+       simulator's four-state mode, so a test of 64x16 frames to matching
+       records does not finish here. Only the check that every control
+       output is known after reset was run on the netlist.
 
 .. list-table:: Missed targets and weaknesses
    :header-rows: 1
@@ -52,70 +50,58 @@ or ``ID::testcase`` for one testcase.
 
    * - Item
      - Reason
-   * - Fitter rounds at two-width spacing
-     - The specified rounds subtract each neighbour's model at its previous
-       round's parameters. On a 32-ion chain at two-width spacing (width
-       1.2, 2,500 photons, background 10) the float64 model's RMS error in x
-       against truth grows from 0.18 pixel after one round to 0.59 after two
-       and 1.11 after four, and a 0.002 pixel difference per round grows to
-       0.017 to 0.053 pixel after four rounds. The fitter still agrees with
-       the model there, but the accuracy target compares against the model
-       and cannot show the loss. A damped or Gauss-Seidel update would need
-       a change of the algorithm.
-   * - Fitter size
-     - The fitter is about 538,000 cells, more than the rest of the block
-       together. Its solver accepts one system per cycle although one
-       arrives at most every five cycles, so a time-shared solver would cut
-       most of it. The log-depth adders that closed its timing added about
-       a third of its cells.
-   * - Thin timing margin of the full design
-     - ``make synth-pxt_top`` meets 3.0 ns with an ideal-clock slack of
-       9 ps and a layout estimate of 81 ps (see :doc:`synthesis`). The worst
-       path lies in the fitter's solver.
-   * - Fitter ranges and tests
-     - Six neighbour models at the amplitude limit over one valid pixel can
-       exceed the residual range, where the float64 model does not
-       saturate. No test reaches it. The shape-energy limit of 1/16 that
-       marks a window singular was set from one ill-conditioned window and
-       not from a sweep. ``fit.unit`` has no ion with a negative starting
-       amplitude, which is how a signed-compare fault reached the top-level
-       tests before it was fixed.
-   * - CI run time
-     - ``make check`` took about 36 to 40 minutes on a clean clone with eight cores,
-       past the half-hour aim. The longest rows are ``top.random`` (about
-       600 s), ``top.order`` (about 470 s) and ``top.review`` (about 450 s),
-       and the mutant step takes 12 to 16 minutes, most of it in
-       ``top.cal`` runs.
+   * - Crowded 2D crystals
+     - Below about 3.5 widths a 9x9 window qualifies 12 to 18 neighbours in
+       a 2D crystal, and only the nearest six are subtracted. Such ions keep
+       their round-1 fit (0.57 pixel RMS at two widths and width 1.2, where
+       the joint least-squares fit gives 0.54). A limit above six would need
+       the neighbour models in parallel lanes.
+   * - Dense top-level latency row
+     - The detector resolves too few ions of a 32-ion chain at three to five
+       pixels pitch, so ``top.measure::latency_32_ions_dense`` fits 26 ions
+       with one to four neighbours each (13,487 cycles) instead of 32 ions
+       with six. By the fitter's cycle formula, 32 ions with six neighbours
+       and four rounds take 8,918 fitter cycles, about 4,400 more than that
+       row, which puts the record near 17,900 cycles (estimated, not
+       measured).
+   * - Residual-sum saturation scene
+     - In ``fit.unit::test_residual_sum_saturation`` the fitted ion matches
+       the model, but the neighbours, whose own sums saturate with a
+       position sum near zero, differ from it by up to 0.4 pixel. They are
+       not judged, and the cause is not known.
+   * - Statistical power of ``fit.rounds``
+     - The row fits three frames a scene and allows two standard errors, so
+       it catches a large rise of the error over the rounds but not a rise
+       of a few percent. ``make fit-study`` measures the rounds on 100
+       frames a scene.
+   * - Fitter timing before layout
+     - ``make synth-pxt_fitter`` meets the layout estimate by 16 ps. Its
+       ideal-clock slack is -228 ps, on the operand select of the solver's
+       shared multiply units.
+   * - Stray read beats at the calibration fetch
+     - A read beat that arrives with no burst accepted (illegal in AXI) is
+       taken as burst data while the first granted burst still waits for
+       ``arready``. Such beats are dropped only when no burst is granted.
+       The calibration proof assumes an AXI-compliant memory.
+   * - Kuhn-Munkres proof
+     - The partial-permutation proof is bounded: 2 ions to depth 40 and 4
+       ions to depth 24, with the argmin replaced by a model. At 64 ions only
+       simulation checks it.
+   * - Ring writes while busy
+     - ``RING_BASE`` and ``RING_SLOTS`` are refused only while ``ENABLE`` is
+       1, not while ``STATUS.RING_BUSY`` is 1, so software must follow the
+       sequence of :doc:`interface`, Moving the ring.
    * - Detector tail with a crowded last row
      - The detector ends 11 rows of ``WIDTH / 2`` cycles plus 49 cycles
        after the last pixel (2,865 cycles at 512 pixels wide, measured by
        ``make test-detect.unit``). Candidates on the last row leave one a
        cycle after that, so a last row with more than 11 candidates ends
        more than 64 cycles past the 11 rows, at most 181.
-   * - Mutation testing
-     - The table holds 29 rows, one short of the 30 asked for: a main-path
-       row left when a bug fix rewrote its line, and a fitter row did not
-       build. Four of the seven main-path control rows invert a reset branch,
-       which every test catches, and later draws leave reset branches out of
-       the pool. Row ``m26`` is waived as equivalent by reading the line, with
-       no equivalence run. The draws of the new units were run once before
-       the table was committed.
-   * - Ring reprogramming
-     - ``RING_BASE`` and ``RING_SLOTS`` are refused only while ``ENABLE`` is
-       1. Records of frames still in flight after ``ENABLE`` is cleared are
-       not tracked, so software must wait for them before it moves the ring.
    * - Unwritten template coefficients
      - The template table is not reset, so reading a coefficient that was
        never written returns an undefined value, which is unknown in
        simulation and trips the APB checker's known-data rule. Tests read
        only written coefficients.
-   * - Held reorder events
-     - The permutation chapter does not state the merged count of a reorder
-       held by the search for one declaration (the design sends 0), nor that
-       a held reorder standing for two or more declarations owes an
-       order-report series (the design sends one).
-   * - Calibration corner rules
-     - The ingest chapter does not state that a short line revealed by the
-       first pixel of a failed row counts no calibration error, nor that the
-       bad-pixel replacement treats an abort like the end of the row. The
-       design and the model agree on both.
+   * - Shape-energy limit
+     - The limit of 1/16 that marks a fit window singular was set from one
+       ill-conditioned window and not from a sweep.

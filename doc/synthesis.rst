@@ -153,13 +153,13 @@ includes the macros.
      - Macros
      - Measured by
    * - ``pxt_top``
-     - 1,143,278
-     - 305,582
-     - 9
-     - 81
-     - not reported
-     - met
-     - 32 ``fakeram7_2048x39``, 6 ``fakeram7_256x256``, 50 ``fakeregfile_128x64``, 29 ``fakeregfile_64x64``
+     - 855,925
+     - 267,235
+     - -246
+     - 29
+     - 952
+     - marginal
+     - 32 ``fakeram7_2048x39``, 6 ``fakeram7_256x256``, 50 ``fakeregfile_128x64``, 26 ``fakeregfile_64x64``
      - ``make synth-pxt_top``
    * - ``pxt_ingest``
      - 4,714

@@ -35,8 +35,12 @@ VERILATOR_OPTIONS = [
 
 # The bound checkers compare narrow fields with 32-bit parameters, which
 # Verilator's default warnings make fatal. Waive that in the checkers only.
+# The line counters inside the constant loops of pxt_fit_sum stop Verilator
+# from folding their conditions, so it reports latches that the lint build
+# (no counters) does not see. Waive LATCH in that file only.
 WAIVERS = """`verilator_config
 lint_off -rule WIDTHEXPAND -file "*/dv/checkers/*"
+lint_off -rule LATCH -file "*/rtl/fit/pxt_fit_sum.sv"
 """
 
 # Rows that cannot run on Verilator, with the reason (none at present)
@@ -316,6 +320,33 @@ def rtl_file(path):
     return relative if relative.startswith("rtl" + os.sep) else None
 
 
+def checker_file(path):
+    """Path of a bound checker source relative to the repository root, or None."""
+    full = os.path.normpath(path if os.path.isabs(path) else os.path.join(ROOT, path))
+    relative = os.path.relpath(full, ROOT)
+    return relative if relative.startswith(os.path.join("dv", "checkers") + os.sep) else None
+
+
+def cover_points(out, rows):
+    """Each cover point of the checkers: file, line, total count and the rows that hit it."""
+    found = {}
+    for row in rows:
+        path = os.path.join(out, "tests", row["id"], "coverage.dat")
+        if not os.path.isfile(path):
+            continue
+        for key, count in read_points([path]).items():
+            fields = parse_key(key)
+            source = checker_file(fields.get("f", ""))
+            if source is None or fields.get("t") != "user":
+                continue
+            name = fields.get("o", "")
+            point = found.setdefault(name, {"file": source, "line": int(fields["l"]), "count": 0, "rows": []})
+            point["count"] += count
+            if count and row["id"] not in point["rows"]:
+                point["rows"].append(row["id"])
+    return found
+
+
 def functions(source):
     """Name, first line, last line and number of returns of each function."""
     found, current = [], None
@@ -457,12 +488,30 @@ def report(out, rows, results, verdict_lines):
     threshold_line = (f"Threshold {THRESHOLD:.0f}% of lines and branches in total: "
                       f"lines {percent(totals[0], totals[1])} {'met' if line_ok else 'MISSED'}, "
                       f"branches {percent(totals[2], totals[3])} {'met' if arm_ok else 'MISSED'}")
-    text += ["", threshold_line, "",
+    low_units = [name for name, (lh, la, ah, aa) in table[:-1] if below(lh, la) or below(ah, aa)]
+    unit_line = (f"Threshold {THRESHOLD:.0f}% in every unit: "
+                 f"{'met' if not low_units else 'MISSED in ' + ' '.join(low_units)}")
+
+    # Cover points of the bound checkers
+    covers = cover_points(out, rows)
+    missed_covers = sorted(name for name, point in covers.items() if point["count"] == 0)
+    cover_line = (f"Cover points: {len(covers)}, hit {len(covers) - len(missed_covers)}, "
+                  f"never hit {len(missed_covers)}")
+    if not covers:
+        cover_line = "Cover points: none in the coverage data"
+    text += ["", threshold_line, unit_line, cover_line, "",
              "Lines are the source lines that carry a coverage point, and arms are the",
              "arms of every if (an implicit else included), case item and ?: operator.",
              "Each counts as hit when any instance in any row reached it. Macro models,",
              "bound checkers and testbench wrappers are not counted. A unit marked <",
-             "is below the threshold on its own.", ""]
+             "is below the threshold on its own, which fails the target as well.", ""]
+
+    text.append("Cover points (name, place, times hit, rows that hit it)")
+    for name, point in sorted(covers.items(), key=lambda item: (item[1]["file"], item[1]["line"])):
+        mark = "" if point["count"] else "  NEVER HIT"
+        text.append(f"  {name:<32}{point['file']}:{point['line']:<6}{point['count']:>10}  "
+                    f"{' '.join(point['rows']) or '-'}{mark}")
+    text.append("")
 
     # Test rows
     not_run = [r for r in rows if not results[r["id"]]["ran"]]
@@ -508,9 +557,10 @@ def report(out, rows, results, verdict_lines):
     with open(os.path.join(out, "summary.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(text) + "\n")
     with open(os.path.join(out, "summary.json"), "w", encoding="utf-8") as handle:
-        json.dump({"units": dict(table), "threshold": THRESHOLD, "rows": results}, handle, indent=1)
-    print("\n".join(text[:figures + 2]), flush=True)
-    return len(not_run), line_ok and arm_ok
+        json.dump({"units": dict(table), "threshold": THRESHOLD, "rows": results, "covers": covers},
+                  handle, indent=1)
+    print("\n".join(text[:figures + 4]), flush=True)
+    return len(not_run), line_ok and arm_ok and not low_units, bool(covers) and not missed_covers
 
 
 def judge(out, rows):
@@ -596,7 +646,7 @@ def main(argv):
              and not results[r["id"]].get("failed_cases")]
 
     status, verdict_lines = judge(out, rows)
-    not_run, figures_met = report(out, rows, results, verdict_lines)
+    not_run, figures_met, covers_met = report(out, rows, results, verdict_lines)
     log_line(verdict_lines[0])
     log_line(f"coverage: summary in {os.path.relpath(os.path.join(out, 'summary.txt'), ROOT)}")
     if not_run:
@@ -606,8 +656,10 @@ def main(argv):
     if status:
         log_line("coverage: FAIL, the results checker found failing testcases")
     if not figures_met:
-        log_line(f"coverage: FAIL, total line or branch coverage is below {THRESHOLD:.0f}%")
-    failed = not_run or stray or status or not figures_met
+        log_line(f"coverage: FAIL, line or branch coverage is below {THRESHOLD:.0f}% in total or in a unit")
+    if not covers_met:
+        log_line("coverage: FAIL, a cover point was never hit or none was collected")
+    failed = not_run or stray or status or not figures_met or not covers_met
     log_line(f"coverage: {'FAIL' if failed else 'PASS'}")
     return 1 if failed else 0
 

@@ -15,9 +15,11 @@ rtl/detect/pxt_det_cand_buf.sv
 rtl/detect/pxt_det_frame_ctrl.sv
 rtl/detect/pxt_detector.sv
 dv/checkers/pxt_detector_chk.sv
+dv/checkers/pxt_detector_cov.sv
 dv/checkers/pxt_fifo_chk.sv
 dv/checkers/pxt_skid_chk.sv
 dv/checkers/pxt_ram_1r1w_chk.sv
 dv/checkers/pxt_ram_sp_chk.sv
 dv/checkers/binds/pxt_common_binds.sv
 dv/checkers/binds/pxt_detector_binds.sv
+dv/checkers/binds/pxt_detector_cov_binds.sv

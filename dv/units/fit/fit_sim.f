@@ -21,9 +21,11 @@ rtl/fit/pxt_fit_ldl.sv
 rtl/fit/pxt_fit_solve.sv
 rtl/fit/pxt_fitter.sv
 dv/checkers/pxt_fitter_chk.sv
+dv/checkers/pxt_fitter_cov.sv
 dv/checkers/pxt_fifo_chk.sv
 dv/checkers/pxt_skid_chk.sv
 dv/checkers/pxt_ram_1r1w_chk.sv
 dv/checkers/pxt_ram_sp_chk.sv
 dv/checkers/binds/pxt_common_binds.sv
 dv/checkers/binds/pxt_fitter_binds.sv
+dv/checkers/binds/pxt_fitter_cov_binds.sv

@@ -15,7 +15,9 @@ rtl/match/pxt_match_select.sv
 rtl/match/pxt_match_out.sv
 rtl/match/pxt_matcher.sv
 dv/checkers/pxt_matcher_chk.sv
+dv/checkers/pxt_matcher_cov.sv
 dv/checkers/pxt_fifo_chk.sv
 dv/checkers/pxt_ram_1r1w_chk.sv
 dv/checkers/binds/pxt_common_binds.sv
 dv/checkers/binds/pxt_matcher_binds.sv
+dv/checkers/binds/pxt_matcher_cov_binds.sv

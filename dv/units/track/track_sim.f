@@ -20,6 +20,7 @@ rtl/assign/pxt_assign.sv
 dv/units/track/pxt_track_unit.sv
 dv/checkers/pxt_assign_chk.sv
 dv/checkers/pxt_track_chk.sv
+dv/checkers/pxt_track_cov.sv
 dv/checkers/pxt_fifo_chk.sv
 dv/checkers/pxt_skid_chk.sv
 dv/checkers/pxt_ram_1r1w_chk.sv
@@ -27,3 +28,4 @@ dv/checkers/pxt_ram_sp_chk.sv
 dv/checkers/binds/pxt_common_binds.sv
 dv/checkers/binds/pxt_assign_binds.sv
 dv/checkers/binds/pxt_track_binds.sv
+dv/checkers/binds/pxt_track_cov_binds.sv

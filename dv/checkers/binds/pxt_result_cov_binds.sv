@@ -1,0 +1,13 @@
+// Result writer cover binds
+
+bind pxt_result pxt_result_cov u_pxt_result_cov (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .record_overflow(result_count_record_overflow),
+    .bvalid         (m_axi_bvalid),
+    .bready         (m_axi_bready),
+    .bresp_error    (m_axi_bresp != 2'b00),
+    .w_ready        (u_writer.u_w_fifo.in_ready),
+    .queue_full     (32'(u_events.count_q) == 8),
+    .reorder_merged (result_perm_reorder_merged)
+);

@@ -1,0 +1,9 @@
+// Track table cover binds
+
+bind pxt_track pxt_track_cov u_pxt_track_cov (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ion_overflow(track_count_ion_overflow),
+    .record_ready(u_record.u_fifo.in_ready),
+    .search_ready(u_search.u_fifo.in_ready)
+);

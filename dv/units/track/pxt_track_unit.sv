@@ -26,6 +26,7 @@ module pxt_track_unit
     input  logic [     CostW-1:0]            live_skip_site,
     input  logic [     CostW-1:0]            live_skip_ion,
     input  logic [   MaxIons-1:0][CostW-1:0] gate,
+    input  logic                             site_ready,
     output logic                             rec_valid,
     input  logic                             rec_ready,
     output logic [ FrameNumW-1:0]            rec_frame_num,
@@ -55,7 +56,8 @@ module pxt_track_unit
   pxt_match_t      match;
 
   // Test-bench stand-in for the permutation search: nothing confirmed, no
-  // hypothesis, so the records are those of a table without the search
+  // hypothesis, so the records are those of a table without the search. The
+  // test drives its site ready.
   logic                           stub_job_valid;
   pxt_perm_job_t    stub_job;
   logic                           stub_site_valid;
@@ -113,7 +115,7 @@ module pxt_track_unit
       .track_perm_job_ready    (1'b1),
       .track_perm_job          (stub_job),
       .track_perm_site_valid   (stub_site_valid),
-      .track_perm_site_ready   (1'b1),
+      .track_perm_site_ready   (site_ready),
       .track_perm_site         (stub_site),
       .perm_track_answer_valid (1'b1),
       .perm_track_answer_ready (stub_answer_ready),

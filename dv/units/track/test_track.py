@@ -25,6 +25,7 @@ class Bench:
         self.events = []
         self.p_ready = 1.0
         self.p_valid = 1.0
+        self.p_site_ready = 1.0
         self.cycle = 0
         self.first_word_cycle = None
         self.last_word_cycle = None
@@ -35,6 +36,7 @@ class Bench:
                      "beat_win_width", "beat_win_height", "beat_status", "beat_x", "beat_y",
                      "beat_species", "beat_best_score", "beat_margin", "beat_flags", "rec_ready"):
             getattr(dut, name).value = 0
+        dut.site_ready.value = 1
         self.set_live(Live())
         Clock(dut.clk, 3, unit="ns").start()
         dut.rst_n.value = 0
@@ -64,6 +66,8 @@ class Bench:
         while True:
             await FallingEdge(dut.clk)
             dut.rec_ready.value = 1 if self.rng.random() < self.p_ready else 0
+            if self.p_site_ready < 1.0:
+                dut.site_ready.value = 1 if self.rng.random() < self.p_site_ready else 0
             await RisingEdge(dut.clk)
             self.cycle += 1
             if int(dut.event_valid.value):
@@ -299,3 +303,19 @@ async def test_latency(dut):
     first, last = result
     dut._log.info("32 x 32: first record word %d cycles after EOF, last word %d", first, last)
     assert first <= 800, f"first record word {first} cycles after EOF"
+
+
+@cocotb.test()
+async def test_site_backpressure(dut):
+    """Site beats to the search taken one in five cycles: records unchanged."""
+    bench = Bench(dut, 28)
+    await bench.start()
+    rng = random.Random(28)
+    bench.p_site_ready = 0.2
+    bench.p_ready = 0.7
+    live = Live(coast_limit=2)
+    base = chain(rng, 24, spacing=5.0)
+    for n in range(6):
+        ions = [Ion(x=ion.x + 256 * rng.randint(-1, 1), y=ion.y, species=ion.species)
+                for ion in base if rng.random() > 0.05]
+        await bench.frame(Frame(300 + n, ions, ion_count=24, width=160), live, f"site hold {n}")

@@ -81,7 +81,9 @@ THRESHOLD = 90.0
 # top.order ran out of its 1,200 s while still making progress.
 TIMEOUT_SCALE = 3
 
-BUILD_TIMEOUT = 3600
+# The pxt_top build took 10 minutes on a quiet machine and over 30 on eight
+# cores shared with other work, so a build gets two hours.
+BUILD_TIMEOUT = 7200
 LOG_LOCK = threading.Lock()
 
 

@@ -632,27 +632,28 @@ def main(argv):
             results = json.load(handle)["rows"]
     else:
         log_line(f"coverage: {len(rows)} rows on {len(designs)} designs, {args.jobs} jobs")
+        # Queue every build, the largest first, and queue the rows of a design,
+        # the longest first, once it is built. The pool takes its work in
+        # order, so rows start while the last large builds still run.
         builds = {}
         order = sorted(designs, key=lambda n: -design_size(designs[n]["flist"]))
         with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-            futures = {pool.submit(build_design, n, designs[n], out): n for n in order}
-            for future in concurrent.futures.as_completed(futures):
-                builds[futures[future]] = future.result()
-
-        # Start the longest runs first
-        todo = sorted((r for r in rows if r["id"] not in CANNOT_RUN), key=lambda r: -split_extra(r)[2])
-        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-            futures = {}
-            for row in todo:
-                name = build_key(row)[0]
-                if builds[name]["ok"]:
-                    futures[pool.submit(run_row, row, name, out, seed)] = row["id"]
-                else:
-                    results[row["id"]] = {"id": row["id"], "build": name, "ran": False, "clean": False,
-                                          "verdict": f"{builds[name]['verdict']}, see builds/{name}/build.log",
-                                          "errors": builds[name]["errors"]}
-            for future in concurrent.futures.as_completed(futures):
-                results[futures[future]] = future.result()
+            pending = {pool.submit(build_design, n, designs[n], out): n for n in order}
+            runs = {}
+            for future in concurrent.futures.as_completed(pending):
+                name = pending[future]
+                builds[name] = future.result()
+                todo = sorted((r for r in rows if r["id"] in designs[name]["rows"]),
+                              key=lambda r: -split_extra(r)[2])
+                for row in todo:
+                    if builds[name]["ok"]:
+                        runs[pool.submit(run_row, row, name, out, seed)] = row["id"]
+                    else:
+                        results[row["id"]] = {"id": row["id"], "build": name, "ran": False, "clean": False,
+                                              "verdict": f"{builds[name]['verdict']}, see builds/{name}/build.log",
+                                              "errors": builds[name]["errors"]}
+            for future in concurrent.futures.as_completed(runs):
+                results[runs[future]] = future.result()
         for row in rows:
             if row["id"] in CANNOT_RUN:
                 results[row["id"]] = {"id": row["id"], "ran": False, "clean": False,

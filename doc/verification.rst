@@ -687,15 +687,15 @@ the position of every track, coasting tracks included:
    * - ``c_full_fit_out``
      - ``pxt_fitter_cov``
      - ``u_out`` of ``pxt_fitter`` full
-     - FIT
+     - not measured yet
    * - ``c_full_fit_carry``
      - ``pxt_fitter_cov``
      - ``u_carry`` of ``pxt_fit_solve`` full
-     - FIT
+     - not measured yet
    * - ``c_full_fit_scale``
      - ``pxt_fitter_cov``
      - ``u_scale`` of ``pxt_fit_solve`` full
-     - FIT
+     - not measured yet
    * - ``c_full_match_tag``
      - ``pxt_matcher_cov``
      - ``u_tag_fifo`` of ``pxt_match_load`` full
@@ -732,7 +732,8 @@ so the points of ``pxt_top_cov`` and the two ``pxt_result_cov`` points of
 ``top.order`` were checked in ``make test`` runs of ``top.order``,
 ``top.fit``, ``top.cal`` and ``top.templates``, with a print added for the
 run in each point's action block and taken out again. The column names the
-rows in which a hit was seen, not every row that hits a point.
+rows in which a hit was seen, not every row that hits a point. The three
+fitter FIFO points had not been measured when the table was written.
 
 No row hits the two close-pair points. In the records of
 ``top.order::swap_in_linear_chain`` the x positions of any two tracks stay at

@@ -741,9 +741,14 @@ least 25.7 pixels apart in every frame, and in
 ``top.order::zigzag_transition_close_pair`` at least 20 pixels, although the
 scenes of ``dv/model/frames.py`` move the two ions past each other in x (swap)
 or to within the larger PSF width of the pair in x (zig-zag). The zig-zag
-shape itself is seen in frames 4 to 9 of the second test. Whether the tracks
-are expected to follow the ions that close has not been settled, so the two
-points fail ``make coverage`` and are listed in :doc:`known_issues`.
+shape itself is seen in frames 4 to 9 of the second test. The cost formula of
+the Tracking chapter suggests why for the swap. A site whose ion moves 6.4
+pixels in one frame, as in the first frame of the transit, costs 655, while
+leaving the site and the ion unmatched costs 512 with the reset value of
+``ASSIGN_SKIP``, so the two sites coast through the transit and never move
+towards each other. A scene or skip cost that lets the tracks follow the ions
+has not been tried, so the two points fail ``make coverage`` and are listed in
+:doc:`known_issues`.
 
 Two points cannot be reached and are listed in ``UNREACHABLE_COVERS`` of
 ``dv/scripts/coverage.py`` with their reasons, so that they do not fail the

@@ -143,6 +143,35 @@ async def zigzag_transition_close_pair(dut):
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
+async def swap_followed_by_tracks(dut):
+    """A slow swap with skip costs that let the sites follow their ions through the close pass: one swap"""
+    seed = seed_from_env(1307)
+    images, truths = scene("swap", transit=8, n_frames=18, seed=seed)
+    tb, host = await run_order(dut, seed, images, 5, skip=0x04000400)
+    swaps, transit = truths[-1].notes["swaps"]
+    left, first = swaps[0]
+    done = first + transit
+    reorders = reorder_frames(tb)
+    dut._log.info("swap complete in frame %d, reorders %s", done, reorders)
+    tb.checker.expect(len(reorders) == 1 and reorders[0][1:3] == (KIND_SWAP, left), tb.cycle,
+                      f"reorders {reorders}, expected one swap at site {left}")
+    last = confirmed_species(host.records[-1][2], 5)
+    tb.checker.expect(last == truths[-1].notes["species"], tb.cycle,
+                      f"confirmed order {last}, the chain is {truths[-1].notes['species']}")
+    await finish(tb, host)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def zigzag_followed_by_tracks(dut):
+    """A slow zig-zag transition with skip costs that let the sites follow the closing pair: no reorder"""
+    seed = seed_from_env(1308)
+    images, truths = scene("zigzag", transit=8, n_frames=14, seed=seed)
+    tb, host = await run_order(dut, seed, images, 6, reorder=0x00020200, coast=4, skip=0x04000400)
+    tb.checker.expect(not reorder_frames(tb), tb.cycle, f"reorders {reorder_frames(tb)} in a scene without a swap")
+    await finish(tb, host)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
 async def mode_change_in_flight(dut):
     """MODE linear to 2D committed half way through a frame: tracks and order cleared, order acquired again"""
     seed = seed_from_env(1305)

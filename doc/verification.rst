@@ -190,9 +190,10 @@ compared word for word with the model. Windows are 64x16 to 128x32 with 2 to
        frame in flight uses the set
    * - ``top.order``
      - Planted swaps in a linear chain and in a 2D crystal, a zigzag
-       transition of a close pair, a dark ion beside a lost one, a mode
-       change in flight, and the result stream held across several reorders
-       with the order rebuilt from the events alone
+       transition of a close pair, the same swap and transition made slow
+       with skip costs that let the sites follow the closing pair, a dark ion
+       beside a lost one, a mode change in flight, and the result stream held
+       across several reorders with the order rebuilt from the events alone
    * - ``top.2d``
      - A 2D crystal of 8 ions with total costs checked against SciPy
    * - ``top.cal``
@@ -624,11 +625,11 @@ the position of every track, coasting tracks included:
    * - ``c_close_pair_swap``
      - ``pxt_top_cov``
      - Two ions within one PSF width during a swap
-     - none (see below)
+     - ``top.order``
    * - ``c_close_pair_zigzag``
      - ``pxt_top_cov``
      - Two ions within one PSF width during a zig-zag transition
-     - none (see below)
+     - ``top.order``
    * - ``c_edge_clipped_template``
      - ``pxt_top_cov``
      - An ion at the window edge whose template is clipped (a fit-window
@@ -730,25 +731,27 @@ The unit rows in the last column were measured by ``make coverage``
 That run had not reached the top-level rows when this table was written,
 so the points of ``pxt_top_cov`` and the two ``pxt_result_cov`` points of
 ``top.order`` were checked in ``make test`` runs of ``top.order``,
-``top.fit``, ``top.cal`` and ``top.templates``, with a print added for the
+``top.fit``, ``top.cal`` and ``top.templates`` (the close-pair points in
+runs of the two slow ``top.order`` tests alone), with a print added for the
 run in each point's action block and taken out again. The column names the
 rows in which a hit was seen, not every row that hits a point. The three
 fitter FIFO points had not been measured when the table was written.
 
-No row hits the two close-pair points. In the records of
-``top.order::swap_in_linear_chain`` the x positions of any two tracks stay at
-least 25.7 pixels apart in every frame, and in
-``top.order::zigzag_transition_close_pair`` at least 20 pixels, although the
-scenes of ``dv/model/frames.py`` move the two ions past each other in x (swap)
-or to within the larger PSF width of the pair in x (zig-zag). The zig-zag
-shape itself is seen in frames 4 to 9 of the second test. The cost formula of
+Of the tests checked, only the two slow tests of ``top.order``
+(``swap_followed_by_tracks`` and ``zigzag_followed_by_tracks``) hit the
+close-pair points. In the records of ``swap_in_linear_chain`` the x positions
+of any two tracks stay at least 25.7 pixels apart in every frame, and in
+``zigzag_transition_close_pair`` at least 20 pixels, although the scenes of
+``dv/model/frames.py`` move the two ions past each other in x (swap) or to
+within the larger PSF width of the pair in x (zig-zag). The cost formula of
 the Tracking chapter suggests why for the swap. A site whose ion moves 6.4
 pixels in one frame, as in the first frame of the transit, costs 655, while
 leaving the site and the ion unmatched costs 512 with the reset value of
 ``ASSIGN_SKIP``, so the two sites coast through the transit and never move
-towards each other. A scene or skip cost that lets the tracks follow the ions
-has not been tried, so the two points fail ``make coverage`` and are listed in
-:doc:`known_issues`.
+towards each other. The slow tests spread the swap and the zig-zag transition
+over eight frames each, with ``ASSIGN_SKIP`` at 0x04000400. Their tracks come
+to 0.3 pixels (swap) and 1.9 pixels (zig-zag) of each other, the swap is still
+declared once at the right site, and the zig-zag declares no reorder.
 
 Two points cannot be reached and are listed in ``UNREACHABLE_COVERS`` of
 ``dv/scripts/coverage.py`` with their reasons, so that they do not fail the

@@ -688,15 +688,15 @@ the position of every track, coasting tracks included:
    * - ``c_full_fit_out``
      - ``pxt_fitter_cov``
      - ``u_out`` of ``pxt_fitter`` full
-     - not measured yet
+     - ``fit.unit``
    * - ``c_full_fit_carry``
      - ``pxt_fitter_cov``
      - ``u_carry`` of ``pxt_fit_solve`` full
-     - not measured yet
+     - none in ``fit.unit``
    * - ``c_full_fit_scale``
      - ``pxt_fitter_cov``
      - ``u_scale`` of ``pxt_fit_solve`` full
-     - not measured yet
+     - none in ``fit.unit``
    * - ``c_full_match_tag``
      - ``pxt_matcher_cov``
      - ``u_tag_fifo`` of ``pxt_match_load`` full
@@ -734,8 +734,10 @@ so the points of ``pxt_top_cov`` and the two ``pxt_result_cov`` points of
 ``top.fit``, ``top.cal`` and ``top.templates`` (the close-pair points in
 runs of the two slow ``top.order`` tests alone), with a print added for the
 run in each point's action block and taken out again. The column names the
-rows in which a hit was seen, not every row that hits a point. The three
-fitter FIFO points had not been measured when the table was written.
+rows in which a hit was seen, not every row that hits a point. Of the fitter
+rows only ``fit.unit`` had been measured, and it fills ``u_out`` of
+``pxt_fitter`` but neither FIFO of ``pxt_fit_solve``, so those two points
+may fail the target.
 
 Of the tests checked, only the two slow tests of ``top.order``
 (``swap_followed_by_tracks`` and ``zigzag_followed_by_tracks``) hit the

@@ -692,11 +692,11 @@ the position of every track, coasting tracks included:
    * - ``c_full_fit_carry``
      - ``pxt_fitter_cov``
      - ``u_carry`` of ``pxt_fit_solve`` full
-     - none in ``fit.unit``
+     - none in ``fit.unit`` or ``fit.review``
    * - ``c_full_fit_scale``
      - ``pxt_fitter_cov``
      - ``u_scale`` of ``pxt_fit_solve`` full
-     - none in ``fit.unit``
+     - none in ``fit.unit`` or ``fit.review``
    * - ``c_full_match_tag``
      - ``pxt_matcher_cov``
      - ``u_tag_fifo`` of ``pxt_match_load`` full
@@ -735,8 +735,8 @@ so the points of ``pxt_top_cov`` and the two ``pxt_result_cov`` points of
 runs of the two slow ``top.order`` tests alone), with a print added for the
 run in each point's action block and taken out again. The column names the
 rows in which a hit was seen, not every row that hits a point. Of the fitter
-rows only ``fit.unit`` had been measured, and it fills ``u_out`` of
-``pxt_fitter`` but neither FIFO of ``pxt_fit_solve``, so those two points
+rows ``fit.unit`` and ``fit.review`` had been measured. Both fill ``u_out``
+of ``pxt_fitter`` but neither FIFO of ``pxt_fit_solve``, so those two points
 may fail the target.
 
 Of the tests checked, only the two slow tests of ``top.order``

@@ -820,14 +820,10 @@ the position of every track, coasting tracks included:
      - ``pxt_fitter_cov``
      - ``u_out`` of ``pxt_fitter`` full
      - ``fit.unit``
-   * - ``c_full_fit_carry``
+   * - ``c_full_fit_queue``
      - ``pxt_fitter_cov``
-     - ``u_carry`` of ``pxt_fit_solve`` full
-     - none in ``fit.unit`` or ``fit.review``
-   * - ``c_full_fit_scale``
-     - ``pxt_fitter_cov``
-     - ``u_scale`` of ``pxt_fit_solve`` full
-     - none in ``fit.unit`` or ``fit.review``
+     - ``u_queue`` of ``pxt_fit_solve`` full
+     - unreachable (see below)
    * - ``c_full_match_tag``
      - ``pxt_matcher_cov``
      - ``u_tag_fifo`` of ``pxt_match_load`` full
@@ -866,9 +862,11 @@ so the points of ``pxt_top_cov`` and the two ``pxt_result_cov`` points of
 runs of the two slow ``top.order`` tests alone), with a print added for the
 run in each point's action block and taken out again. The column names the
 rows in which a hit was seen, not every row that hits a point. Of the fitter
-rows ``fit.unit`` and ``fit.review`` had been measured. Both fill ``u_out``
-of ``pxt_fitter`` but neither FIFO of ``pxt_fit_solve``, so those two points
-may fail the target.
+rows ``fit.unit`` and ``fit.review`` had been measured, on the fitter before
+the time-shared solver. Both fill ``u_out`` of ``pxt_fitter``. The solver's
+queue of two places never holds more than one system, because the row
+pipeline sends at most one every five cycles and the solver takes one on
+the first cycle of every five, so its point is listed as unreachable.
 
 Of the tests checked, only the two slow tests of ``top.order``
 (``swap_followed_by_tracks`` and ``zigzag_followed_by_tracks``) hit the
@@ -886,14 +884,15 @@ over eight frames each, with ``ASSIGN_SKIP`` at 0x04000400. Their tracks come
 to 0.3 pixels (swap) and 1.9 pixels (zig-zag) of each other, the swap is still
 declared once at the right site, and the zig-zag declares no reorder.
 
-Two points cannot be reached and are listed in ``UNREACHABLE_COVERS`` of
+Three points cannot be reached and are listed in ``UNREACHABLE_COVERS`` of
 ``dv/scripts/coverage.py`` with their reasons, so that they do not fail the
 target. The tag FIFO of ``pxt_match_load`` has eight entries, and the frame
 store answers every read exactly four cycles after it is accepted, so at
 most four tags wait in it. The result FIFO of ``pxt_match_out`` has four
 entries and at most four candidates are in flight. It never filled in any
 row, the fit-stream holds of ``match.unit`` (ready in one cycle of ten)
-included, but that it cannot fill was not proved.
+included, but that it cannot fill was not proved. The solver queue of
+``pxt_fit_solve`` is the third, as explained above.
 
 .. list-table:: Coverage of the RTL, measured by ``make coverage``
    :header-rows: 1

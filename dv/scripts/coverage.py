@@ -71,6 +71,9 @@ UNREACHABLE_COVERS = {
     "c_full_match_result": "at most four candidates are in flight and the four-entry FIFO never "
                            "filled under the fit-stream holds of match.unit (ready in one cycle of "
                            "ten), which was not proved",
+    "c_full_fit_queue": "the row pipeline sends at most one system every five cycles and the "
+                        "solver takes one on the first cycle of every five, so at most one of the "
+                        "solver queue's two places is used",
 }
 
 # Least total line and branch coverage, in percent

@@ -4,6 +4,5 @@ bind pxt_fitter pxt_fitter_cov u_pxt_fitter_cov (
     .clk        (clk),
     .rst_n      (rst_n),
     .out_ready  (u_out.in_ready),
-    .carry_ready(u_solve.u_carry.in_ready),
-    .scale_ready(u_solve.u_scale.in_ready)
+    .queue_ready(u_solve.queue_in_ready)
 );

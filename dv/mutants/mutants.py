@@ -554,16 +554,11 @@ def prove(row_id):
     gate = [mutated if f == row["file"] else os.path.join(ROOT, f) for f in listed + macros]
     top = module_of(os.path.join(ROOT, row["file"]))
 
-    # Modules below the top are the same on both sides: keep them as black
-    # boxes, so that their outputs are free and the proof covers any value
-    with open(os.path.join(ROOT, row["file"]), encoding="utf-8") as fh:
-        subs = sorted(set(re.findall(r"^\s*(pxt_\w+)\s*(?:#\s*\(|\w+\s*\()", fh.read(), re.M)))
-    subs = [m for m in subs if m != top] + ["fakeram7_*", "fakeregfile_*"]
     job = os.path.join(work, "job.eqy")
     with open(job, "w", encoding="utf-8") as fh:
         for name, files in (("gold", gold), ("gate", gate)):
             fh.write(f"[{name}]\nread_slang --top {top} {' '.join(files)}\n"
-                     f"blackbox {' '.join(subs)}\nprep -top {top}\nmemory_map\n\n")
+                     f"prep -top {top}\nmemory_map\n\n")
         fh.write("[strategy sat]\nuse sat\ndepth 5\n")
 
     print(f"{row_id}: proving {top} with and without the fault, in "

@@ -1,0 +1,75 @@
+# Corner and size report
+
+set report_file $::env(REPORTS_DIR)/6_corners.rpt
+set out [open $report_file w]
+puts "writing $report_file"
+
+# Write die and core area
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+proc box_area {box dbu} {
+  expr {double([$box dx]) * [$box dy] / ($dbu * $dbu)}
+}
+set die [$block getDieArea]
+set core [$block getCoreArea]
+puts $out [format "die_area_um2 %.1f" [box_area $die $dbu]]
+puts $out [format "die_size_um %.2f %.2f" [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
+puts $out [format "core_area_um2 %.1f" [box_area $core $dbu]]
+
+# Count logic cells and macros, leaving out fill, taps and decaps
+set cells 0
+set macros 0
+set physical 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master isFiller] || [$master isEndCap] || [string match TAPCELL* [$master getName]] \
+              || [string match DECAP* [$master getName]] || [string match FILLER* [$master getName]]} {
+    incr physical
+  } else {
+    incr cells
+  }
+}
+puts $out "cells $cells"
+puts $out "macros $macros"
+puts $out "physical_cells $physical"
+
+# Sum the slack of the failing endpoints of one scene
+proc scene_slack {scene delay} {
+  set worst ""
+  set total 0.0
+  set paths [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1000000 \
+               -endpoint_path_count 1 -slack_max 0.0]
+  foreach path $paths {
+    set slack [get_property $path slack]
+    set total [expr {$total + $slack}]
+  }
+  set first [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1 -endpoint_path_count 1]
+  if {[llength $first] > 0} {
+    set worst [get_property [lindex $first 0] slack]
+  }
+  if {$worst eq ""} {
+    error "no constrained path in scene $scene"
+  }
+  list $worst $total [llength $paths]
+}
+
+# Write setup at WC and hold at BC
+lassign [scene_slack WC max] wns tns failing
+puts $out [format "setup_wns_ps_WC %.1f" $wns]
+puts $out [format "setup_tns_ps_WC %.1f" $tns]
+puts $out "setup_failing_endpoints_WC $failing"
+lassign [scene_slack BC min] wns tns failing
+puts $out [format "hold_wns_ps_BC %.1f" $wns]
+puts $out [format "hold_tns_ps_BC %.1f" $tns]
+puts $out "hold_failing_endpoints_BC $failing"
+lassign [scene_slack WC min] wns tns failing
+puts $out [format "hold_wns_ps_WC %.1f" $wns]
+lassign [scene_slack BC max] wns tns failing
+puts $out [format "setup_wns_ps_BC %.1f" $wns]
+close $out
+
+# Write the worst setup path at WC and hold path at BC
+report_checks -path_delay max -scenes WC -format full_clock_expanded > $::env(REPORTS_DIR)/6_worst_setup_WC.rpt
+report_checks -path_delay min -scenes BC -format full_clock_expanded > $::env(REPORTS_DIR)/6_worst_hold_BC.rpt

@@ -3,11 +3,16 @@
 
   run_test.py ID      run the row ID of dv/units/tests.list or dv/top/tests.list
   run_test.py --ids   print every test id, one a line
+  run_test.py --list LIST --flist F ID
+                      run the row ID of LIST with the file list F, for lists
+                      outside CI whose sources are made at run time (the
+                      gate-level netlist of dv/top/gate.list)
 
 The row's columns: id, directory, toplevel, file list, test module, then any
 extra words. An extra word timeout=S sets the wall-clock limit in seconds
 (default PXT_TEST_TIMEOUT or 1800); random_start=N starts every flop of the
-top from a random two-state value drawn with seed N; every other extra word
+top from a random two-state value drawn with seed N; no_specify turns the
+specify blocks of cell models off; every other extra word
 goes to poppy (+define+NAME=V, -GName=V, plusargs).
 
 Outputs in build/tests/ID/: files.f (the flat file list), sim.log,
@@ -35,9 +40,9 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
 import filelist  # noqa: E402
 
 
-def read_rows():
+def read_rows(lists=LISTS):
     rows = []
-    for lst in LISTS:
+    for lst in lists:
         path = os.path.join(ROOT, lst)
         if not os.path.isfile(path):
             continue
@@ -112,6 +117,8 @@ def run(row):
             timeout = float(w.split("=", 1)[1])
         elif w.startswith("random_start="):
             extra += [f"--two-state=random:{w.split('=', 1)[1]}", "--two-state-module", row["top"]]
+        elif w == "no_specify":
+            extra.append("-nospecify")
         else:
             extra.append(w)
     seed = os.environ.get("PXT_SEED", "1")
@@ -163,7 +170,11 @@ def run(row):
 
 
 def main(argv):
-    rows = read_rows()
+    lists, flist = LISTS, None
+    if len(argv) == 6 and argv[1] == "--list" and argv[3] == "--flist":
+        lists, flist = [argv[2]], argv[4]
+        argv = [argv[0], argv[5]]
+    rows = read_rows(lists)
     if len(argv) == 2 and argv[1] == "--ids":
         for r in rows:
             print(r["id"])
@@ -173,8 +184,10 @@ def main(argv):
         return 2
     for r in rows:
         if r["id"] == argv[1]:
+            if flist is not None:
+                r["flist"] = flist
             return run(r)
-    print(f"run_test: no test {argv[1]} in {' or '.join(LISTS)}", file=sys.stderr)
+    print(f"run_test: no test {argv[1]} in {' or '.join(lists)}", file=sys.stderr)
     return 2
 
 

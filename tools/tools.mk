@@ -102,7 +102,7 @@ EQ_X_KINDS   := x|undriven|full_case|parallel_case
 eq_comma     := ,
 eq_quoted     = $(subst ' ','$(eq_comma) ',$(foreach f,$(1),'$(f)'))
 
-# $(call EQ_JOB,top,folder). Unknown values of the reference count as don't
+# $(call EQ_JOB,top,folder[,hints folder]). Unknown values of the reference count as don't
 # care only where its findings name them.
 EQ_JOB = { \
     echo "input_paths:"; \
@@ -116,7 +116,7 @@ EQ_JOB = { \
       echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
     echo "coarse_cells: true"; \
     echo "clock: ['clk']"; \
-    echo "hints: ['out/st']"; \
+    $(if $(3),echo "hints: ['$(3)']";) \
     echo "budget_wall_s: $(EQ_WALL_S)"; \
     echo "threads: $(SYN_THREADS)"; \
     echo "report_json: 'out/report.json'"; \
@@ -134,10 +134,112 @@ equiv-$(1):
 	@$(GATESYN) ref --top $(1) $$(addprefix --lib ,$$(EQ_LIBS)) -o $(SYN_DIR)/equiv/$(1)/out/ref.v \
 	  --findings $(SYN_DIR)/equiv/$(1)/out/findings.txt -f $(SYN_DIR)/equiv/$(1)/out/sources.f \
 	  > $(SYN_DIR)/equiv/$(1)/ref.log 2>&1 || { echo "reference of $(1) failed"; exit 1; }
-	@$$(call EQ_JOB,$(1),$(SYN_DIR)/equiv/$(1))
+	@$$(call EQ_JOB,$(1),$(SYN_DIR)/equiv/$(1),out/st)
 	@echo "checking $(1), up to $(EQ_WALL_S) s"
 	@cd $$$$(realpath $(SYN_DIR)/equiv/$(1)) && $(EQCHECK) --config job.yaml > run.log 2>&1; \
 	  status=$$$$?; grep -h 'Verdict' run.log || tail -3 run.log; \
 	  echo "equivalence $(1): exit $$$$status"; exit $$$$status
 endef
 $(foreach t,$(SYN_TOPS),$(eval $(call EQ_RULES,$(t))))
+
+# ---------------------------------------------------------------------------
+# Place and route (make pnr, make pnr-<top>; not part of CI)
+
+# The stock flow runs on laypnr and starts from the synthesized netlist of
+# make synth-<top>, so its own synthesis step is skipped: the netlist and the
+# SDC are copied in as the step's results, and -o keeps make from redoing it.
+FLOW_HOME   ?= /opt/orfs/flow
+LAYPNR      ?= /usr/local/bin/laypnr
+PNR_DIR     ?= build/pnr
+PNR_CORES   ?= 2
+PNR_CONFIG   = $(abspath syn/config.mk)
+PNR_TARGET  ?= finish
+# PNR_SYNTH=0 reuses the netlist already in $(SYN_DIR)/<top>/
+PNR_SYNTH   ?= 1
+PNR_TIME    ?= /usr/bin/time -v
+pnr_results  = $(abspath $(PNR_DIR)/$(1))/results/asap7/$(1)/base
+pnr_reports  = $(abspath $(PNR_DIR)/$(1))/reports/asap7/$(1)/base
+
+# $(call PNR_FLOW,top,flow targets)
+PNR_FLOW = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) WORK_HOME=$(abspath $(PNR_DIR)/$(1)) \
+    SYNTH_NETLIST_FILES=$(abspath $(SYN_DIR)/$(1)/$(1).v) \
+    OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+    -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc $(2)
+
+define PNR_RULES
+pnr-$(1): $(if $(filter 0,$(PNR_SYNTH)),,synth-$(1))
+	@echo "== place and route $(1)"
+	@test -f $(SYN_DIR)/$(1)/$(1).v && ! grep -q '^status *failed' $(SYN_DIR)/$(1)/summary.txt || \
+	  { echo "pnr $(1): no synthesized netlist in $(SYN_DIR)/$(1)"; exit 1; }
+	@rm -rf $(PNR_DIR)/$(1)
+	@mkdir -p $(call pnr_results,$(1))
+	@cp $(SYN_DIR)/$(1)/$(1).v $(call pnr_results,$(1))/1_2_yosys.v
+	@cp syn/layout.sdc $(call pnr_results,$(1))/1_2_yosys.sdc
+	@echo "running the flow to $(PNR_TARGET), log in $(PNR_DIR)/$(1)/flow.log"
+	@$(PNR_TIME) -o $(PNR_DIR)/$(1)/time.log $$(call PNR_FLOW,$(1),$(PNR_TARGET)) \
+	  > $(PNR_DIR)/$(1)/flow.log 2>&1; status=$$$$?; \
+	  grep -E 'Elapsed \(wall|Maximum resident' $(PNR_DIR)/$(1)/time.log; \
+	  if [ $$$$status -ne 0 ]; then echo "pnr $(1): flow failed, see $(PNR_DIR)/$(1)/flow.log"; \
+	    grep -m 5 'ERROR' $(PNR_DIR)/$(1)/flow.log; exit 1; fi
+	@$(PYTHON) syn/pnr_report.py $(PNR_DIR)/$(1) $(1) > $(PNR_DIR)/$(1)/summary.txt; \
+	  status=$$$$?; cat $(PNR_DIR)/$(1)/summary.txt; exit $$$$status
+endef
+$(foreach t,$(SYN_TOPS),$(eval $(call PNR_RULES,$(t))))
+
+# Every unit top, one after the other, so that a large check has the
+# machine to itself. A unit that fails or ends without an answer fails the
+# run, after all have been tried.
+EQ_UNITS := $(filter-out pxt_top,$(SYN_TOPS))
+EQ_ALL = failed=""; \
+  for t in $(EQ_UNITS); do \
+    $(MAKE) --no-print-directory equiv-$$t || failed="$$failed $$t"; \
+  done; \
+  if [ -n "$$failed" ]; then echo "equivalence not proved:$$failed"; exit 1; fi; \
+  echo "equivalence proved for all $(words $(EQ_UNITS)) units"
+
+# Routed netlist against the RTL. The router writes one flat netlist, so a
+# unit is checked on the layout of its own top (make pnr-<unit>); the
+# reference is written from the sources that its synthesis read. No hints
+# are given, as the synthesis that fed the layout kept no stages.
+pnr_netlist = $(call pnr_results,$(1))/6_final.v
+
+define EQ_ROUTED_RULES
+equiv-routed-$(1):
+	@echo "== equivalence of the routed $(1)"
+	@test -f $$(call pnr_netlist,$(1)) || { echo "no routed netlist of $(1): run make pnr-$(1)"; exit 1; }
+	@rm -rf $(SYN_DIR)/equiv-routed/$(1)
+	@mkdir -p $(SYN_DIR)/equiv-routed/$(1)/out
+	@cp $$(call pnr_netlist,$(1)) $(SYN_DIR)/equiv-routed/$(1)/out/$(1).v
+	@$(GATESYN) ref --top $(1) $$(addprefix --lib ,$$(EQ_LIBS)) -o $(SYN_DIR)/equiv-routed/$(1)/out/ref.v \
+	  --findings $(SYN_DIR)/equiv-routed/$(1)/out/findings.txt -f $(SYN_DIR)/$(1)/sources.f \
+	  > $(SYN_DIR)/equiv-routed/$(1)/ref.log 2>&1 || { echo "reference of $(1) failed"; exit 1; }
+	@$$(call EQ_JOB,$(1),$(SYN_DIR)/equiv-routed/$(1))
+	@echo "checking the routed $(1), up to $(EQ_WALL_S) s"
+	@cd $$$$(realpath $(SYN_DIR)/equiv-routed/$(1)) && $(EQCHECK) --config job.yaml > run.log 2>&1; \
+	  status=$$$$?; grep -h 'Verdict' run.log || tail -3 run.log; \
+	  echo "equivalence of the routed $(1): exit $$$$status"; exit $$$$status
+endef
+$(foreach t,$(SYN_TOPS),$(eval $(call EQ_ROUTED_RULES,$(t))))
+
+# ---------------------------------------------------------------------------
+# Gate-level simulation (make gate-sim; not part of CI)
+
+# The routed netlist by default, GATE_NETLIST=synth for the synthesized one.
+# The kit's RVT cell models run without their specify blocks, from unknown
+# values, with the macro models of dv/macros.
+GATE_NETLIST ?= routed
+GATE_DIR     ?= build/gate
+GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+    $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+gate_netlist  = $(if $(filter synth,$(GATE_NETLIST)),$(abspath $(SYN_DIR)/pxt_top/pxt_top.v),$(call pnr_netlist,pxt_top))
+
+gate-sim:
+	@echo "== gate-level simulation of the $(GATE_NETLIST) netlist of pxt_top"
+	@test -f $(gate_netlist) || { echo "no netlist $(gate_netlist)"; exit 1; }
+	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(GATE_CELLS))" || { echo "no ASAP7 cell models in $(FLOW_HOME)"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@{ echo "$(gate_netlist)"; for f in $(GATE_CELLS); do echo "$$f"; done; \
+	   echo "-f dv/macros/macros.f"; } > $(GATE_DIR)/gate.f
+	@$(RUN_TEST) --list dv/top/gate.list --flist $(GATE_DIR)/gate.f gate.top
+	@$(CHECK_RESULTS) gate.top

@@ -56,6 +56,10 @@ help:
 	@echo "  accuracy    fitter position accuracy on the full parameter grid"
 	@echo "  reorder     reorder detection on 2,000 score sequences"
 	@echo "  synth       synthesis of the top and every unit, see doc/synthesis.rst"
+	@echo "  equiv       equivalence of every unit netlist and its RTL"
+	@echo "  pnr         place and route of pxt_top to GDS, pnr-<top> for one unit"
+	@echo "  equiv-routed  equivalence of the routed pxt_top, equiv-routed-<top> for a unit"
+	@echo "  gate-sim    gate-level simulation of the routed pxt_top (GATE_NETLIST=synth for the synthesized one)"
 	@echo "  versions    tool versions"
 	@echo "  clean       remove build/"
 	@echo "Variables: JOBS=$(JOBS) (parallel jobs), PXT_SEED (test seed, default 1),"
@@ -117,7 +121,15 @@ clean:
 synth: $(addprefix synth-,$(SYN_TOPS))
 	@$(SYNTH_TABLE)
 
-equiv: equiv-pxt_ingest
+equiv:
+	@$(EQ_ALL)
+
+# Layout, checks of the routed netlist and gate-level simulation, results in
+# build/pnr/, build/syn/equiv-routed/ and build/tests/ (not part of CI)
+.PHONY: pnr equiv-routed gate-sim $(addprefix pnr-,$(SYN_TOPS)) $(addprefix equiv-routed-,$(SYN_TOPS))
+pnr: pnr-pxt_top
+
+equiv-routed: equiv-routed-pxt_top
 
 # Mutation testing: each row of dv/mutants/mutants.tsv in its own copy under
 # build/mutants/, failing unless every row is killed or waived

@@ -3,9 +3,9 @@
 
   run_test.py ID      run the row ID of dv/units/tests.list or dv/top/tests.list
   run_test.py --ids   print every test id, one a line
-  run_test.py --list LIST --flist F ID
-                      run the row ID of LIST with the file list F, for lists
-                      outside CI whose sources are made at run time (the
+  run_test.py --list LIST [--flist F] ID
+                      run the row ID of a list outside CI, with the file
+                      list F where its sources are made at run time (the
                       gate-level netlist of dv/top/gate.list)
 
 The row's columns: id, directory, toplevel, file list, test module, then any
@@ -171,9 +171,12 @@ def run(row):
 
 def main(argv):
     lists, flist = LISTS, None
-    if len(argv) == 6 and argv[1] == "--list" and argv[3] == "--flist":
-        lists, flist = [argv[2]], argv[4]
-        argv = [argv[0], argv[5]]
+    if len(argv) >= 4 and argv[1] == "--list":
+        lists = [argv[2]]
+        argv = [argv[0]] + argv[3:]
+        if len(argv) == 4 and argv[1] == "--flist":
+            flist = argv[2]
+            argv = [argv[0], argv[3]]
     rows = read_rows(lists)
     if len(argv) == 2 and argv[1] == "--ids":
         for r in rows:

@@ -227,7 +227,8 @@ $(foreach t,$(SYN_TOPS),$(eval $(call EQ_ROUTED_RULES,$(t))))
 
 # The routed netlist by default, GATE_NETLIST=synth for the synthesized one.
 # The kit's RVT cell models run without their specify blocks, from unknown
-# values, with the macro models of dv/macros.
+# values, with the macro models of dv/macros. The same test runs on the RTL
+# first, to keep the fitter's ion stream for the model of the netlist run.
 GATE_NETLIST ?= routed
 GATE_DIR     ?= build/gate
 GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
@@ -241,5 +242,7 @@ gate-sim:
 	@mkdir -p $(GATE_DIR)
 	@{ echo "$(gate_netlist)"; for f in $(GATE_CELLS); do echo "$$f"; done; \
 	   echo "-f dv/macros/macros.f"; } > $(GATE_DIR)/gate.f
-	@$(RUN_TEST) --list dv/top/gate.list --flist $(GATE_DIR)/gate.f gate.top
-	@$(CHECK_RESULTS) gate.top
+	@rm -rf $(GATE_DIR)/ions
+	@PXT_ION_RECORD=$(abspath $(GATE_DIR)/ions) $(RUN_TEST) --list dv/top/gate.list gate.rtl
+	@PXT_ION_REPLAY=$(abspath $(GATE_DIR)/ions) $(RUN_TEST) --list dv/top/gate.list --flist $(GATE_DIR)/gate.f gate.top
+	@$(CHECK_RESULTS) gate.rtl gate.top

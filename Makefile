@@ -122,7 +122,7 @@ synth: $(addprefix synth-,$(SYN_TOPS))
 	@$(SYNTH_TABLE)
 
 equiv:
-	@$(EQ_ALL)
+	+@$(EQ_ALL)
 
 # Layout, checks of the routed netlist and gate-level simulation, results in
 # build/pnr/, build/syn/equiv-routed/ and build/tests/ (not part of CI)

@@ -1,8 +1,12 @@
 """Short end-to-end runs for the gate-level netlist"""
 
+import os
+import pickle
+
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
+import env.tb
 from env.tb import CLOCK_NS, PxtTb, seed_from_env
 from test_top_clean import run_chain
 
@@ -24,9 +28,82 @@ CONTROL_OUTPUTS = (
 CHECK_CYCLES = 32
 
 
+class ReplayedIons:
+    """Ion frames that an RTL run of the same test saw on the fitter's ion stream.
+
+    A netlist has no fit_track_* signals, so the model takes its ions from
+    that run to keep records bit-exact."""
+
+    def __init__(self, recorded):
+        self.recorded = recorded
+        self.stored = {}
+
+    @property
+    def frames(self):
+        return self.stored
+
+    @frames.setter
+    def frames(self, frames):
+        frames.update(self.recorded)
+        self.stored = frames
+
+    def idle(self):
+        pass
+
+    def drive(self, cycle):
+        pass
+
+    def reset_state(self):
+        pass
+
+    def sample(self, cycle, in_reset):
+        pass
+
+
+def has_ion_stream(dut):
+    try:
+        getattr(dut, "fit_track_valid")
+    except AttributeError:
+        return False
+    return True
+
+
+def prepare(dut, name=None):
+    """Replay the recorded ions on a netlist, or none for a test without frames"""
+    if has_ion_stream(dut):
+        env.tb.IonMonitor = ORIGINAL_MONITOR
+        return
+    if name is None:
+        env.tb.IonMonitor = lambda dut, checker: ReplayedIons({})
+        return
+    folder = os.environ.get("PXT_ION_REPLAY")
+    assert folder, "a netlist needs PXT_ION_REPLAY, the ion streams of an RTL run of this test"
+    path = os.path.join(folder, f"{name}.pkl")
+    with open(path, "rb") as handle:
+        recorded = pickle.load(handle)
+    dut._log.info("replaying %d ion frames of the RTL run from %s", len(recorded), path)
+    env.tb.IonMonitor = lambda dut, checker: ReplayedIons(recorded)
+
+
+def record(tb, name):
+    """Keep the ion frames of an RTL run for a later netlist run"""
+    folder = os.environ.get("PXT_ION_RECORD")
+    if not folder or not isinstance(tb.ions, ORIGINAL_MONITOR):
+        return
+    os.makedirs(folder, exist_ok=True)
+    path = os.path.join(folder, f"{name}.pkl")
+    with open(path, "wb") as handle:
+        pickle.dump(dict(tb.ions.frames), handle)
+    tb.log.info("kept %d ion frames in %s", len(tb.ions.frames), path)
+
+
+ORIGINAL_MONITOR = env.tb.IonMonitor
+
+
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def control_outputs_known_after_reset(dut):
     """Every control output is 0 or 1 on each of the first cycles after reset"""
+    prepare(dut)
     tb = PxtTb(dut, seed_from_env(1601))
     await tb.start()
     unknown = {}
@@ -46,10 +123,14 @@ async def control_outputs_known_after_reset(dut):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def linear_chain_64x16(dut):
     """Linear mode: 64x16 frames with 3 ions, records against the model"""
-    await run_chain(dut, seed_from_env(1602), 64, 16, 3, 4)
+    prepare(dut, "linear_chain_64x16")
+    tb = await run_chain(dut, seed_from_env(1602), 64, 16, 3, 4)
+    record(tb, "linear_chain_64x16")
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def assignment_2d_64x16(dut):
     """2D mode: 64x16 frames with 3 ions, records against the model"""
-    await run_chain(dut, seed_from_env(1603), 64, 16, 3, 4, mode=1)
+    prepare(dut, "assignment_2d_64x16")
+    tb = await run_chain(dut, seed_from_env(1603), 64, 16, 3, 4, mode=1)
+    record(tb, "assignment_2d_64x16")

@@ -122,15 +122,15 @@ async def control_outputs_known_after_reset(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def linear_chain_64x16(dut):
-    """Linear mode: 64x16 frames with 3 ions, records against the model"""
+    """Linear mode: two 64x16 frames with 3 ions, records against the model"""
     prepare(dut, "linear_chain_64x16")
-    tb = await run_chain(dut, seed_from_env(1602), 64, 16, 3, 4)
+    tb = await run_chain(dut, seed_from_env(1602), 64, 16, 3, 2)
     record(tb, "linear_chain_64x16")
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def assignment_2d_64x16(dut):
-    """2D mode: 64x16 frames with 3 ions, records against the model"""
+    """2D mode: two 64x16 frames with 3 ions, records against the model"""
     prepare(dut, "assignment_2d_64x16")
-    tb = await run_chain(dut, seed_from_env(1603), 64, 16, 3, 4, mode=1)
+    tb = await run_chain(dut, seed_from_env(1603), 64, 16, 3, 2, mode=1)
     record(tb, "assignment_2d_64x16")

@@ -17,7 +17,8 @@ Run the targets from the repository root:
 
     make synth                  every top, then a table of all summaries
     make synth-pxt_detector     one top
-    make equiv                  equivalence of the pxt_ingest netlist and its RTL
+    make equiv                  equivalence of every unit netlist and its RTL
+    make equiv-pxt_regs         the same for one top
 
 The tops are ``pxt_top`` and the unit tops ``pxt_ingest``,
 ``pxt_frame_store``, ``pxt_detector``, ``pxt_track``, ``pxt_assign``,
@@ -124,14 +125,15 @@ first, then read the rest of the report again.
 Equivalence
 -----------
 
-``make equiv`` synthesizes ``pxt_ingest`` again with its inner stages kept,
-writes a word-level reference of the same sources, and proves the netlist
-equal to it. The clock is ``clk`` and registers may be merged or duplicated.
-Unknown values of the reference count as don't-care only when the reference
-reports such values. Only a proof counts as a pass. A run out of time or
-without an answer fails, because a real fault can end that way. You can run
-the same check on any other top with ``make equiv-<top>``. Results go to
-``build/syn/equiv/<top>/``.
+``make equiv`` checks every unit top in turn. For each one it synthesizes
+the unit again with its inner stages kept, writes a word-level reference of
+the same sources, and proves the netlist equal to it. The clock is ``clk``
+and registers may be merged or duplicated. Unknown values of the reference
+count as don't-care only when the reference reports such values. Only a
+proof counts as a pass. A run out of time or without an answer fails,
+because a real fault can end that way. ``make equiv`` tries every unit and
+then fails if any of them was not proved. ``make equiv-<top>`` checks one
+top, ``pxt_top`` included, and results go to ``build/syn/equiv/<top>/``.
 
 Results
 -------
@@ -261,8 +263,12 @@ includes the macros.
      - 4 ``fakeregfile_128x64``
      - ``make synth-pxt_cal_fetch``
 
-Every check below passed with a proof. Where the reference holds constant
-unknown values, which its findings list, they were taken as don't-care.
+Every check below ended with a proof, except that of ``pxt_fitter``. Its
+check used up the wall-time budget (``EQ_WALL_S``, 1,800 s) on 2 threads
+of the loaded machine without finding a difference, and a run without an
+answer counts as a failure. Where the reference holds constant unknown values, which its
+findings list, they were taken as don't-care. Each unit was checked by its
+own target, in the order of ``make equiv``.
 
 .. list-table:: Equivalence of netlist and RTL
    :header-rows: 1
@@ -275,11 +281,19 @@ unknown values, which its findings list, they were taken as don't-care.
    * - ``pxt_ingest``
      - equivalent
      - none
-     - ``make equiv``
+     - ``make equiv-pxt_ingest``
    * - ``pxt_frame_store``
      - equivalent
      - none
      - ``make equiv-pxt_frame_store``
+   * - ``pxt_detector``
+     - equivalent
+     - don't-care
+     - ``make equiv-pxt_detector``
+   * - ``pxt_track``
+     - equivalent
+     - don't-care
+     - ``make equiv-pxt_track``
    * - ``pxt_assign``
      - equivalent
      - don't-care
@@ -292,3 +306,278 @@ unknown values, which its findings list, they were taken as don't-care.
      - equivalent
      - don't-care
      - ``make equiv-pxt_regs``
+   * - ``pxt_matcher``
+     - equivalent
+     - don't-care
+     - ``make equiv-pxt_matcher``
+   * - ``pxt_fitter``
+     - no answer within 1,800 s, so it fails
+     - don't-care
+     - ``make equiv-pxt_fitter``
+   * - ``pxt_perm``
+     - equivalent
+     - don't-care
+     - ``make equiv-pxt_perm``
+   * - ``pxt_cal_fetch``
+     - equivalent
+     - don't-care
+     - ``make equiv-pxt_cal_fetch``
+
+Layout
+------
+
+The layout runs the stock OpenROAD flow on its ASAP7 platform, from
+floorplan to GDS, on the synthesized netlist of a top. The flow's own
+synthesis step is skipped, so the netlist that you place and route is
+exactly the one of ``make synth-<top>``. The settings are in
+``syn/config.mk``, the constraints in ``syn/layout.sdc``, and
+``tools/README.rst`` names the router that runs the steps.
+
+Running the layout
+~~~~~~~~~~~~~~~~~~
+
+.. code-block:: text
+
+    make pnr                     pxt_top, synthesized first
+    make pnr-pxt_matcher         one unit, synthesized first
+    make pnr-pxt_matcher PNR_SYNTH=0
+                                 the same on the netlist already in build/syn/
+    make equiv-routed-pxt_matcher
+                                 the routed netlist of a unit against its RTL
+    make gate-sim                the routed pxt_top in the simulator
+    make gate-sim GATE_NETLIST=synth
+                                 the synthesized pxt_top instead
+
+Every run starts afresh in ``build/pnr/<top>/``, with the flow's log in
+``flow.log`` and the wall time and peak memory of the whole run in
+``time.log``. ``PNR_CORES`` sets the threads (default 2). At the end,
+``syn/pnr_report.py`` reads the flow's reports and writes ``summary.txt``.
+The target fails when setup misses at WC, hold misses at BC or the router
+leaves a DRC fault, and also when a report or one of its sections is
+missing or holds a line that the script cannot read.
+
+Set-up
+~~~~~~
+
+The whole design is laid out as one flat netlist with every unit in it.
+Its RAM macros are those that the wrappers in ``rtl/common`` pick, and
+the configuration reads the LEF and Liberty files of every ``fakeram7`` and
+``fakeregfile`` macro of the platform that has a model in ``dv/macros``.
+The macros have no layout in the kit, so the GDS holds them as empty cells.
+Macros are placed with a halo of 2 um.
+
+Setup is closed at the WC corner (SS, 0.63 V, 100 C) and hold at the BC
+corner (FF, 0.77 V, 25 C). The macro libraries have one corner only and are
+read at both. The core is sized for 45% utilization with a placement
+density of 0.60, and hold is repaired to a margin of 20 ps.
+
+``syn/layout.sdc`` has the clock and port budget of ``syn/pxt_top.sdc``
+(3.0 ns, 900 ps outside each port, 50 ps minimum delay on every input and
+output), with three differences:
+
+* Setup keeps 100 ps of clock uncertainty, but hold takes 20 ps. Once the
+  clock tree is built, its skew is timed, and 100 ps of hold margin would
+  only add delay cells.
+* Inputs are driven by a ``BUFx2`` and outputs load 2 fF.
+* The asynchronous reset pins of the registers are not timed until
+  placement has buffered the reset nets. ``syn/restore_reset_timing.tcl``
+  lifts that exception before clock tree synthesis, so recovery and removal
+  are timed from then on and in every report of the routed design.
+
+``syn/corner_report.tcl`` runs after the flow's final report. It writes the
+die and core size, the cell and macro counts, setup slack at WC and hold
+slack at BC to ``6_corners.rpt``, with the worst path of each beside it.
+
+Results
+~~~~~~~
+
+The whole design did not reach routing on the shared machine. ``make pnr``
+on the 1,143,278-cell netlist of ``pxt_top`` ran on 2 threads of an
+eight-core machine that other jobs kept at a load of about 30. The steps
+that finished are listed below. It was stopped in timing-driven global
+placement (iteration 60, overflow 0.36), after about 39 minutes in the
+flow, when that step held 7.5 GB and the machine had 2 GB left.
+
+.. list-table:: ``make pnr`` on ``pxt_top``, steps reached
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Step
+     - Wall time
+     - Peak memory
+   * - Floorplan, with repair of the unbuffered netlist
+     - 16:42
+     - 6.7 GB
+   * - Macro placement (117 macros)
+     - 3:32
+     - 3.5 GB
+   * - Tap cells and power grid
+     - 1:07
+     - 1.4 GB
+   * - Global placement without the pins, pin placement
+     - 5:59
+     - 1.9 GB
+   * - Global placement with timing
+     - stopped after about 10 minutes
+     - 7.5 GB when stopped
+
+The floorplan has a core of 682,696 um² at 45% utilization. Before its
+repair, the netlist missed the clock by up to 5,951 ps on 54
+endpoints (the worst at ``u_perm.u_events.hold_payload_q[10]``), because
+synthesis leaves nets of high fan-out unbuffered and with cells of low
+drive. Resizing and buffering in the same step brought the worst slack to
++627 ps, so these are not long paths of the RTL.
+
+Because the whole design does not finish here, the largest units are laid
+out on their own with the same configuration and constraints, each as a
+flat block of its own size. Every figure of a routed layout below is
+measured after detailed routing with extracted parasitics.
+
+.. list-table:: Routed units, setup at WC and hold at BC
+   :header-rows: 1
+   :widths: 13 10 11 6 8 8 6 7 8 8 15
+
+   * - Top
+     - Cells, macros
+     - Die (um)
+     - Util.
+     - Setup WNS (ps)
+     - Hold WNS (ps)
+     - DRC
+     - Power WC (mW)
+     - Wall time
+     - Peak memory
+     - Measured by
+   * - ``pxt_matcher``
+     - 233,371, 8
+     - 255.6 x 255.6
+     - 52%
+     - +507.9
+     - +14.8
+     - 0
+     - 36.9
+     - 30:28
+     - 3.1 GB
+     - ``make pnr-pxt_matcher``
+   * - ``pxt_assign``
+     - 163,098, 18
+     - 222.4 x 222.4
+     - 51%
+     - +849.9
+     - +16.7
+     - 0
+     - 42.5
+     - 19:42
+     - 2.4 GB
+     - ``make pnr-pxt_assign``
+   * - ``pxt_track``
+     - 179,595, 0
+     - 212.3 x 212.3
+     - 55%
+     - +607.4
+     - +19.4
+     - 0
+     - 15.5
+     - 23:03
+     - 2.5 GB
+     - ``make pnr-pxt_track``
+   * - ``pxt_ingest``
+     - 6,331, 0
+     - 44.2 x 44.2
+     - 54%
+     - +714.8
+     - +19.5
+     - 0
+     - 0.54
+     - 5:30
+     - 0.4 GB
+     - ``make pnr-pxt_ingest``
+
+Setup TNS is 0 at WC in every routed unit above. The cell counts include
+the buffers and hold cells of the layout, but no tap or fill cells. Power
+is that of the flow's final report, with its default switching activity.
+Wall time and peak memory are those of the whole make call, on 2 threads
+of the loaded machine.
+
+The routed netlist is flat, so ``make equiv-routed-<top>`` checks a unit
+on a layout of its own, against a reference written from the sources that
+its synthesis read. No hints are given to the checker here.
+
+.. list-table:: Equivalence of routed netlist and RTL
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Top
+     - Result
+     - Measured by
+   * - ``pxt_matcher``
+     - equivalent
+     - ``make equiv-routed-pxt_matcher``
+   * - ``pxt_assign``
+     - equivalent
+     - ``make equiv-routed-pxt_assign``
+   * - ``pxt_ingest``
+     - equivalent
+     - ``make equiv-routed-pxt_ingest``
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-sim`` runs ``dv/top/test_top_gate.py`` on the netlist of
+``pxt_top`` with the kit's RVT cell models, without their specify blocks,
+from unknown values. Its three tests check that every control output of
+the ports is 0 or 1 on each of the first 32 cycles after reset, and run two
+64x16 frames with three ions in linear mode and in 2D mode, with every
+record compared with the model. The netlist has no name for the fitter's
+ion stream, which the model takes its ions from, so the same test runs on
+the RTL first (row ``gate.rtl`` of ``dv/top/gate.list``) and its ion frames
+are replayed on the netlist run. The row ``top.gate_random`` runs the same
+module on the RTL from a random two-state start, in CI.
+
+No routed netlist of ``pxt_top`` exists yet, so the run was made on the
+synthesized one (``make gate-sim GATE_NETLIST=synth``). The simulator
+read the 1,143,278 cells in about 3 minutes and held up to 14 GB.
+
+.. list-table:: Gate-level run of the synthesized ``pxt_top``
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Test
+     - Result
+     - Measured by
+   * - Control outputs known after reset
+     - fails, as ``m_axi_wlast`` is unknown (the other 11 are known)
+     - ``make gate-sim GATE_NETLIST=synth``
+   * - Linear mode, two 64x16 frames
+     - not finished
+     - ``make gate-sim GATE_NETLIST=synth``
+   * - 2D mode, two 64x16 frames
+     - not finished
+     - ``make gate-sim GATE_NETLIST=synth``
+
+``m_axi_wlast`` is unknown after reset in the RTL run as well. It is read
+from the storage of the result writer's W FIFO, which has no reset. AXI
+lets WLAST take any value while WVALID is low, but the test counts it as a
+control output. The netlist ran about 32 cycles a minute on the loaded
+machine, and each frame test takes about 4,200 cycles, so a whole run
+needs about four and a half hours. The run has a limit of ten hours.
+
+Not run
+~~~~~~~
+
+The following was not run or did not finish, so no figure above covers it:
+
+* Place and route of ``pxt_top`` past global placement, and with it the
+  equivalence check of its routed netlist (``make equiv-routed``) and a
+  gate-level run of a routed netlist.
+* Layout of the units ``pxt_fitter``, ``pxt_perm``, ``pxt_detector``,
+  ``pxt_frame_store``, ``pxt_cal_fetch``, ``pxt_regs`` and ``pxt_result``
+  on their own. The fitter is the largest unit, at 537,892 cells.
+* KLayout's DRC deck on the GDS (the flow's ``make drc``). The DRC count
+  above is the router's own check.
+* Power with the switching activity of a test. The power figures use the
+  flow's default activity.
+* ``make equiv`` as one call to the end. It was stopped during
+  ``pxt_regs`` together with the layout run of ``pxt_top``, and the
+  remaining units were checked by their own targets, which run exactly the
+  same steps.

@@ -158,7 +158,6 @@ PNR_TARGET  ?= finish
 PNR_SYNTH   ?= 1
 PNR_TIME    ?= /usr/bin/time -v
 pnr_results  = $(abspath $(PNR_DIR)/$(1))/results/asap7/$(1)/base
-pnr_reports  = $(abspath $(PNR_DIR)/$(1))/reports/asap7/$(1)/base
 
 # $(call PNR_FLOW,top,flow targets)
 PNR_FLOW = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \

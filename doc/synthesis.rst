@@ -481,6 +481,17 @@ measured after detailed routing with extracted parasitics.
      - 23:03
      - 2.5 GB
      - ``make pnr-pxt_track``
+   * - ``pxt_perm``
+     - 77,128, 0
+     - 151.8 x 151.8
+     - 49%
+     - +1,094.6
+     - +19.1
+     - 0
+     - 8.45
+     - 8:37
+     - 1.3 GB
+     - ``make pnr-pxt_perm``
    * - ``pxt_ingest``
      - 6,331, 0
      - 44.2 x 44.2
@@ -516,6 +527,9 @@ its synthesis read. No hints are given to the checker here.
    * - ``pxt_assign``
      - equivalent
      - ``make equiv-routed-pxt_assign``
+   * - ``pxt_track``
+     - equivalent
+     - ``make equiv-routed-pxt_track``
    * - ``pxt_ingest``
      - equivalent
      - ``make equiv-routed-pxt_ingest``
@@ -570,7 +584,7 @@ The following was not run or did not finish, so no figure above covers it:
 * Place and route of ``pxt_top`` past global placement, and with it the
   equivalence check of its routed netlist (``make equiv-routed``) and a
   gate-level run of a routed netlist.
-* Layout of the units ``pxt_fitter``, ``pxt_perm``, ``pxt_detector``,
+* Layout of the units ``pxt_fitter``, ``pxt_detector``,
   ``pxt_frame_store``, ``pxt_cal_fetch``, ``pxt_regs`` and ``pxt_result``
   on their own. The fitter is the largest unit, at 537,892 cells.
 * KLayout's DRC deck on the GDS (the flow's ``make drc``). The DRC count

@@ -563,8 +563,8 @@ read the 1,143,278 cells in about 3 minutes and held up to 14 GB.
      - fails, as ``m_axi_wlast`` is unknown (the other 11 are known)
      - ``make gate-sim GATE_NETLIST=synth``
    * - Linear mode, two 64x16 frames
-     - not finished. The record of the first frame arrived on cycle 2,718
-       with 3 ions and 3 tracks, as in the RTL run
+     - passed, both records equal to the model's and on the same cycles
+       as in the RTL run (2,718 and 3,793)
      - ``make gate-sim GATE_NETLIST=synth``
    * - 2D mode, two 64x16 frames
      - not finished
@@ -573,11 +573,10 @@ read the 1,143,278 cells in about 3 minutes and held up to 14 GB.
 ``m_axi_wlast`` is unknown after reset in the RTL run as well. It is read
 from the storage of the result writer's W FIFO, which has no reset. AXI
 lets WLAST take any value while WVALID is low, but the test counts it as a
-control output. Records are compared with the model only at the end of a
-test, so the first record is not yet a check of its contents. The netlist
-ran 30 to 100 cycles a minute on the loaded machine, and each frame test
-takes about 4,200 cycles, so a whole run needs one to four hours. The run
-has a limit of ten hours.
+control output. The linear test took about 70 minutes of the netlist run
+on the loaded machine, so a whole run needs about two and a half hours.
+The run has a limit of ten hours. The 2D test was still running when this
+was written.
 
 Not run
 ~~~~~~~

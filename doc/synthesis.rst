@@ -573,8 +573,8 @@ read the 1,143,278 cells in about 3 minutes and held up to 14 GB.
 ``m_axi_wlast`` is unknown after reset in the RTL run as well. It is read
 from the storage of the result writer's W FIFO, which has no reset. AXI
 lets WLAST take any value while WVALID is low, but the test counts it as a
-control output. The linear test took about 70 minutes of the netlist run
-on the loaded machine, so a whole run needs about two and a half hours.
+control output. The linear test took about an hour of the netlist run
+on the loaded machine, so a whole run needs a little over two hours.
 The run has a limit of ten hours. The 2D test was still running when this
 was written.
 

@@ -81,8 +81,15 @@ module pxt_apb_chk #(
   else $error("pxt_apb_chk %m: X on prdata");
 
   // No response while in reset
+  // Skip the first clock edge. A random start can leave the internal reset
+  // low with no falling edge, and the simulator then clears the flops only
+  // at that edge, where the level holds them cleared in silicon.
+  bit edge_seen = 1'b0;
+
+  always @(posedge clk) edge_seen <= 1'b1;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr)
+  assert property (@(posedge clk) !rst_n && edge_seen |-> !pready && !pslverr)
   else $error("pxt_apb_chk %m: response during reset");
 
 endmodule

@@ -302,9 +302,12 @@ Run every row with::
    make mutants
 
 Each catching test first runs once on an unmutated copy, and then every
-mutant runs in its own copy, ``JOBS`` at a time. A run may take four times
-as long as its baseline, and at least 120 s, before it counts as a time-out
-(``MUTANT_TIMEOUT`` sets another limit in seconds). The target writes each
+mutant runs in its own copy, ``JOBS`` at a time. A mutant run stops at its
+first failing testcase, so the verdict does not depend on how fast the
+machine gets through the testcases after it. A run that stopped on a
+testcase that :doc:`known_issues` lists is made again in full. A run may
+take four times as long as its baseline, and at least 120 s, before it
+counts as a time-out (``MUTANT_TIMEOUT`` sets another limit in seconds). The target writes each
 status back into the table, prints a closing
 ``mutants: N passed, N failed`` line and fails unless every row is killed
 or waived. To run some rows only, name them::
@@ -314,7 +317,13 @@ or waived. To run some rows only, name them::
 A mutant that survives gets a new directed test in its unit's folder, with
 expected values from that unit's model, and its row then names that test.
 When the fault cannot change any output, you prove the equivalence instead
-and mark the row waived with the reason in the note column.
+with eqy and mark the row waived with the reason in the note column::
+
+   python3 dv/mutants/mutants.py prove m26
+
+The proof reads the module that holds the line, with everything below it,
+once as it is and once with the fault, and passes only when every partition
+is proved. The job and its log are in ``build/mutants/<id>-eqy/``.
 
 .. list-table:: Rows, measured by ``make mutants``
    :header-rows: 1
@@ -340,8 +349,8 @@ and mark the row waived with the reason in the note column.
      - 0
    * - ``fit`` (2, 2)
      - 4
-     - 1
-     - 3
+     - 2
+     - 2
      - 0
      - 0
    * - ``perm`` (2, 1)
@@ -362,16 +371,37 @@ and mark the row waived with the reason in the note column.
      - 2
      - 0
      - 1
+   * - ``solver`` (1, 2)
+     - 3
+     - 0
+     - 2
+     - 0
+     - 1
+   * - ``ring`` (1, 0)
+     - 1
+     - 0
+     - 1
+     - 0
+     - 0
 
-The main-path row ``m08`` left the table when a bug fix rewrote its line.
-The fitter row ``m29`` inverted the condition of an elaboration-time width
-check, so its copy did not build, and it was dropped. The calibration row
-``m26`` is waived: it turns ``<`` into ``<=`` in a select that takes the
-smaller of two values, and when they are equal both arms give the same
-value. That was shown by reading the line, and no equivalence run was made.
-``m25`` made the checkers fire and then ran past its time limit, which counts
-as a kill. The table holds 29 rows, one short of the 30 that the
-requirements ask for.
+The table holds 32 rows: 30 killed, 15 of them control and 15 data, and two
+waived as equivalent, each proved by eqy. The main-path row ``m08`` left
+the table when a bug fix rewrote its line. The fitter row ``m29`` inverted
+the condition of an elaboration-time width check, so its copy did not
+build, and the fitter row ``m31`` left when the time-shared solver replaced
+its line. The fitter rows ``m28`` and ``m30`` were followed to the lines
+that now hold the same statements (``m28`` to the solver's scaling stage in
+``pxt_fit_scale.sv``). The ``solver`` draw takes its lines from the files of
+the time-shared solver, and the ``ring`` draw one control line from the
+register counters. No id is used twice, so the first row of a later draw
+follows the highest id that ever stood in the table.
+
+``m26`` turns ``<`` into ``<=`` in a select that takes the smaller of two
+values, and when they are equal both arms give the same value (3,960
+partitions proved). ``m32`` narrows the cast of the constant 2^17 - 1 in a
+compare of the solver's update from 27 to 25 bits, which still holds it
+(665 partitions proved). ``m25`` made the checkers fire and then ran past
+its time limit, which counts as a kill.
 
 Two rows survived at some point and got a new test. ``m14`` set the high
 saturation value of a track position to zero, because no unit test drove a

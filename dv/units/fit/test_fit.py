@@ -334,22 +334,28 @@ async def test_negative_amplitude(dut):
     await run_scenes(dut, 14, scenes, p_ready=0.8)
 
 
+def with_and_without(dut, scene, limit):
+    """The model's first ion with the range fm.<limit> and without it."""
+    limited = expected_frame(scene, 0)[1][0]
+    saved = getattr(fm, limit)
+    try:
+        setattr(fm, limit, (-np.inf, np.inf))
+        open_range = expected_frame(scene, 0)[1][0]
+    finally:
+        setattr(fm, limit, saved)
+    dut._log.info("%s: (%.4f, %.4f, %.2f, %.2f), without it (%.4f, %.4f, %.2f, %.2f)", limit,
+                  limited.x, limited.y, limited.amplitude, limited.background, open_range.x,
+                  open_range.y, open_range.amplitude, open_range.background)
+    return limited, open_range
+
+
 @cocotb.test()
 async def test_residual_saturation(dut):
     """Neighbour models far above the pixels on one pixel: the residual saturates to Q15.8."""
     scenes = [ff.saturation_scene(np.random.default_rng(seed), neighbours=count, fit_iters=rounds)
               for rounds in (2, 3) for seed, count in ((5115, 5), (5116, 6))]
     for scene in scenes:
-        limited = expected_frame(scene, 0)[1][0]
-        saved = fm.RESIDUAL_RANGE
-        try:
-            fm.RESIDUAL_RANGE = (-np.inf, np.inf)
-            open_range = expected_frame(scene, 0)[1][0]
-        finally:
-            fm.RESIDUAL_RANGE = saved
-        dut._log.info("saturated ion: (%.4f, %.4f, %.2f, %.2f), without the limit (%.4f, %.4f, "
-                      "%.2f, %.2f)", limited.x, limited.y, limited.amplitude, limited.background,
-                      open_range.x, open_range.y, open_range.amplitude, open_range.background)
+        limited, open_range = with_and_without(dut, scene, "RESIDUAL_RANGE")
         moved = max(abs(limited.x - open_range.x), abs(limited.y - open_range.y)) > 1 / 256
         assert moved or abs(limited.amplitude - open_range.amplitude) > 1 or abs(
             limited.background - open_range.background) > 1, "no residual saturated"
@@ -370,16 +376,7 @@ async def test_residual_sum_saturation(dut):
     scenes = [ff.saturation_scene(np.random.default_rng(seed), neighbours=6, sigma=4.0,
                                   fit_iters=rounds) for rounds in (2, 3) for seed in (7006, 7007)]
     for scene in scenes:
-        limited = expected_frame(scene, 0)[1][0]
-        saved = fm.RESIDUAL_SUM_RANGE
-        try:
-            fm.RESIDUAL_SUM_RANGE = (-np.inf, np.inf)
-            open_range = expected_frame(scene, 0)[1][0]
-        finally:
-            fm.RESIDUAL_SUM_RANGE = saved
-        dut._log.info("saturated sums: (%.4f, %.4f, %.2f, %.2f), without the limit (%.4f, %.4f, "
-                      "%.2f, %.2f)", limited.x, limited.y, limited.amplitude, limited.background,
-                      open_range.x, open_range.y, open_range.amplitude, open_range.background)
+        limited, open_range = with_and_without(dut, scene, "RESIDUAL_SUM_RANGE")
         assert abs(limited.background - open_range.background) > 1, "no residual sum saturated"
 
     # Judge the fitted ion only. The neighbours' own sums saturate too, with a

@@ -46,10 +46,6 @@ or ``ID::testcase`` for one testcase.
        RTL before the fitter change (54 of 57 rows). The cover points of the
        top level were seen hit in simulator runs with a print in each point,
        not in a coverage run.
-   * - Equivalence of the fitter
-     - ``make equiv-pxt_fitter`` ended without an answer within its 1,800 s
-       on the fitter before the time-shared solver, and was not run on the
-       final fitter, so ``make equiv`` fails. The other ten units are proved.
    * - Gate-level simulation of ``pxt_top``
      - No routed ``pxt_top`` exists, so the synthesized netlist (of the
        fitter before the time-shared solver) was run instead, at about 35

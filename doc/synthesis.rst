@@ -263,10 +263,12 @@ includes the macros.
      - 4 ``fakeregfile_128x64``
      - ``make synth-pxt_cal_fetch``
 
-Every check below ended with a proof, except that of ``pxt_fitter``. Its
-check used up the wall-time budget (``EQ_WALL_S``, 1,800 s) on 2 threads
-of the loaded machine without finding a difference, and a run without an
-answer counts as a failure. Where the reference holds constant unknown values, which its
+Every check below ended with a proof. ``pxt_fitter``, ``pxt_ingest``,
+``pxt_regs`` and ``pxt_result`` were checked on the final RTL, the fitter
+with its time-shared solver in about five minutes on 4 threads. The other
+units did not change after their checks. An earlier check of the fitter
+before the time-shared solver used up its 1,800 s on 2 threads without an
+answer. Where the reference holds constant unknown values, which its
 findings list, they were taken as don't-care. Each unit was checked by its
 own target, in the order of ``make equiv``.
 
@@ -311,7 +313,7 @@ own target, in the order of ``make equiv``.
      - don't-care
      - ``make equiv-pxt_matcher``
    * - ``pxt_fitter``
-     - no answer within 1,800 s, so it fails
+     - equivalent
      - don't-care
      - ``make equiv-pxt_fitter``
    * - ``pxt_perm``

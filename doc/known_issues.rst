@@ -62,6 +62,13 @@ or ``ID::testcase`` for one testcase.
 
    * - Item
      - Reason
+   * - Layout of the fitter
+     - Two attempts of ``make pnr-pxt_fitter`` did not close the routing.
+       The better one (35% utilization, placement density 0.50) met setup at
+       WC by 201.6 ps and hold at BC by 16.3 ps but left 340 router faults,
+       all on M4 against the power straps beside the 256-bit-wide macros. The
+       first, at 45%, left 289 and stopped at extraction. See
+       :doc:`synthesis`, Layout.
    * - Crowded 2D crystals
      - Below about 3.5 widths a 9x9 window qualifies 12 to 18 neighbours in
        a 2D crystal, and only the nearest six are subtracted. Such ions keep

@@ -506,6 +506,18 @@ measured after detailed routing with extracted parasitics.
      - 0.4 GB
      - ``make pnr-pxt_ingest``
 
+The fitter with its time-shared solver was laid out twice and does not
+close its routing. At the settings above (45% utilization) the router left
+289 faults and the flow stopped at extraction after 23:30 on 2 threads
+(4.3 GB). At 35% utilization and a placement density of 0.50
+(``make pnr-pxt_fitter PNR_SYNTH=0 CORE_UTILIZATION=35 PLACE_DENSITY=0.50``)
+it ran to the end in 11:07 on 4 threads (4.6 GB) on a die of 401.3 um
+square, with 305,356 cells and 12 macros at 38% utilization, setup met at
+WC (+201.6 ps, TNS 0), hold met at BC (+16.3 ps) and 44.6 mW at WC, but
+with 340 router faults, all on M4 against the power straps (metal and
+corner spacing, end-of-line rules) in a band beside the 256-bit-wide
+macros. :doc:`known_issues` lists the miss.
+
 Setup TNS is 0 at WC in every routed unit above. The cell counts include
 the buffers and hold cells of the layout, but no tap or fill cells. Power
 is that of the flow's final report, with its default switching activity.
@@ -588,9 +600,9 @@ The following was not run or did not finish, so no figure above covers it:
 * Place and route of ``pxt_top`` past global placement, and with it the
   equivalence check of its routed netlist (``make equiv-routed``) and a
   gate-level run of a routed netlist.
-* Layout of the units ``pxt_fitter``, ``pxt_detector``,
-  ``pxt_frame_store``, ``pxt_cal_fetch``, ``pxt_regs`` and ``pxt_result``
-  on their own. The fitter is the largest unit, at 537,892 cells.
+* Layout of the units ``pxt_detector``, ``pxt_frame_store``,
+  ``pxt_cal_fetch``, ``pxt_regs`` and ``pxt_result`` on their own, and a
+  layout of ``pxt_fitter`` without router faults.
 * KLayout's DRC deck on the GDS (the flow's ``make drc``). The DRC count
   above is the router's own check.
 * Power with the switching activity of a test. The power figures use the

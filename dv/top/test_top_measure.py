@@ -59,17 +59,12 @@ async def watch_head(tb, changes, stop):
             last = head
 
 
-@cocotb.test(timeout_time=400, timeout_unit="ms")
-async def latency_32_ions_linear(dut):
-    """32 ions on the last rows, four 9x9 species, four rounds: record within 20,000 cycles of the last pixel"""
-    seed = seed_from_env(1601)
-    started = time.time()
-    tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, 32, species=4, fit_iters=4, poll_cycles=5000,
-                              watchdog_cycles=600_000, extra=((REGS.SH_PSF, species_psf_word(4)),))
+async def record_latencies(dut, tb, images):
+    """Send each frame alone and measure its last pixel to its published record"""
     changes, stop = [], []
     cocotb.start_soon(watch_head(tb, changes, stop))
     latencies = []
-    for number, image in enumerate(lattice_frames(32, 1, 2, seed, HEIGHT - 6.0)):
+    for number, image in enumerate(images):
         tb.camera.send(frame_beats(image))
         while tb.camera.pending():
             await tb.wait_cycles(64)
@@ -81,6 +76,17 @@ async def latency_32_ions_linear(dut):
         dut._log.info("frame %d: last pixel at cycle %d, record published by cycle %d: %d cycles",
                       number, last_pixel, changes[number][0], latency)
     stop.append(True)
+    return latencies
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def latency_32_ions_linear(dut):
+    """32 ions on the last rows, four 9x9 species, four rounds: record within 20,000 cycles of the last pixel"""
+    seed = seed_from_env(1601)
+    started = time.time()
+    tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, 32, species=4, fit_iters=4, poll_cycles=5000,
+                              watchdog_cycles=600_000, extra=((REGS.SH_PSF, species_psf_word(4)),))
+    latencies = await record_latencies(dut, tb, lattice_frames(32, 1, 2, seed, HEIGHT - 6.0))
     dut._log.info("32-ion record latency on 512x64: worst %d cycles, limit %d (RING_HEAD read back to back); "
                   "%.0f s of wall time", max(latencies), LATENCY_LIMIT, time.time() - started)
     tb.checker.expect(max(latencies) <= LATENCY_LIMIT, tb.cycle,
@@ -122,21 +128,7 @@ async def latency_32_ions_dense(dut):
     started = time.time()
     tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, 32, species=4, fit_iters=4, poll_cycles=5000,
                               watchdog_cycles=600_000, extra=((REGS.SH_PSF, species_psf_word(4)),))
-    changes, stop = [], []
-    cocotb.start_soon(watch_head(tb, changes, stop))
-    latencies = []
-    for number, image in enumerate(zigzag_frames(2, seed, 7.0, HEIGHT - 6.0)):
-        tb.camera.send(frame_beats(image))
-        while tb.camera.pending():
-            await tb.wait_cycles(64)
-        last_pixel = tb.camera.taken_cycles[-1]
-        while len(changes) <= number:
-            await tb.wait_cycles(16)
-        latency = changes[number][0] - last_pixel
-        latencies.append(latency)
-        dut._log.info("frame %d: last pixel at cycle %d, record published by cycle %d: %d cycles",
-                      number, last_pixel, changes[number][0], latency)
-    stop.append(True)
+    latencies = await record_latencies(dut, tb, zigzag_frames(2, seed, 7.0, HEIGHT - 6.0))
 
     dut._log.info("32-ion dense record latency on 512x64: worst %d cycles, limit %d; %.0f s of wall time",
                   max(latencies), LATENCY_LIMIT, time.time() - started)

@@ -438,20 +438,27 @@ def run_baseline(test):
     return verdict, time.time() - start
 
 
+def write_fault(row, source, target):
+    """Write source with the row's fault to target; False when the line is gone."""
+    if not os.path.isfile(source):
+        return False
+    with open(source, encoding="utf-8") as fh:
+        lines = fh.read().split("\n")
+    n = int(row["line"]) - 1
+    if n >= len(lines) or lines[n].strip() != row["old"]:
+        return False
+    lines[n] = lines[n].replace(row["old"], row["new"], 1)
+    with open(target, "w", encoding="utf-8") as fh:
+        fh.write("\n".join(lines))
+    return True
+
+
 def run_mutant(row, limit):
     copy = os.path.join(BUILD, row["id"])
     copy_tree(copy)
     path = os.path.join(copy, row["file"])
-    if not os.path.isfile(path):
+    if not write_fault(row, path, path):
         return "stale"
-    with open(path, encoding="utf-8") as fh:
-        lines = fh.read().split("\n")
-    n = int(row["line"]) - 1
-    if n >= len(lines) or lines[n].strip() != row["old"]:
-        return "stale"
-    lines[n] = lines[n].replace(row["old"], row["new"], 1)
-    with open(path, "w", encoding="utf-8") as fh:
-        fh.write("\n".join(lines))
     set_time_limit(copy, row["test"], limit)
     return judge(copy, row["test"])
 
@@ -534,15 +541,9 @@ def prove(row_id):
     os.makedirs(work)
 
     # Mutated copy of the one file
-    with open(os.path.join(ROOT, row["file"]), encoding="utf-8") as fh:
-        lines = fh.read().split("\n")
-    n = int(row["line"]) - 1
-    if n >= len(lines) or lines[n].strip() != row["old"]:
-        raise SystemExit(f"{row_id}: line {row['line']} of {row['file']} no longer holds the old text")
-    lines[n] = lines[n].replace(row["old"], row["new"], 1)
     mutated = os.path.join(work, os.path.basename(row["file"]))
-    with open(mutated, "w", encoding="utf-8") as fh:
-        fh.write("\n".join(lines))
+    if not write_fault(row, os.path.join(ROOT, row["file"]), mutated):
+        raise SystemExit(f"{row_id}: line {row['line']} of {row['file']} no longer holds the old text")
 
     # Both designs from the shipped list, the macros from their models
     listed = subprocess.run([sys.executable, "dv/scripts/filelist.py", "files", "rtl/pxt.f"],

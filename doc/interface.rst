@@ -396,13 +396,15 @@ testbench.
      - RW
      - 0
      - Byte address of slot 0. Bits [10:0] must be 0. Refused while
-       ``ENABLE`` is 1 or when bits [10:0] are not 0.
+       ``ENABLE`` or ``STATUS.RING_BUSY`` is 1, or when bits [10:0] are not
+       0.
    * - 0x0C4
      - ``RING_SLOTS``
      - RW
      - 2
      - [15:0] number of slots, 2 to 65535. A write sets ``RING_HEAD`` and
-       ``RING_TAIL`` to 0. Refused while ``ENABLE`` is 1 or out of range.
+       ``RING_TAIL`` to 0. Refused while ``ENABLE`` or ``STATUS.RING_BUSY``
+       is 1, or out of range.
    * - 0x0C8
      - ``RING_HEAD``
      - RO
@@ -512,10 +514,12 @@ and the slot is not published, so the next record reuses it. Program
 Moving the ring
 ~~~~~~~~~~~~~~~
 
-``RING_BASE`` and ``RING_SLOTS`` are refused while ``ENABLE`` is 1, but
-frames that the block accepted before you cleared ``ENABLE`` still write
-their records. ``STATUS.RING_BUSY`` tells you when they are done. It reads 1
-in every cycle in which any of these holds:
+Frames that the block accepted before you cleared ``ENABLE`` still write
+their records after it. ``STATUS.RING_BUSY`` tells you when they are done,
+and ``RING_BASE`` and ``RING_SLOTS`` are refused while it or ``ENABLE`` is 1
+in the setup phase of the write. Such a write gives ``pslverr`` and changes
+nothing, so every record lands in the ring that was programmed when its frame
+started. ``RING_BUSY`` reads 1 in every cycle in which any of these holds:
 
 * a frame is being received (``STATUS.FRAME_ACTIVE``)
 * a ``tuser`` pixel taken while ``ENABLE`` was 1 waits to start its frame
@@ -897,6 +901,9 @@ Where requests meet
 
    * - Case
      - Outcome
+   * - ``RING_BASE`` or ``RING_SLOTS`` write with ``ENABLE`` 0 while
+       ``RING_BUSY`` is 1
+     - Refused. The records still owed are written to the old ring.
    * - Shadow write and commit capture in one cycle
      - The capture takes the value before the write
    * - ``COMMIT`` write and a capture in one cycle

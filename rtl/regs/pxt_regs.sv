@@ -283,7 +283,8 @@ module pxt_regs
   end
 
 
-  // Refuse values out of range, and ring changes while enabled
+  // Refuse values out of range, and ring changes while records may still be
+  // written to the old ring
   always_comb begin
     value_refused = 1'b0;
     unique case (paddr)
@@ -307,10 +308,11 @@ module pxt_regs
         value_refused = !pwdata[0] || !in_range(ApbDataW'(pwdata[3:0]), MinBox, MaxBox);
       end
       AddrRingBase: begin
-        value_refused = enable_q || (pwdata[SlotBytesW-1:0] != '0);
+        value_refused = enable_q || ring_busy || (pwdata[SlotBytesW-1:0] != '0);
       end
       AddrRingSlots: begin
-        value_refused = enable_q || !in_range(ApbDataW'(pwdata[15:0]), MinSlots, MaxSlots);
+        value_refused = enable_q || ring_busy ||
+            !in_range(ApbDataW'(pwdata[15:0]), MinSlots, MaxSlots);
       end
       AddrRingTail: begin
         value_refused = (pwdata[SlotIdxW-1:0] >= ring_slots_q);

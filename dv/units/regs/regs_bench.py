@@ -77,11 +77,11 @@ def refuse_box(v, m):
 
 
 def refuse_base(v, m):
-    return m.enable or field(v, 0, 11) != 0
+    return m.enable or m.ring_busy() or field(v, 0, 11) != 0
 
 
 def refuse_slots(v, m):
-    return m.enable or field(v, 0, 16) < 2
+    return m.enable or m.ring_busy() or field(v, 0, 16) < 2
 
 
 def refuse_tail(v, m):
@@ -157,6 +157,12 @@ class RegModel:
         self.head = 0
         self.owed = 0
         self.accepting = 0
+        self.frame_active = 0
+        self.frame_held = 0
+
+    def ring_busy(self):
+        return self.owed != 0 or bool(self.accepting) or bool(self.frame_active) \
+            or bool(self.frame_held)
 
     def irq(self):
         return int(self.irq_status & self.values["IRQ_ENABLE"] != 0)
@@ -173,8 +179,8 @@ class RegModel:
         if name == "CTRL":
             return 0, self.enable | (self.pending << 1)
         if name == "STATUS":
-            busy = int(self.owed != 0 or bool(self.accepting))
-            return 0, self.pending | (self.tmpl_set << 2) | (busy << 3)
+            return 0, self.pending | (self.frame_active << 1) | (self.tmpl_set << 2) \
+                | (int(self.ring_busy()) << 3)
         if name == "IRQ_STATUS":
             return 0, self.irq_status
         if name == "RING_HEAD":
@@ -278,7 +284,7 @@ class RegsBench:
     def idle_inputs(self):
         dut = self.dut
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot",
-                     "capture", "checks_paused"):
+                     "capture", "frame_active", "frame_held", "checks_paused"):
             getattr(dut, name).value = 0
         self.drive_inc({})
 
@@ -339,6 +345,13 @@ class RegsBench:
         dut.capture.value = 0
         self.check_outputs()
         return err, rdata
+
+    def set_frame(self, active=0, held=0):
+        """Ingest state seen by STATUS and the ring refusal from the next cycle."""
+        self.dut.frame_active.value = active
+        self.dut.frame_held.value = held
+        self.model.frame_active = active
+        self.model.frame_held = held
 
     async def write(self, name_or_addr, data, **kw):
         addr = R[name_or_addr] if isinstance(name_or_addr, str) else name_or_addr

@@ -334,3 +334,56 @@ async def test_ring_busy(dut):
         else:
             await bench.cycle(inc)
     dut._log.info("records owed at the end: %d", bench.model.owed)
+
+
+@cocotb.test()
+async def test_ring_move_while_busy(dut):
+    """RING_BASE and RING_SLOTS refused with ENABLE clear while RING_BUSY is set, taken once it falls"""
+    bench = RegsBench(dut, 29)
+    await bench.start()
+    busy = R["STATUS_RING_BUSY"]
+    assert await bench.write("RING_BASE", 0x4000_0800) == 0
+    assert await bench.write("RING_SLOTS", 6) == 0
+    assert await bench.write("RING_TAIL", 4) == 0
+
+    async def try_move(label, want_error):
+        _, status = await bench.read("STATUS")
+        assert bool(status & busy) == want_error, f"{label}: STATUS {status:#x}"
+        base = 0x5000_0000 + 0x800 * bench.rng.randrange(1, 64)
+        slots = bench.rng.randrange(7, 200)
+        assert await bench.write("RING_BASE", base) == want_error, f"{label}: RING_BASE {base:#x}"
+        assert await bench.write("RING_SLOTS", slots) == want_error, f"{label}: RING_SLOTS {slots}"
+        for name in ("RING_BASE", "RING_SLOTS", "RING_TAIL"):
+            await bench.read(name)
+        dut._log.info("%s: move %s", label, "refused" if want_error else "taken")
+
+    # A record owed: refused until it is published
+    await bench.cycle({"frame_accepted": 1})
+    await try_move("record owed", True)
+    assert await bench.write("RING_TAIL", 3) == 0
+    await bench.cycle({"record_written": 1})
+    await try_move("record published", False)
+
+    # Two owed, settled by an overflow and a record
+    await bench.cycle({"frame_accepted": 1})
+    await bench.cycle({"frame_accepted": 1})
+    await bench.cycle({"record_overflow": 1})
+    await try_move("one of two records settled", True)
+    await bench.cycle({"record_written": 1})
+    await try_move("both settled", False)
+
+    # A frame being received, then a start pixel held
+    for active, held in ((1, 0), (0, 1), (1, 1)):
+        bench.set_frame(active, held)
+        await try_move(f"frame active {active}, start held {held}", True)
+    bench.set_frame(0, 0)
+    await try_move("ingest idle", False)
+
+    # Enabled and busy, then enabled alone
+    assert await bench.write("CTRL", 1) == 0
+    await bench.cycle({"frame_accepted": 1})
+    await try_move("enabled with a record owed", True)
+    await bench.cycle({"record_written": 1})
+    assert await bench.write("RING_BASE", 0x6000_0000) == 1
+    assert await bench.write("CTRL", 0) == 0
+    await try_move("disabled and idle", False)

@@ -455,7 +455,7 @@ testbench.
    * - 0x1000 to 0x1FFF
      - ``TMPL``
      - RW
-     - undefined
+     - 0
      - Template coefficients, see `Template table`_
 
 Configuration and commit
@@ -671,8 +671,15 @@ species by 9 x 9 signed 16-bit coefficients. A species of size k uses rows and
 columns 0 to k - 1. The coefficient of species s, row r and column c lies at
 ``0x1000 + s * 0x400 + r * 0x40 + c * 4`` in bits [15:0]. A read returns it
 sign-extended to 32 bits, and a write ignores bits [31:16]. An address with
-r or c at 9 or above is unmapped. Coefficients are undefined after reset, so
-you load every template you use before you commit its set.
+r or c at 9 or above is unmapped.
+
+The table itself is not reset. Instead the block keeps one written bit per
+row (species and row of one set), which reset clears. A read from a row that
+was not written since reset returns 0, and the first write to such a row
+writes all nine coefficients of it, the others as 0. Every coefficient that
+you did not write since reset therefore reads as 0. The matcher reads the
+table directly, and a row that was never written holds an undefined value for
+it, so you load every template you use before you commit its set.
 
 Every access goes to the set other than ``STATUS.TMPL_SET``, taken in the
 setup phase. That is the set that the next commit makes active. A frame uses
@@ -687,7 +694,9 @@ addresses and partial strobes give ``pslverr`` and count nothing.
 An accepted access takes wait states. A write completes in the cycle after
 the matcher takes it, and a read in the cycle after its data returns, so
 each has at least one wait state and more while the matcher uses the table
-for its own frames.
+for its own frames. The first write to a row after reset is passed to the
+matcher as nine writes, one a column, and completes in the cycle after the
+last of them is taken (at least nine wait states).
 
 .. list-table::
    :header-rows: 1

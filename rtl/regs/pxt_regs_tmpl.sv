@@ -36,6 +36,9 @@ module pxt_regs_tmpl
   localparam logic [ApbAddrW-1:0] AddrTmplLast = 16'h1FFC;
   localparam logic [3:0] StrbAll = 4'hF;
   localparam int unsigned InFlightW = 4;
+  localparam int unsigned NumRows = 2 * MaxSpecies * MaxTmplSize;
+  localparam int unsigned RowIdxW = $clog2(NumRows);
+  localparam logic [TmplRowW-1:0] LastCol = TmplRowW'(MaxTmplSize - 1);
 
   logic                                         set_busy;
   logic                                         req_valid_q;
@@ -43,6 +46,21 @@ module pxt_regs_tmpl
   logic                                         wait_q;
   logic          [TmplCoefW-1:0]                rdata_q;
   logic          [          1:0][InFlightW-1:0] in_flight_q;
+  logic          [  RowIdxW-1:0]                row_idx;
+  logic                                         row_written;
+  logic          [  NumRows-1:0]                row_written_q;
+  logic                                         fill_q;
+  logic          [ TmplRowW-1:0]                fill_col_q;
+  logic                                         read_known_q;
+  logic                                         take;
+  logic                                         last;
+  pxt_tmpl_req_t                                port_req;
+
+  function automatic logic [RowIdxW-1:0] row_index(logic set, logic [SpeciesW-1:0] species,
+                                                   logic [TmplRowW-1:0] row);
+    return RowIdxW'(set) * RowIdxW'(MaxSpecies * MaxTmplSize) +
+        RowIdxW'(species) * RowIdxW'(MaxTmplSize) + RowIdxW'(row);
+  endfunction
 
   // Coefficient addresses: species in [11:10], row in [9:6], column in [5:2]
   assign addr_tmpl = paddr[1:0] == 2'b00 && paddr >= AddrTmplFirst && paddr <= AddrTmplLast &&
@@ -54,13 +72,26 @@ module pxt_regs_tmpl
       (ingest_regs_frame_start && ingest_regs_frame_set == !tmpl_set);
   assign refused = addr_tmpl && pwrite && pstrb == StrbAll && set_busy;
 
-  // Request one coefficient of the inactive set and wait for the matcher
+  // Look up whether the row of the access was written since reset
+  assign row_idx = row_index(!tmpl_set, paddr[11:10], paddr[9:6]);
+  assign row_written = row_written_q[row_idx];
+
+  // Request one coefficient of the inactive set and wait for the matcher. The
+  // first write to a row after reset writes all of its columns, zero except the
+  // addressed one, because the RAM is not reset.
+  assign take = req_valid_q && match_regs_tmpl_ready;
+  assign last = !fill_q || fill_col_q == LastCol;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid_q <= 1'b0;
-      req_q       <= '0;
-      wait_q      <= 1'b0;
-      rdata_q     <= '0;
+      req_valid_q   <= 1'b0;
+      req_q         <= '0;
+      wait_q        <= 1'b0;
+      rdata_q       <= '0;
+      fill_q        <= 1'b0;
+      fill_col_q    <= '0;
+      read_known_q  <= 1'b0;
+      row_written_q <= '0;
     end else begin
       if (setup && addr_tmpl && !(pwrite && (pstrb != StrbAll || refused))) begin
         req_valid_q   <= 1'b1;
@@ -70,14 +101,31 @@ module pxt_regs_tmpl
         req_q.row     <= paddr[9:6];
         req_q.col     <= paddr[5:2];
         req_q.data    <= pwdata;
-      end else if (req_valid_q && match_regs_tmpl_ready) begin
+        fill_q        <= pwrite && !row_written;
+        fill_col_q    <= '0;
+        read_known_q  <= row_written;
+        if (pwrite) begin
+          row_written_q[row_idx] <= 1'b1;
+        end
+      end else if (take && !last) begin
+        fill_col_q <= fill_col_q + 1'b1;
+      end else if (take) begin
         req_valid_q <= 1'b0;
         wait_q      <= !req_q.write;
       end
       if (match_regs_tmpl_rvalid && wait_q) begin
         wait_q  <= 1'b0;
-        rdata_q <= match_regs_tmpl_rdata;
+        rdata_q <= read_known_q ? match_regs_tmpl_rdata : '0;
       end
+    end
+  end
+
+  // Walk the columns while filling a row
+  always_comb begin
+    port_req = req_q;
+    if (fill_q) begin
+      port_req.col  = fill_col_q;
+      port_req.data = (fill_col_q == req_q.col) ? req_q.data : '0;
     end
   end
 
@@ -99,6 +147,6 @@ module pxt_regs_tmpl
   assign busy                  = req_valid_q || wait_q;
   assign rdata                 = {{(ApbDataW - TmplCoefW) {rdata_q[TmplCoefW-1]}}, rdata_q};
   assign regs_match_tmpl_valid = req_valid_q;
-  assign regs_match_tmpl_req   = req_q;
+  assign regs_match_tmpl_req   = port_req;
 
 endmodule

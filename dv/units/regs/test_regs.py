@@ -387,3 +387,51 @@ async def test_ring_move_while_busy(dut):
     assert await bench.write("RING_BASE", 0x6000_0000) == 1
     assert await bench.write("CTRL", 0) == 0
     await try_move("disabled and idle", False)
+
+
+async def table_access(bench, addr, write, data=0):
+    """A template table transfer, which takes wait states. Returns (pslverr, prdata, wait states)."""
+    dut = bench.dut
+    dut.psel.value, dut.penable.value, dut.pwrite.value = 1, 0, int(write)
+    dut.paddr.value, dut.pwdata.value, dut.pstrb.value = addr, data, 0xF if write else 0
+    await FallingEdge(dut.clk)
+    dut.penable.value = 1
+    waits = 0
+    while True:
+        await Timer(1, unit="ns")
+        if int(dut.pready.value):
+            break
+        waits += 1
+        assert waits < 50, f"no pready at {addr:#x}"
+        await FallingEdge(dut.clk)
+    err, rdata = int(dut.pslverr.value), dut.prdata.value
+    await FallingEdge(dut.clk)
+    dut.psel.value = dut.penable.value = 0
+    await FallingEdge(dut.clk)
+    return err, rdata, waits
+
+
+@cocotb.test()
+async def test_tmpl_unwritten_known(dut):
+    """Template coefficients never written read 0, known, in front of a table that holds unknowns"""
+    bench = RegsBench(dut, 30)
+    await bench.start()
+    base = R["TMPL_BASE"]
+    for species, row, col in ((0, 0, 0), (3, 8, 8), (2, 4, 6)):
+        addr = base + 0x400 * species + 0x40 * row + 4 * col
+        err, rdata, waits = await table_access(bench, addr, False)
+        assert err == 0 and rdata.is_resolvable and int(rdata) == 0, \
+            f"unwritten coefficient at {addr:#x}: pslverr {err}, prdata {rdata}"
+        dut._log.info("unwritten coefficient at %#x reads 0 after %d wait states", addr, waits)
+
+    # One write fills its row: the written column reads back, the others 0
+    addr = base + 0x400 + 0x40 * 2 + 4 * 5
+    err, _, waits = await table_access(bench, addr, True, 0xFFFF8123)
+    assert err == 0 and waits >= 9, f"first write to a row: pslverr {err}, {waits} wait states"
+    for col in range(9):
+        err, rdata, _ = await table_access(bench, base + 0x400 + 0x40 * 2 + 4 * col, False)
+        want = 0xFFFF8123 if col == 5 else 0
+        assert err == 0 and rdata.is_resolvable and int(rdata) == want, f"column {col}: {rdata}"
+    err, _, waits = await table_access(bench, addr + 4, True, 0x55)
+    assert err == 0 and waits == 1, f"second write to a row: pslverr {err}, {waits} wait states"
+    dut._log.info("row filled on its first write")

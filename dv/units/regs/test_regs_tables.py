@@ -80,6 +80,7 @@ class TablesBench:
         self.phase = "idle"
         self.pulses = {}
         self.store = {}
+        self.rows_written = set()
         self.read_due = None
         self.taken = []
         self.active_set = 0
@@ -176,7 +177,7 @@ class TablesBench:
             if self.read_due is not None and self.read_due[0] == self.cycle:
                 _, key = self.read_due
                 inputs["tmpl_rvalid"] = 1
-                inputs["tmpl_rdata"] = self.store.get(key, 0)
+                inputs["tmpl_rdata"] = self.store.get(key, self.unwritten_value(key))
                 self.read_due = None
             for name, value in inputs.items():
                 getattr(dut, name).value = value
@@ -202,6 +203,10 @@ class TablesBench:
             self.expect(int(dut.cfg_tmpl_set.value) == self.active_set or inputs["capture"],
                         f"active set {int(dut.cfg_tmpl_set.value)}, expected {self.active_set}")
 
+    def unwritten_value(self, key):
+        """What the RAM returns for a cell never written: anything but zero."""
+        return (hash(key) * 0x9E37) & 0xFFFF or 0x8001
+
     def check_request(self, ready):
         dut = self.dut
         if not int(dut.tmpl_valid.value):
@@ -219,12 +224,25 @@ class TablesBench:
             return
         write, req_set, species, row, col, data = request
         offset = transfer.addr - R["TMPL_BASE"]
-        want = (int(transfer.write), transfer.set_at_setup, offset // 0x400, offset % 0x400 // 0x40,
-                offset % 0x40 // 4)
+        want = [int(transfer.write), transfer.set_at_setup, offset // 0x400, offset % 0x400 // 0x40,
+                offset % 0x40 // 4]
+        want_data = transfer.data & 0xFFFF
+
+        # The first write to a row since reset walks all nine columns
+        row_key = tuple(want[1:4])
+        if transfer.write and not hasattr(transfer, "fill_col"):
+            transfer.fill_col = 0 if row_key not in self.rows_written else None
+            self.rows_written.add(row_key)
+        if transfer.write and transfer.fill_col is not None:
+            if transfer.fill_col != want[4]:
+                want_data = 0
+            want[4] = transfer.fill_col
+            transfer.fill_col = transfer.fill_col + 1 if transfer.fill_col < TABLE_SIZE - 1 else None
+        want = tuple(want)
         self.expect((write, req_set, species, row, col) == want,
                     f"{transfer}: request (write, set, species, row, col) {request[:5]}, expected {want}")
         if transfer.write:
-            self.expect(data == transfer.data & 0xFFFF, f"{transfer}: request data {data:#x}")
+            self.expect(data == want_data, f"{transfer}: request data {data:#x}, expected {want_data:#x}")
         key = (req_set, species, row, col)
         self.taken.append((self.cycle, transfer))
         transfer.taken_cycle = self.cycle
@@ -287,7 +305,9 @@ class TablesBench:
             self.expect(transfer.end_cycle == transfer.answer_cycle + 1,
                         f"{transfer}: answered in cycle {transfer.answer_cycle}, pready in {transfer.end_cycle}")
             key = (transfer.set_at_setup, offset // 0x400, row, col)
-            want = signed16(self.store.get(key, 0)) & 0xFFFFFFFF
+            want = 0
+            if key[:3] in self.rows_written:
+                want = signed16(self.store[key]) & 0xFFFFFFFF
             self.expect(transfer.rdata == want, f"{transfer}: read {transfer.rdata:#x}, expected {want:#x}")
 
     async def read_reg(self, name):
@@ -555,6 +575,7 @@ async def template_reset(dut):
     dut.rst_n.value = 1
     await task
     bench.active_set = 0
+    bench.rows_written.clear()
     bench.in_flight = [0, 0]
     bench.refused = 0
     bench.irq_status = 0
@@ -565,4 +586,45 @@ async def template_reset(dut):
     item = await bench.transfer(tmpl_addr(0, 1, 1), True, 4)
     bench.expect(item.slverr == 0, "write refused after reset, frames in flight were not cleared")
     await bench.check_counts("after reset")
+    bench.finish()
+
+
+@cocotb.test()
+async def template_unwritten_reads_zero(dut):
+    """Coefficients never written since reset read 0, though the RAM holds other values"""
+    bench = TablesBench(dut, 56, ready_probability=0.7, max_latency=3, hold_ready=4)
+    await bench.start()
+    rng = bench.rng
+
+    async def read_back(cells, label):
+        for species, row, col in cells:
+            item = await bench.transfer(tmpl_addr(species, row, col), False)
+            bench.expect(item.slverr == 0, f"{item}: refused")
+        dut._log.info("%s: %d coefficients read", label, len(cells))
+
+    # Nothing written: both sets read 0
+    everywhere = [(s, r, c) for s in range(4) for r in range(TABLE_SIZE) for c in range(TABLE_SIZE)]
+    await read_back(rng.sample(everywhere, 40), "set 1 before any write")
+    await bench.commit()
+    await read_back(rng.sample(everywhere, 40), "set 0 before any write")
+
+    # One coefficient of a row: the rest of that row reads 0
+    for species, row, col in ((0, 0, 0), (1, 4, 8), (3, 8, 3), (2, 5, 0)):
+        value = rng.getrandbits(16) | 1
+        await bench.transfer(tmpl_addr(species, row, col), True, value)
+        await read_back([(species, row, c) for c in range(TABLE_SIZE)], f"row {row} of species {species}")
+        await bench.transfer(tmpl_addr(species, row, (col + 1) % TABLE_SIZE), True, value ^ 0xFFFF)
+        await read_back([(species, row, c) for c in range(TABLE_SIZE)], "second write to the row")
+
+    # Reset: the rows written before it read 0 again until written
+    await bench.wait_idle()
+    dut.rst_n.value = 0
+    bench.active_set = 0
+    bench.rows_written.clear()
+    await bench.cycles(3)
+    dut.rst_n.value = 1
+    await bench.cycles(2)
+    await read_back([(1, 4, c) for c in range(TABLE_SIZE)], "set 1 after reset")
+    await bench.transfer(tmpl_addr(1, 4, 2), True, 0x7FFF)
+    await read_back([(1, 4, c) for c in range(TABLE_SIZE)], "rewritten after reset")
     bench.finish()

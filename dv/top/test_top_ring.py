@@ -97,9 +97,9 @@ async def record_counts(tb):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def ring_moved_with_frames_in_flight(dut):
-    """ENABLE cleared with frames in the pipeline, the status bit polled, the ring moved, records in the new ring"""
+    """ENABLE cleared with frames in the pipeline, ring writes refused while busy, the ring moved once it clears"""
     seed = seed_from_env(603)
-    tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, IONS, ring_slots=5, auto_free=False,
+    tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, IONS, ring_slots=6, auto_free=False,
                               awready=0.5, wready=0.5, b_latency=(1200, 1800))
     images = iter(chain_frames(IONS, 12, WIDTH, HEIGHT, seed))
     busy = REGS.STATUS_RING_BUSY
@@ -120,6 +120,20 @@ async def ring_moved_with_frames_in_flight(dut):
     tb.checker.expect(accepted - records - overflow >= 2, tb.cycle,
                       f"{accepted - records - overflow} frames owed when ENABLE was cleared, 2 or more wanted")
 
+    # Try to move the ring while records are owed: refused, the old ring kept
+    old_base, old_slots = tb.ring_base, tb.ring_slots
+    first_owed = len(tb.memory.bursts)
+    await tb.write(REGS.RING_BASE, 0x3000_0000, mirror=False, expect_error=True)
+    await tb.write(REGS.RING_SLOTS, 16, mirror=False, expect_error=True)
+    status = await tb.read_ok(REGS.STATUS)
+    base = await tb.read_ok(REGS.RING_BASE)
+    slots = await tb.read_ok(REGS.RING_SLOTS)
+    dut._log.info("cycle %d: ring writes with STATUS %#x: RING_BASE %#x, RING_SLOTS %d", tb.cycle, status, base,
+                  slots)
+    tb.checker.expect(status & busy, tb.cycle, f"STATUS {status:#x}: busy bit fell before the refused writes ended")
+    tb.checker.expect((base, slots) == (old_base, old_slots), tb.cycle,
+                      f"RING_BASE {base:#x}, RING_SLOTS {slots} after writes refused while busy")
+
     # Poll the bit: while it is set the records may still move, once clear nothing may
     polls = 0
     while True:
@@ -135,6 +149,11 @@ async def ring_moved_with_frames_in_flight(dut):
                   seen_at, polls, records, overflow, head)
     tb.checker.expect(records + overflow == accepted, tb.cycle,
                       f"busy clear with {accepted} accepted, {records} records and {overflow} overflows")
+    stray = [burst.addr for burst in tb.memory.bursts[first_owed:]
+             if not old_base <= burst.addr < old_base + old_slots * REGS.RING_SLOT_BYTES]
+    tb.checker.expect(not stray, tb.cycle, f"records owed written outside the old ring at {[hex(a) for a in stray[:4]]}")
+    dut._log.info("cycle %d: %d write bursts after the refused ring writes", tb.cycle, len(tb.memory.bursts) - first_owed)
+    tb.checker.expect(len(tb.memory.bursts) > first_owed, tb.cycle, "no record written after the refused ring writes")
     late = [burst for burst in tb.memory.bursts if burst.cycle >= seen_at]
     tb.checker.expect(not late, tb.cycle, f"{len(late)} write bursts issued after the busy bit read clear")
     tb.checker.expect(not tb.memory.responses and not tb.memory.pending_data, tb.cycle,

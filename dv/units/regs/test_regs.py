@@ -334,3 +334,104 @@ async def test_ring_busy(dut):
         else:
             await bench.cycle(inc)
     dut._log.info("records owed at the end: %d", bench.model.owed)
+
+
+@cocotb.test()
+async def test_ring_move_while_busy(dut):
+    """RING_BASE and RING_SLOTS refused with ENABLE clear while RING_BUSY is set, taken once it falls"""
+    bench = RegsBench(dut, 29)
+    await bench.start()
+    busy = R["STATUS_RING_BUSY"]
+    assert await bench.write("RING_BASE", 0x4000_0800) == 0
+    assert await bench.write("RING_SLOTS", 6) == 0
+    assert await bench.write("RING_TAIL", 4) == 0
+
+    async def try_move(label, want_error):
+        _, status = await bench.read("STATUS")
+        assert bool(status & busy) == want_error, f"{label}: STATUS {status:#x}"
+        base = 0x5000_0000 + 0x800 * bench.rng.randrange(1, 64)
+        slots = bench.rng.randrange(7, 200)
+        assert await bench.write("RING_BASE", base) == want_error, f"{label}: RING_BASE {base:#x}"
+        assert await bench.write("RING_SLOTS", slots) == want_error, f"{label}: RING_SLOTS {slots}"
+        for name in ("RING_BASE", "RING_SLOTS", "RING_TAIL"):
+            await bench.read(name)
+        dut._log.info("%s: move %s", label, "refused" if want_error else "taken")
+
+    # A record owed: refused until it is published
+    await bench.cycle({"frame_accepted": 1})
+    await try_move("record owed", True)
+    assert await bench.write("RING_TAIL", 3) == 0
+    await bench.cycle({"record_written": 1})
+    await try_move("record published", False)
+
+    # Two owed, settled by an overflow and a record
+    await bench.cycle({"frame_accepted": 1})
+    await bench.cycle({"frame_accepted": 1})
+    await bench.cycle({"record_overflow": 1})
+    await try_move("one of two records settled", True)
+    await bench.cycle({"record_written": 1})
+    await try_move("both settled", False)
+
+    # A frame being received, then a start pixel held
+    for active, held in ((1, 0), (0, 1), (1, 1)):
+        bench.set_frame(active, held)
+        await try_move(f"frame active {active}, start held {held}", True)
+    bench.set_frame(0, 0)
+    await try_move("ingest idle", False)
+
+    # Enabled and busy, then enabled alone
+    assert await bench.write("CTRL", 1) == 0
+    await bench.cycle({"frame_accepted": 1})
+    await try_move("enabled with a record owed", True)
+    await bench.cycle({"record_written": 1})
+    assert await bench.write("RING_BASE", 0x6000_0000) == 1
+    assert await bench.write("CTRL", 0) == 0
+    await try_move("disabled and idle", False)
+
+
+async def table_access(bench, addr, write, data=0):
+    """A template table transfer, which takes wait states. Returns (pslverr, prdata, wait states)."""
+    dut = bench.dut
+    dut.psel.value, dut.penable.value, dut.pwrite.value = 1, 0, int(write)
+    dut.paddr.value, dut.pwdata.value, dut.pstrb.value = addr, data, 0xF if write else 0
+    await FallingEdge(dut.clk)
+    dut.penable.value = 1
+    waits = 0
+    while True:
+        await Timer(1, unit="ns")
+        if int(dut.pready.value):
+            break
+        waits += 1
+        assert waits < 50, f"no pready at {addr:#x}"
+        await FallingEdge(dut.clk)
+    err, rdata = int(dut.pslverr.value), dut.prdata.value
+    await FallingEdge(dut.clk)
+    dut.psel.value = dut.penable.value = 0
+    await FallingEdge(dut.clk)
+    return err, rdata, waits
+
+
+@cocotb.test()
+async def test_tmpl_unwritten_known(dut):
+    """Template coefficients never written read 0, known, in front of a table that holds unknowns"""
+    bench = RegsBench(dut, 30)
+    await bench.start()
+    base = R["TMPL_BASE"]
+    for species, row, col in ((0, 0, 0), (3, 8, 8), (2, 4, 6)):
+        addr = base + 0x400 * species + 0x40 * row + 4 * col
+        err, rdata, waits = await table_access(bench, addr, False)
+        assert err == 0 and rdata.is_resolvable and int(rdata) == 0, \
+            f"unwritten coefficient at {addr:#x}: pslverr {err}, prdata {rdata}"
+        dut._log.info("unwritten coefficient at %#x reads 0 after %d wait states", addr, waits)
+
+    # One write fills its row: the written column reads back, the others 0
+    addr = base + 0x400 + 0x40 * 2 + 4 * 5
+    err, _, waits = await table_access(bench, addr, True, 0xFFFF8123)
+    assert err == 0 and waits >= 9, f"first write to a row: pslverr {err}, {waits} wait states"
+    for col in range(9):
+        err, rdata, _ = await table_access(bench, base + 0x400 + 0x40 * 2 + 4 * col, False)
+        want = 0xFFFF8123 if col == 5 else 0
+        assert err == 0 and rdata.is_resolvable and int(rdata) == want, f"column {col}: {rdata}"
+    err, _, waits = await table_access(bench, addr + 4, True, 0x55)
+    assert err == 0 and waits == 1, f"second write to a row: pslverr {err}, {waits} wait states"
+    dut._log.info("row filled on its first write")

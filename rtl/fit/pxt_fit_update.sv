@@ -115,6 +115,10 @@ module pxt_fit_update
   // Clip the position steps to one pixel, clamp to the window and limits
   localparam logic signed [StepW-1:0] OnePixel = StepW'(1 << FitPosFrac);
 
+  // A step held at the limit of its format never counts as converged,
+  // because the threshold can lie above that limit.
+  localparam logic signed [StepW-1:0] StepHeld = StepW'((1 << (StepW - 1)) - 1);
+
   logic signed [StepW-1:0] step_x;
   logic signed [StepW-1:0] step_y;
   logic signed [ParStepW-1:0] step_a;
@@ -131,6 +135,7 @@ module pxt_fit_update
   logic signed [StepW-1:0] abs_y;
   logic [23:0] limit;
   logic step_clip;
+  logic step_held;
   logic pos_clip;
 
   assign step_x = dx_q;
@@ -145,6 +150,7 @@ module pxt_fit_update
     clip_x = (step_x > OnePixel) ? OnePixel : (step_x < -OnePixel) ? -OnePixel : step_x;
     clip_y = (step_y > OnePixel) ? OnePixel : (step_y < -OnePixel) ? -OnePixel : step_y;
     step_clip = (abs_x > OnePixel) || (abs_y > OnePixel);
+    step_held = (abs_x == StepHeld) || (abs_y == StepHeld);
     new_x = (FitPosW + 1)'(now.x) + (FitPosW + 1)'(clip_x);
     new_y = (FitPosW + 1)'(now.y) + (FitPosW + 1)'(clip_y);
     max_x = (FitPosW + 1)'(win_width - 1'b1) <<< FitPosFrac;
@@ -183,7 +189,7 @@ module pxt_fit_update
         upd_param.y   <= FitPosW'(new_y);
         upd_param.amp <= AmpW'(new_a);
         upd_param.bg  <= BgW'(new_b);
-        upd_converged <= (24'(abs_x) < limit) && (24'(abs_y) < limit);
+        upd_converged <= (24'(abs_x) < limit) && (24'(abs_y) < limit) && !step_held;
         upd_clipped   <= step_clip || pos_clip;
       end
     end

@@ -1268,13 +1268,13 @@ class PxtModel:
             self.irq_enable = data & IRQ_ALL
             return False
         if addr == RING_BASE:
-            if self.enable or data & 0x7FF:
+            if self.enable or self._in_frame() or data & 0x7FF:
                 return True
             self.ring_base = data
             return False
         if addr == RING_SLOTS:
             slots = data & 0xFFFF
-            if self.enable or slots < 2:
+            if self.enable or self._in_frame() or slots < 2:
                 return True
             self.ring_slots = slots
             self.ring_head = 0

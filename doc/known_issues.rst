@@ -106,21 +106,18 @@ or ``ID::testcase`` for one testcase.
      - The partial-permutation proof is bounded: 2 ions to depth 40 and 4
        ions to depth 24, with the argmin replaced by a model. At 64 ions only
        simulation checks it.
-   * - Ring writes while busy
-     - ``RING_BASE`` and ``RING_SLOTS`` are refused only while ``ENABLE`` is
-       1, not while ``STATUS.RING_BUSY`` is 1, so software must follow the
-       sequence of :doc:`interface`, Moving the ring.
    * - Detector tail with a crowded last row
      - The detector ends 11 rows of ``WIDTH / 2`` cycles plus 49 cycles
        after the last pixel (2,865 cycles at 512 pixels wide, measured by
        ``make test-detect.unit``). Candidates on the last row leave one a
        cycle after that, so a last row with more than 11 candidates ends
        more than 64 cycles past the 11 rows, at most 181.
-   * - Unwritten template coefficients
-     - The template table is not reset, so reading a coefficient that was
-       never written returns an undefined value, which is unknown in
-       simulation and trips the APB checker's known-data rule. Tests read
-       only written coefficients.
    * - Shape-energy limit
      - The limit of 1/16 that marks a fit window singular was set from one
        ill-conditioned window and not from a sweep.
+   * - Ring refusal in the reference model
+     - The model refuses ``RING_BASE`` and ``RING_SLOTS`` writes only while
+       ``ENABLE`` is 1 or a frame is in ingest, because it decides each
+       record when its frame is accepted. The block refuses them as long as
+       ``STATUS.RING_BUSY`` is 1, so ``top.ring`` sends its moves of the
+       owed-record window without mirroring them to the model.

@@ -7,8 +7,8 @@ import fit_beats as fb
 import fit_frames as ff
 from fit_bench import FitBench, FrameCheck, expected_frame
 
-# One position code of the solver is 2^-14 pixel
-STEP_LIMIT_PIXELS = 2.0 ** 5
+# Above the largest FIT_CONVERGE threshold (Q8.8 pixels)
+LARGE_STEP_PIXELS = 256.0
 
 
 def flagged_centre_scene(converge_code):
@@ -50,7 +50,7 @@ def large_step_scene(converge_code):
     scene = flagged_centre_scene(converge_code)
     result = expected_frame(scene, 0)[1][0]
     assert not result.singular
-    assert abs(result.step[0]) > 8.0 * STEP_LIMIT_PIXELS, "scene no longer gives a large step"
+    assert abs(result.step[0]) > LARGE_STEP_PIXELS, "scene no longer gives a large step"
     assert not result.converged
     return scene
 

@@ -94,8 +94,9 @@ module pxt_cal_fetch_chk
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(cal_ingest_valid))
   else $error("pxt_cal_fetch_chk %m: X on the calibration valid");
 
-  // Formal properties. A beat with no read outstanding, which the top-level
-  // tests send on purpose, is accepted and must be dropped.
+  // Formal properties. A beat that no accepted burst owes, which the tests
+  // send on purpose, also while the first burst waits for arready, is
+  // accepted on the port and must be dropped.
   logic       reset_seen_q;
   logic [4:0] open_q;
   logic       beat_open_q;
@@ -132,6 +133,10 @@ module pxt_cal_fetch_chk
   a_beat_owned :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid && beat_open_q |-> desc_count != '0)
   else $error("pxt_cal_fetch_chk %m: beat of an outstanding read with no descriptor");
+
+  a_beat_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> beat_open_q)
+  else $error("pxt_cal_fetch_chk %m: read beat taken with no accepted burst owing it");
 
   a_beat_used :
   assert property (@(posedge clk) disable iff (!rst_n) beat_map || beat_list |-> beat_open_q)

@@ -165,6 +165,9 @@ module pxt_cal_fetch
   desc_t                                           desc_head;
 
   // Read data, one register stage from the port
+  logic                                            ar_accept;
+  logic        [     OutCountW-1:0]                read_open_q;
+  logic                                            r_take;
   logic                                            r_valid_q;
   logic        [      AxiDataW-1:0]                r_data_q;
   logic                                            r_error_q;
@@ -464,7 +467,7 @@ module pxt_cal_fetch
   end
 
   assign desc_head = desc_q[desc_rd_q];
-  assign desc_pop  = r_valid_q && r_last_q && desc_count_q != '0;
+  assign desc_pop  = r_valid_q && r_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -497,27 +500,41 @@ module pxt_cal_fetch
     end
   end
 
+  // Count accepted bursts until their last beat
+  assign ar_accept = arvalid_q && m_axi_arready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_open_q <= '0;
+    end else begin
+      read_open_q <= read_open_q + OutCountW'(ar_accept) - OutCountW'(r_take && m_axi_rlast);
+    end
+  end
+
+  // Take a beat only while an accepted burst owes one. rready stays high, so
+  // a beat that no burst owes is accepted on the port and dropped here.
+  assign r_take = m_axi_rvalid && m_axi_rready && read_open_q != '0;
+
   // Register the read data, then route it by its descriptor
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_valid_q <= 1'b0;
     end else begin
-      r_valid_q <= m_axi_rvalid && m_axi_rready;
+      r_valid_q <= r_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (m_axi_rvalid && m_axi_rready) begin
+    if (r_take) begin
       r_data_q  <= m_axi_rdata;
       r_error_q <= m_axi_rresp != RespOkay;
       r_last_q  <= m_axi_rlast;
     end
   end
 
-  // Beats with no burst outstanding, or of a dropped burst, go nowhere
-  assign beat_drop = desc_count_q == '0 || desc_drop_q[desc_rd_q] || flush ||
-      (plan_start && desc_head.kind == KindList);
-  assign beat_map = r_valid_q && !beat_drop && desc_head.kind != KindList;
+  // Beats of a dropped burst go nowhere
+  assign beat_drop = desc_drop_q[desc_rd_q] || flush || (plan_start && desc_head.kind == KindList);
+  assign beat_map  = r_valid_q && !beat_drop && desc_head.kind != KindList;
   assign beat_list = r_valid_q && !beat_drop && desc_head.kind == KindList;
   assign beat_word = desc_head.word + WordIdxW'(beat_q);
 
@@ -526,7 +543,7 @@ module pxt_cal_fetch
       beat_q <= '0;
     end else if (desc_pop) begin
       beat_q <= '0;
-    end else if (r_valid_q && desc_count_q != '0) begin
+    end else if (r_valid_q) begin
       beat_q <= beat_q + 1'b1;
     end
   end

@@ -25,6 +25,7 @@ module pxt_cal_fetch_prop
     input logic     [  AxiAddrW-1:0] regs_cal_bad_base,
     // Internal state
     input logic     [DescCountW-1:0] desc_count,
+    input logic     [DescCountW-1:0] read_open,
     input logic                      r_valid,
     input logic                      r_last,
     input logic                      beat_map,
@@ -91,7 +92,8 @@ module pxt_cal_fetch_prop
     end
   end
 
-  // Environment: register rules and an AXI memory that answers accepted bursts
+  // Environment: register rules, and a memory that may send a read beat in
+  // any cycle, owed or not
   always_comb begin
     if (rst_n) begin
       assume (32'(regs_cal_cfg.win_width) >= MinWidth && 32'(regs_cal_cfg.win_width) <= MaxWidth);
@@ -101,7 +103,6 @@ module pxt_cal_fetch_prop
       assume (regs_cal_gain_base[2:0] == '0);
       assume (regs_cal_stride[2:0] == '0);
       assume (regs_cal_bad_base[2:0] == '0);
-      assume (!m_axi_rvalid || open_q != '0);
     end
   end
 
@@ -112,6 +113,8 @@ module pxt_cal_fetch_prop
       cover (m_axi_arvalid && 32'(m_axi_arlen) + 1 == MaxBeats);
       cover (m_axi_arvalid && m_axi_araddr[11:0] + 12'((32'(m_axi_arlen) + 1) * BeatBytes) == '0);
       cover (beat_list && r_last);
+      cover (r_fire && open_q == '0 && m_axi_arvalid);
+      cover (r_fire && open_q == '0 && desc_count != '0 && !m_axi_arvalid);
     end
   end
 
@@ -127,6 +130,7 @@ module pxt_cal_fetch_prop
       assert (!m_axi_arvalid || (m_axi_araddr[2:0] == '0 &&
               32'(m_axi_araddr[6:0]) + (32'(m_axi_arlen) + 1) * BeatBytes <= BlockBytes));
       assert (desc_count == open_q + DescCountW'(m_axi_arvalid) + DescCountW'(r_valid && r_last));
+      assert (read_open == open_q);
     end
   end
 
@@ -162,6 +166,7 @@ bind pxt_cal_fetch pxt_cal_fetch_prop u_pxt_cal_fetch_prop (
     .regs_cal_stride     (regs_cal_stride),
     .regs_cal_bad_base   (regs_cal_bad_base),
     .desc_count          (desc_count_q),
+    .read_open           (read_open_q),
     .r_valid             (r_valid_q),
     .r_last              (r_last_q),
     .beat_map            (beat_map),

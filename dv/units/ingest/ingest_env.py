@@ -40,6 +40,8 @@ class IngestEnv:
         self.pending = 0
         self.offset = offset
         self.gain = gain
+        self.maps = 0
+        self.map_regs = (0, 0, 0, 0, 0)
         self.ctx_ready_p = 1.0
 
         # Frame store model: two banks taken in turn
@@ -78,6 +80,7 @@ class IngestEnv:
         self._drive_regs()
         self._drive_store()
         dut.ingest_det_ctx_ready.value = 1
+        self._quiet_read()
         for _ in range(reset_cycles):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -93,6 +96,18 @@ class IngestEnv:
         dut.regs_ingest_commit_pending.value = self.pending
         dut.regs_cal_offset.value = self.offset
         dut.regs_cal_gain.value = self.gain
+        dut.regs_cal_enable.value = self.maps
+        names = ("offset_base", "gain_base", "stride", "bad_base", "bad_count")
+        for name, value in zip(names, self.map_regs):
+            getattr(dut, f"regs_cal_{name}").value = value
+
+    def _quiet_read(self):
+        dut = self.dut
+        dut.m_axi_arready.value = 0
+        dut.m_axi_rvalid.value = 0
+        dut.m_axi_rdata.value = 0
+        dut.m_axi_rresp.value = 0
+        dut.m_axi_rlast.value = 0
 
     def _drive_store(self):
         free = not self.busy[self.bank] and not self.block
@@ -117,6 +132,12 @@ class IngestEnv:
         if gain is not None:
             self.gain = gain
             self.dut.regs_cal_gain.value = gain
+
+    def set_maps(self, enable, offset_base, gain_base, stride, bad_base, bad_count):
+        """Write CAL_CTRL.MAP_ENABLE and the map registers in this cycle."""
+        self.maps = enable
+        self.map_regs = (offset_base, gain_base, stride, bad_base, bad_count)
+        self._drive_regs()
 
     def set_enable(self, enable):
         self.enable = enable

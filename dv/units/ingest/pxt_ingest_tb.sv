@@ -3,6 +3,7 @@
 module pxt_ingest_tb
   import pxt_pkg::*;
   import pxt_ingest_pkg::*;
+  import pxt_cal_pkg::*;
 (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -17,6 +18,21 @@ module pxt_ingest_tb
     output logic                                 ingest_regs_capture,
     input  logic [                     PixW-1:0] regs_cal_offset,
     input  logic [                    GainW-1:0] regs_cal_gain,
+    input  logic                                 regs_cal_enable,
+    input  logic [                 AxiAddrW-1:0] regs_cal_offset_base,
+    input  logic [                 AxiAddrW-1:0] regs_cal_gain_base,
+    input  logic [                  StrideW-1:0] regs_cal_stride,
+    input  logic [                 AxiAddrW-1:0] regs_cal_bad_base,
+    input  logic [               ListCountW-1:0] regs_cal_bad_count,
+    output logic                                 m_axi_arvalid,
+    input  logic                                 m_axi_arready,
+    output logic [                 AxiAddrW-1:0] m_axi_araddr,
+    output logic [                  AxiLenW-1:0] m_axi_arlen,
+    input  logic                                 m_axi_rvalid,
+    output logic                                 m_axi_rready,
+    input  logic [                 AxiDataW-1:0] m_axi_rdata,
+    input  logic [                          1:0] m_axi_rresp,
+    input  logic                                 m_axi_rlast,
     input  logic                                 store_ingest_bank_free,
     input  logic [                    BankW-1:0] store_ingest_bank,
     output logic                                 ingest_store_wr_valid,
@@ -60,45 +76,44 @@ module pxt_ingest_tb
       .rst_sync_n(rst_sync_n)
   );
 
-  // Fill the live fields that ingest must not use with ones, and keep the
-  // calibration maps off
+  // Fill the live fields that ingest must not use with ones
   always_comb begin
     live            = '1;
-    live.cal_enable = 1'b0;
+    live.cal_enable = regs_cal_enable;
     live.cal_offset = regs_cal_offset;
     live.cal_gain   = regs_cal_gain;
   end
 
-  // The read channel is answered by nothing while the maps are off
+  // Read channel, answered by the testbench
   pxt_cal_fetch u_cal_fetch (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
-      .m_axi_arvalid          (),
-      .m_axi_arready          (1'b0),
+      .m_axi_arvalid          (m_axi_arvalid),
+      .m_axi_arready          (m_axi_arready),
       .m_axi_arid             (),
-      .m_axi_araddr           (),
-      .m_axi_arlen            (),
+      .m_axi_araddr           (m_axi_araddr),
+      .m_axi_arlen            (m_axi_arlen),
       .m_axi_arsize           (),
       .m_axi_arburst          (),
       .m_axi_arlock           (),
       .m_axi_arcache          (),
       .m_axi_arprot           (),
       .m_axi_arqos            (),
-      .m_axi_rvalid           (1'b0),
-      .m_axi_rready           (),
+      .m_axi_rvalid           (m_axi_rvalid),
+      .m_axi_rready           (m_axi_rready),
       .m_axi_rid              ('0),
-      .m_axi_rdata            ('0),
-      .m_axi_rresp            ('0),
-      .m_axi_rlast            (1'b0),
+      .m_axi_rdata            (m_axi_rdata),
+      .m_axi_rresp            (m_axi_rresp),
+      .m_axi_rlast            (m_axi_rlast),
       .regs_cal_cfg           (pxt_cfg_t'(regs_ingest_cfg)),
       .regs_cal_commit_pending(regs_ingest_commit_pending),
       .ingest_regs_capture    (ingest_regs_capture),
       .regs_cal_live          (live),
-      .regs_cal_offset_base   ('0),
-      .regs_cal_gain_base     ('0),
-      .regs_cal_stride        ('0),
-      .regs_cal_bad_base      ('0),
-      .regs_cal_bad_count     ('0),
+      .regs_cal_offset_base   (regs_cal_offset_base),
+      .regs_cal_gain_base     (regs_cal_gain_base),
+      .regs_cal_stride        (regs_cal_stride),
+      .regs_cal_bad_base      (regs_cal_bad_base),
+      .regs_cal_bad_count     (regs_cal_bad_count),
       .cal_ingest_valid       (cal_valid),
       .cal_ingest_pix         (cal_pix),
       .ingest_cal_take        (cal_take),

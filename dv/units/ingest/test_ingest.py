@@ -4,12 +4,16 @@ and reset, against the model in ingest_model.py."""
 import random
 
 import cocotb
+import numpy as np
 from cocotb.triggers import FallingEdge
 
+import cal_model
+from ingest_axi import ReadMemory
 from ingest_env import IngestEnv
 from ingest_model import (ERR_LINE_COUNT, ERR_LONG_LINE, ERR_MISSING_START, ERR_SHORT_LINE,
-                          ERR_SOF_MID_LINE, MALFORMED_KINDS,
-                          convert, frame_beats, malformed_beats, random_cfg, random_raw)
+                          ERR_SOF_MID_LINE, MALFORMED_KINDS, SAT_HIGH, SAT_LOW,
+                          convert, frame_beats, malformed_beats, pack_cfg, random_cfg,
+                          random_raw, unpack_cfg)
 
 SEED = 20250101
 
@@ -414,3 +418,85 @@ async def test_commit_while_held(dut):
     num, bank, _ = env.model.ctx[-1]
     env.model.ctx[-1] = (num, bank, new)
     env.check("commit while held")
+
+
+@cocotb.test()
+async def test_stray_read_beats(dut):
+    """Read beats that no accepted burst owes, sent while a burst waits for
+    arready and between bursts, are dropped: frames calibrated from the maps
+    and the bad-pixel list match the calibration model."""
+    offset_base, gain_base, bad_base, stride = 0x2000_0000, 0x2008_0000, 0x2010_0000, 1024
+    env = await make_env(dut, 13)
+    memory = cal_model.SparseMemory()
+    reader = ReadMemory(dut, SEED + 13, memory)
+    reader.stray_waiting_p = 0.5
+    reader.stray_idle_p = 0.2
+    env.hooks.append(reader)
+
+    # Windows from narrow to several bursts a row, at odd origins
+    windows = [(16, 8), (37, 9), (150, 8), (24, 10)]
+    frames = []
+    for number, (width, height) in enumerate(windows):
+        fields = unpack_cfg(random_cfg(env.cfg_rng, width, height))
+        fields["win_x0"] = env.rng.randrange(1, 200)
+        fields["win_y0"] = env.rng.randrange(1, 100)
+        x0, y0 = fields["win_x0"], fields["win_y0"]
+
+        # Maps over the window and a margin, and a list sorted by row
+        shape = (height + 2, width + 8)
+        cal_model.write_map(memory, offset_base, stride,
+                            [[env.rng.randrange(80, 120) for _ in range(shape[1])]
+                             for _ in range(shape[0])], x0 - 4, y0 - 1)
+        cal_model.write_map(memory, gain_base, stride,
+                            [[env.rng.randrange(0x0E00, 0x1200) for _ in range(shape[1])]
+                             for _ in range(shape[0])], x0 - 4, y0 - 1)
+        entries = sorted(((x0 + env.rng.randrange(width), y0 + env.rng.randrange(height))
+                          for _ in range(9)), key=lambda entry: entry[1])
+        count = cal_model.write_list(memory, bad_base + 0x1000 * number, entries)
+
+        # Commit the window while idle, then map the frames
+        env.commit(pack_cfg(fields))
+        await env.run()
+        env.set_maps(1, offset_base, gain_base, stride, bad_base + 0x1000 * number, count)
+        setup = cal_model.CalSetup(offset_base, gain_base, stride, bad_base + 0x1000 * number,
+                                   count, x0, y0, width, height, env.offset, env.gain)
+        for _ in range(2):
+            raw = [env.rng.randrange(0, 2000) for _ in range(width * height)]
+            for index in env.rng.sample(range(width * height), 4):
+                raw[index] = 0xFFFF
+
+            # Take the model's codes now, before the next window's maps are written
+            frame = cal_model.CalFrame(setup, memory)
+            frames.append(frame.codes(np.array(raw).reshape(height, width)) & 0xFFFF)
+            env.send(frame_beats(env.rng, width, height, raw=raw))
+        await env.run(limit=40000, tail=200)
+        env.set_maps(0, offset_base, gain_base, stride, 0, 0)
+        await env.run(tail=400)
+        dut._log.info("window %dx%d at (%d, %d): %d bursts, %d stray beats waiting for arready, "
+                      "%d between bursts", width, height, x0, y0, reader.bursts_accepted,
+                      reader.stray_waiting, reader.stray_idle)
+
+    # Every pixel of every frame, in order, as the model calibrates it
+    want = []
+    for codes in frames:
+        height, width = codes.shape
+        for y in range(height):
+            for x in range(width):
+                want.append(("W", int(x == 0 and y == 0), int(x == width - 1),
+                             int(x == width - 1 and y == height - 1), x, y, int(codes[y, x])))
+    got = [write for write in env.writes if write[0] == "W"]
+    assert len(got) == len(want), f"{len(got)} pixels written, model {len(want)}"
+    wrong = [n for n, (g, w) in enumerate(zip(got, want)) if g != w]
+    assert not wrong, (f"{len(wrong)} of {len(want)} pixels differ from the model, first at "
+                       f"{wrong[0]}: got {got[wrong[0]]}, model {want[wrong[0]]}")
+    flagged = sum(1 for write in want if write[6] in (SAT_HIGH, SAT_LOW))
+    assert env.counts["flagged"] == flagged, f"{env.counts['flagged']} flagged, model {flagged}"
+    assert not env.errors, f"error events {env.errors}"
+    assert env.counts["accepted"] == len(frames)
+    assert env.ctx == env.model.ctx, "frame contexts differ from the model"
+    assert reader.stray_waiting >= 20 and reader.stray_idle >= 20, \
+        f"too few stray beats: {reader.stray_waiting} waiting, {reader.stray_idle} between"
+    assert reader.idle(), "read bursts left unanswered"
+    dut._log.info("stray beats: %d pixels of %d frames match the model after %d stray beats "
+                  "waiting for arready and %d between bursts", len(want), len(frames),
+                  reader.stray_waiting, reader.stray_idle)

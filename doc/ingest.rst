@@ -419,7 +419,10 @@ are interleaved with the map bursts. Each frame reads the list from its start.
 Reads of the list beyond the frame's last row can happen.
 
 Up to eight bursts are outstanding. Responses must return in order.
-``rready`` is high from the fourth cycle after reset.
+``rready`` is high from the fourth cycle after reset. A read beat is used
+only while a burst whose address has been accepted still owes beats. Any
+other beat, which AXI does not allow, is taken and dropped without being
+counted, also while a burst waits for ``arready``.
 
 Rate
 ~~~~

@@ -1,11 +1,4 @@
-"""Read-only AXI4 memory for the calibration fetch of the ingest testbench.
-
-It runs as an IngestEnv hook, at the falling edge where the fetch's outputs
-are stable, and drives arready and the R channel for the next rising edge.
-Bursts are answered in order after a random latency. It can also send read
-beats that no accepted burst owes, which AXI forbids, while a burst waits
-for arready and between bursts.
-"""
+"""Calibration read memory for the ingest testbench"""
 
 import random
 from collections import deque
@@ -14,6 +7,9 @@ OKAY = 0
 
 
 class ReadMemory:
+    """Answers read bursts in order after a random latency, as an IngestEnv
+    hook, and can send beats that no accepted burst owes."""
+
     def __init__(self, dut, seed, memory, latency=(0, 12), arready_p=0.5):
         self.dut = dut
         self.rng = random.Random(seed)

@@ -433,7 +433,7 @@ async def test_stray_read_beats(dut):
     reader.stray_idle_p = 0.2
     env.hooks.append(reader)
 
-    # Windows from narrow to several bursts a row, at odd origins
+    # Windows from narrow to several bursts a row, at random origins
     windows = [(16, 8), (37, 9), (150, 8), (24, 10)]
     frames = []
     for number, (width, height) in enumerate(windows):

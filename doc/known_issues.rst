@@ -98,10 +98,10 @@ or ``ID::testcase`` for one testcase.
        ideal-clock slack is -228 ps, on the operand select of the solver's
        shared multiply units.
    * - Stray read beats at the calibration fetch
-     - A read beat that arrives with no burst accepted (illegal in AXI) is
-       taken as burst data while the first granted burst still waits for
-       ``arready``. Such beats are dropped only when no burst is granted.
-       The calibration proof assumes an AXI-compliant memory.
+     - A read beat that arrives while an accepted burst still owes beats
+       cannot be told from that burst's data, because every read uses ID 0.
+       It is written as burst data and its ``rlast`` ends the burst. Beats
+       that no accepted burst owes are dropped.
    * - Kuhn-Munkres proof
      - The partial-permutation proof is bounded: 2 ions to depth 40 and 4
        ions to depth 24, with the argmin replaced by a model. At 64 ions only

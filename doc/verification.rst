@@ -51,7 +51,8 @@ Unit tests
      - Every malformed cause alone and at random, the frame after each abort,
        frame numbers, conversion and saturation codes, back-to-back frames,
        no free bank, commit capture at the last line, at an abort and while
-       idle, enable, reset in mid-frame
+       idle, enable, reset in mid-frame, frames calibrated from maps and a
+       bad-pixel list while the memory sends read beats that no burst owes
    * - ``store``
      - Random aligned and unaligned reads against a model, read and write
        collisions, watermark waits, an abort while a matcher read waits
@@ -604,8 +605,8 @@ cover run.
 
 The result writer proof also asserts, and proves, lemmas on the internal
 state of the staging buffers and burst counters, because plain k-induction
-needs them. The calibration fetch (address alignment and the descriptor
-count), the event queue (the place of the followed event) and the fitter
+needs them. The calibration fetch (address alignment, the descriptor
+count and the count of open bursts), the event queue (the place of the followed event) and the fitter
 (the states of the window halves, the output queue, the followed frame and
 the round count) carry such lemmas too, so that PDR or k-induction closes. They are proof aids and are not in the checker.
 
@@ -617,10 +618,10 @@ The environment is restricted by these assumptions:
 * Result writer: a record of at most 132 words, a fixed ``RING_SLOTS`` of 2
   or more, and a write response only for a burst whose address was
   accepted. The last rule is looser than AXI, which also waits for the data.
-* Calibration fetch: a window of 16 to 512 by 8 to 128 pixels, map bases,
-  stride and list base that are multiples of 8 (the register rules), and read
-  data only while a burst is outstanding. The row reader is cut, so buffer
-  releases and frame ends come at any time.
+* Calibration fetch: a window of 16 to 512 by 8 to 128 pixels, and map
+  bases, stride and list base that are multiples of 8 (the register rules).
+  Read beats may arrive in any cycle, also when no burst owes one. The row
+  reader is cut, so buffer releases and frame ends come at any time.
 * Kuhn-Munkres solver: one job at a time, its shape and skip costs fixed
   until it is done, and stored rows that only grow, up to the site count.
 * Matcher window load: the count of windows sent to the fitter steps by

@@ -332,6 +332,14 @@ only in these ways:
   the formats above.
 - Results are rounded to the parameter formats before the next round.
 
+Every product that forms ``u``, the factors of ``g``, the models and the
+normal equations is rounded to nearest with ties away from zero, so a
+product and its negation round to opposite values. A window that is
+symmetric about the ion then gives position sums and cross terms of exactly
+zero, as in float64. This matters for an ion at ``A = 1`` with a large
+amplitude step, whose position step would otherwise grow from the rounding
+of those sums to several hundredths of a pixel.
+
 The error budget below is an estimate for one coordinate, against the same
 fit in float64, on the specification's frames (width 1.2 to 2.0, 500 to
 5,000 photons).
@@ -355,8 +363,8 @@ fit in float64, on the specification's frames (width 1.2 to 2.0, 500 to
 
 On 1,001 ions over the grid of widths, photon counts and backgrounds,
 ``make test-fit.accuracy_ci`` measured a largest difference from the float64
-model of 0.0021 pixel in either coordinate, and an RMS error against the
-true positions 0.9999 times the model's.
+model of 0.0020 pixel in either coordinate, and an RMS error against the
+true positions 0.9997 (x) and 1.0002 (y) times the model's.
 
 The singular test, ``converged`` and ``clipped`` compare fixed-point values
 with their limits. They can differ from a float64 model only where the

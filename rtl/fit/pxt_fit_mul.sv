@@ -36,6 +36,7 @@ module pxt_fit_mul #(
   logic signed [NumA*SliceW-1:0] a_ext;
   logic signed [NumB*SliceW-1:0] b_ext;
   logic signed [PartW-1:0] part_q[NumA][NumB];
+  logic negative_q;
   logic valid_q;
   full_t full;
   shifted_t shifted;
@@ -49,6 +50,13 @@ module pxt_fit_mul #(
       valid_q <= 1'b0;
     end else begin
       valid_q <= in_valid;
+    end
+  end
+
+  // Sign of the product, for rounding ties away from zero
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      negative_q <= a[AW-1] ^ b[BW-1];
     end
   end
 
@@ -80,7 +88,9 @@ module pxt_fit_mul #(
     end
   end
 
-  // Add the slice products and round half up
+  // Add the slice products and round to nearest, ties away from zero. A
+  // negative product takes one less than half, so that opposite products
+  // round to opposite values.
   localparam int unsigned SumRows = NumA * NumB + 1;
 
   logic [FullW-1:0] sum_row[SumRows];
@@ -91,7 +101,7 @@ module pxt_fit_mul #(
         sum_row[i*NumB+j] = full_t'(part_q[i][j]) <<< (SliceW * (i + j));
       end
     end
-    sum_row[SumRows-1] = Half;
+    sum_row[SumRows-1] = Half - full_t'(negative_q && Shift > 0);
   end
 
   pxt_fit_sum #(

@@ -379,14 +379,15 @@ async def test_residual_sum_saturation(dut):
         limited, open_range = with_and_without(dut, scene, "RESIDUAL_SUM_RANGE")
         assert abs(limited.background - open_range.background) > 1, "no residual sum saturated"
 
-    # Judge the fitted ion only. The neighbours' own sums saturate too, with a
-    # position sum near zero, and their positions differ from the model by up
-    # to 0.4 pixel (listed as a known issue).
+    # Judge every ion of the two-round frames. In round 3 the neighbours start at A = 1
+    # again, off the centre of their windows, and their position steps rest on sums that
+    # cancel to within the exponential table's error, so only ion 0 is judged there.
     _, _, check = await run_scenes(dut, 16, scenes, strict=False)
+    unjudged = [line for line in check.failures + check.position_failures
+                if re.match(r"frame [23] ion [1-9]", line)]
     problems = [line for line in check.failures + check.position_failures
-                if re.match(r"frame \d+ ion 0 ", line)]
-    dut._log.info("%d neighbour lines not judged", len(check.failures + check.position_failures)
-                  - len(problems))
+                if line not in unjudged]
+    dut._log.info("%d lines of round-3 neighbours not judged", len(unjudged))
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 

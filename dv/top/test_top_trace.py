@@ -4,14 +4,16 @@ import random
 
 import cocotb
 import numpy as np
+from cocotb.triggers import RisingEdge, Timer
 
 import cal_model
-from cal_setup import BAD_BASE, GAIN_BASE, OFFSET_BASE, attach, check_read_order, log_reads
+from cal_setup import BAD_BASE, GAIN_BASE, OFFSET_BASE, CalLayout, attach, check_read_order, enable_maps, log_reads
+from env.apb import ApbTransfer
 from env.camera import COUNTER, MALFORMED_KINDS, frame_beats, malformed_beats
 from env.flow import bring_up, drain, finish
 from env.regs import REGS
 from env.scene import chain_frames, frames, scene, species_psf_word
-from env.tb import mode_word, seed_from_env, tmpl_word
+from env.tb import RESET_QUIET_CYCLES, mode_word, seed_from_env, template_address, tmpl_word
 from test_top_reset import HEIGHT as RESET_HEIGHT
 from test_top_reset import IONS as RESET_IONS
 from test_top_reset import WIDTH as RESET_WIDTH
@@ -285,14 +287,17 @@ async def tail_write_during_record(dut):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def malformed_while_pixel_port_held(dut):
-    """Every malformed kind sent back to back behind frames that keep both banks busy, so the block holds
-    tready low inside or right before each faulty frame"""
+    """Every malformed kind sent back to back with maps on and a slow memory, so the block holds tready low
+    inside or right before each faulty frame"""
     seed = seed_from_env(1908)
-    width, height, ions = 64, 16, 6
+    width, height, ions = 64, 16, 4
     rng = random.Random(seed)
-    tb, host = await bring_up(dut, seed, width, height, ions, species=4, fit_iters=4, result_ready=0.5,
-                              awready=0.6, wready=0.6, b_latency=(2, 20), watchdog_cycles=400_000,
-                              extra=((REGS.SH_PSF, species_psf_word(4)),))
+    tb, host = await bring_up(dut, seed, width, height, ions, result_ready=0.5, awready=0.6, wready=0.6,
+                              b_latency=(2, 20), watchdog_cycles=400_000)
+    monitor = attach(tb)
+    layout = CalLayout(np.random.default_rng(seed), height + 2, width + 8)
+    tb.memory.read_latency = (150, 300)
+    await enable_maps(tb, layout, [(5, 3), (40, 9)])
     images = iter(chain_frames(ions, 2 * len(MALFORMED_KINDS) + 2, width, height, seed))
 
     # Queue a clean frame, then each fault followed by a clean frame
@@ -325,6 +330,9 @@ async def malformed_while_pixel_port_held(dut):
             held.append(label)
     tb.checker.expect(len(held) >= 3, tb.cycle, f"tready held in only {held}, the test missed its point")
 
+    monitor.compare(tb, tb.model)
+    log_reads(tb)
+
     # Count the faults apart from the model
     kinds = list(MALFORMED_KINDS)
     want_accepted = 1 + len(kinds) + kinds.count("extra_line")
@@ -333,4 +341,85 @@ async def malformed_while_pixel_port_held(dut):
         want = sum(1 for kind in kinds if COUNTER[kind] == counter)
         value = await tb.read_ok(getattr(REGS, counter))
         tb.checker.expect(value == want, tb.cycle, f"{counter} = {value}, {want} injected")
+    await finish(tb, host)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def reset_in_template_write(dut):
+    """Reset while a template write waits on the matcher, then a template write offered in the first cycle
+    after it and read back"""
+    seed = seed_from_env(1909)
+    tb, host = await bring_up(dut, seed, RESET_WIDTH, RESET_HEIGHT, RESET_IONS)
+    images = chain_frames(RESET_IONS, 4, RESET_WIDTH, RESET_HEIGHT, seed)
+    await send_and_drain(tb, host, images[:1])
+    host.stop()
+    await tb.wait_cycles(200)
+
+    # Cut a template write in its first access cycle
+    cut = tb.apb.submit(ApbTransfer(template_address(0, 4, 4), True, 0x0123))
+    while tb.apb.phase != "setup":
+        await tb.wait_cycles(1)
+    await RisingEdge(tb.dut.clk)
+    tb.checker.expect(tb.apb.phase == "access", tb.cycle, f"APB in phase {tb.apb.phase}, expected access")
+    await tb.assert_reset()
+    tb.camera.flush()
+    await tb.wait_cycles(3)
+    tb.renew_model()
+    host.after_reset()
+    host.records.clear()
+    tb.sink.events.clear()
+
+    # Offer a template write in cycle 1 after rst_n rises
+    value = 0xBEEF
+    address = template_address(1, 8, 8)
+    write = tb.apb.submit(ApbTransfer(address, True, value))
+    await RisingEdge(tb.dut.clk)
+    await Timer(0.5, unit="ns")
+    tb.rst_n.set(1)
+    rise = tb.cycle
+    await write.done.wait()
+    end = None if write.end_cycle is None else write.end_cycle - rise
+    tb.log.info("cycle %d: template write offered in cycle 1 ended in cycle %s with %d wait states", tb.cycle, end,
+                write.wait_states)
+    tb.checker.expect(cut.aborted, tb.cycle, "the template write cut by reset completed")
+    tb.checker.expect(not write.aborted and write.slverr == 0 and end is not None and end >= RESET_QUIET_CYCLES + 2,
+                      tb.cycle, f"template write after reset: slverr {write.slverr}, ended in cycle {end}")
+    readback = await tb.read_table(address)
+    tb.checker.expect(readback == 0xFFFF0000 | value, tb.cycle,
+                      f"template read after reset {readback}, expected {0xFFFF0000 | value:#x}")
+    host.start()
+    await finish_after_reset(tb, host, images[1:])
+
+
+@cocotb.test(timeout_time=150, timeout_unit="ms")
+async def linear_chain_64_ions(dut):
+    """64 ions in one line on 512x16 frames in linear mode: 64 sites in the dynamic program and the record"""
+    seed = seed_from_env(1910)
+    width, height, ions = 512, 16, 64
+    tb, host = await bring_up(dut, seed, width, height, ions, poll_cycles=1000, watchdog_cycles=600_000)
+    images = chain_frames(ions, 3, width, height, seed)
+    await send_and_drain(tb, host, images)
+    received = [(words[0] >> 48) & 0xFF for _, _, words in host.records]
+    held = [(words[0] >> 40) & 0xFF for _, _, words in host.records]
+    matched = [(words[1] >> 8) & 0xFF for _, _, words in host.records]
+    dut._log.info("ions received %s, tracks held %s, matched %s", received, held, matched)
+    tb.checker.expect(len(received) == len(images) and min(received) >= 56, tb.cycle,
+                      f"ions received {received}: the chain is not near 64 ions, the test missed its point")
+    await finish(tb, host)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def gate_closed_on_one_site(dut):
+    """GATE of site 1 set to 0 between frames: its ion may no longer join it, so the site coasts"""
+    seed = seed_from_env(1911)
+    width, height, ions = 96, 24, 4
+    tb, host = await bring_up(dut, seed, width, height, ions)
+    images = chain_frames(ions, 7, width, height, seed, drift=1.0)
+    await send_and_drain(tb, host, images[:2])
+    await tb.write(REGS.GATE(1), 0, expect_error=False)
+    await send_and_drain(tb, host, images[2:])
+    coasting = [((words[5 + 2 * 1] >> 40) >> 1) & 1 for _, _, words in host.records]
+    dut._log.info("site 1 coasting by record: %s", coasting)
+    tb.checker.expect(not any(coasting[:2]) and any(coasting[2:]), tb.cycle,
+                      f"site 1 coasting flags {coasting}, expected coasting only after the gate closed")
     await finish(tb, host)

@@ -212,14 +212,16 @@ compared word for word with the model. Windows are 64x16 to 128x32 with 2 to
        throughput on back-to-back 512x64 frames in 2D mode
    * - ``top.trace``
      - The smallest window (16x8, one ion, every 9x9 template clipped) and
-       the largest (512x128, ions on the last rows), every shadow field
-       changed by one commit in flight (2D to linear, 4 to 64 ions, 2 to 4
-       species of 5x5 to 9x9, 4 rounds to 1, a new window), a 512-pixel
-       window at ``X0`` = 3 with maps on (129 map words a row), a
-       ``RING_TAIL`` write while a record is being written, every malformed
-       kind while the block holds ``tready`` low, and a reset with events
-       queued on a held stream and with a commit pending, each followed by a
-       pixel and an APB read in the first cycle
+       the largest (512x128, ions on the last rows), a chain of about 64
+       ions in linear mode, every shadow field changed by one commit in
+       flight (2D to linear, 4 to 64 ions, 2 to 4 species of 5x5 to 9x9, 4
+       rounds to 1, a new window), maps on a 512-pixel window at ``X0`` = 3
+       (129 map words a row) and on a window past sensor row and column
+       65535 with the largest stride, a ``RING_TAIL`` write while a record
+       is being written, a gate closed on one site, every malformed kind
+       while the block holds ``tready`` low, and a reset with events queued
+       on a held stream, with a commit pending and in a template write,
+       each followed by an access in the first cycle
 
 Mutation testing
 ----------------

@@ -7,7 +7,8 @@ import numpy as np
 from cocotb.triggers import RisingEdge, Timer
 
 import cal_model
-from cal_setup import BAD_BASE, GAIN_BASE, OFFSET_BASE, CalLayout, attach, check_read_order, enable_maps, log_reads
+from cal_setup import (BAD_BASE, GAIN_BASE, OFFSET_BASE, CalLayout, attach, check_read_order, enable_maps, log_reads,
+                       mark_hot)
 from env.apb import ApbTransfer
 from env.camera import COUNTER, MALFORMED_KINDS, frame_beats, malformed_beats
 from env.flow import bring_up, drain, finish
@@ -89,7 +90,7 @@ async def smallest_window_one_ion(dut):
 
 @cocotb.test(timeout_time=150, timeout_unit="ms")
 async def largest_window_ions_on_last_rows(dut):
-    """WIDTH 512, HEIGHT 128: a chain on row 123 across the whole width, both banks filled"""
+    """WIDTH 512, HEIGHT 128: a chain on row 123 across the whole width, one frame in each bank"""
     seed = seed_from_env(1902)
     width, height, ions = 512, 128, 8
     tb, host = await bring_up(dut, seed, width, height, ions, poll_cycles=1000, watchdog_cycles=600_000)
@@ -98,11 +99,11 @@ async def largest_window_ions_on_last_rows(dut):
     await tb.write(REGS.SH_WIN_SIZE, window_word(width + 1, height), expect_error=True)
     await tb.write(REGS.SH_WIN_SIZE, window_word(width, height + 1), expect_error=True)
 
-    images = row_frames(3, width, height, ions, height - 5, seed)
+    images = row_frames(2, width, height, ions, height - 5, seed)
     tb.camera.measure = True
     await send_and_drain(tb, host, images)
     tb.camera.measure = False
-    dut._log.info("3 frames of 512x128: tready low for %d cycles", tb.camera.ready_low_cycles)
+    dut._log.info("2 frames of 512x128: tready low for %d cycles", tb.camera.ready_low_cycles)
     held = [(words[0] >> 40) & 0xFF for _, _, words in host.records]
     dut._log.info("tracks held per record: %s", held)
     tb.checker.expect(len(host.records) == len(images), tb.cycle,
@@ -422,4 +423,44 @@ async def gate_closed_on_one_site(dut):
     dut._log.info("site 1 coasting by record: %s", coasting)
     tb.checker.expect(not any(coasting[:2]) and any(coasting[2:]), tb.cycle,
                       f"site 1 coasting flags {coasting}, expected coasting only after the gate closed")
+    await finish(tb, host)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def window_at_sensor_coordinate_limit(dut):
+    """Origin (65495, 65526) and the largest stride, so that sensor rows and columns pass 65535 and map
+    addresses wrap at 2^32; list entries that alias into the window in 16 bits must be ignored"""
+    seed = seed_from_env(1912)
+    width, height, ions = 64, 16, 3
+    x0, y0 = 65495, 65526
+    stride = 0xFFF8
+    offset_base, gain_base = 0x4000_0000, 0x6000_0000
+    tb, host = await bring_up(dut, seed, width, height, ions, extra=((REGS.SH_WIN_ORIGIN, origin_word(x0, y0)),))
+    monitor = attach(tb)
+    tb.memory.read_latency = (1, 30)
+
+    # Store maps around the window and a list with aliasing entries first
+    rng = np.random.default_rng(seed)
+    rows, columns = height + 1, width + 8
+    cal_model.write_map(tb.memory, offset_base, stride, rng.integers(85, 116, (rows, columns)), x0 - 4, y0)
+    cal_model.write_map(tb.memory, gain_base, stride, rng.integers(0x0E00, 0x1201, (rows, columns)), x0 - 4, y0)
+    entries = [(x0 + 5, 3), (x0 + 40, 4), (x0 + 5, y0 + 1), (x0 + 6, y0 + 1), (65535, y0 + 3), (4, y0 + 8),
+               (x0 + 30, y0 + 8), (x0 + 50 - 65536, 65535), (x0 + 20, 65535)]
+    count = cal_model.write_list(tb.memory, BAD_BASE, entries)
+    for addr, value in ((REGS.CAL_OFFSET_BASE, offset_base), (REGS.CAL_GAIN_BASE, gain_base),
+                        (REGS.CAL_STRIDE, stride), (REGS.CAL_BAD_BASE, BAD_BASE), (REGS.CAL_BAD_COUNT, count)):
+        await tb.write(addr, value, expect_error=False)
+    tb.memory.reads_expected = True
+    await tb.write(REGS.CAL_CTRL, REGS.CAL_CTRL_MAP_ENABLE, expect_error=False)
+    setup = cal_model.CalSetup(offset_base, gain_base, stride, BAD_BASE, count, x0, y0, width, height, 0, 0)
+    bad, _ = cal_model.gather_list(tb.memory, setup)
+    dut._log.info("origin (%d, %d), stride %#x: window pixels replaced %s", x0, y0, stride, bad)
+    replaced = {row: sorted(columns) for row, columns in bad.items() if columns}
+    want = {1: [5, 6], 3: [40], 8: [30], 9: [20]}
+    tb.checker.expect(replaced == want, tb.cycle, f"the model replaces {replaced}, the list gives {want}")
+
+    images = mark_hot(chain_frames(ions, 3, width, height, seed), bad)
+    await send_and_drain(tb, host, images)
+    monitor.compare(tb, tb.model)
+    log_reads(tb)
     await finish(tb, host)

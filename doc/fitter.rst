@@ -244,7 +244,10 @@ The flags describe the last round ``R`` of the ion. ``T`` is
      - Set when
    * - ``converged``
      - The last round was not singular and ``|s[0]| < T`` and ``|s[1]| < T``
-       (damped steps before the clip). With ``T = 0`` it is never set.
+       (damped steps before the clip). With ``T = 0`` it is never set. The
+       position steps are held to 32 pixels before the test, and a step held
+       at that limit never counts as converged, so a threshold of 32 pixels
+       or more still clears the flag on a step that large.
    * - ``clipped``
      - The last round was not singular and ``|s[0]| > 1`` or ``|s[1]| > 1``,
        or ``x + sx`` or ``y + sy`` lay outside the frame window and was

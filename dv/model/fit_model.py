@@ -24,6 +24,7 @@ import numpy as np
 MAX_NEIGHBOURS = 6
 MAX_IONS = 64
 STEP_LIMIT = 1.0
+STEP_HELD = 32.0 - 2.0 ** -14
 PIVOT_RATIO = 2.0 ** -12
 MIN_SHAPE_ENERGY = 2.0 ** -4
 AMPLITUDE_RANGE = (1.0, 8191.0 + 63.0 / 64.0)
@@ -276,7 +277,7 @@ def fit_frame(ions, windows, cfg, rounds=None):
         step, moved, ratio = last[i] if last[i] is not None else (None, None, np.inf)
         singular = step is None
         converged = (not singular and threshold > 0
-                     and abs(step[0]) < threshold and abs(step[1]) < threshold)
+                     and max(abs(step[0]), abs(step[1])) < min(threshold, STEP_HELD))
         clipped = (not singular
                    and (abs(step[0]) > STEP_LIMIT or abs(step[1]) > STEP_LIMIT
                         or not 0.0 <= moved[0] <= x_max or not 0.0 <= moved[1] <= y_max))

@@ -404,7 +404,9 @@ the condition of an elaboration-time width check, so its copy did not
 build, and the fitter row ``m31`` left when the time-shared solver replaced
 its line. The fitter rows ``m28`` and ``m30`` were followed to the lines
 that now hold the same statements (``m28`` to the solver's scaling stage in
-``pxt_fit_scale.sv``). The ``solver`` draw takes its lines from the files of
+``pxt_fit_scale.sv``), and ``m26``, ``m27`` and ``m32`` to the lines their
+statements moved to when the calibration fetch and the solver's update were
+mended (``m27`` with the spacing that formatting gave its line). The ``solver`` draw takes its lines from the files of
 the time-shared solver, and the ``ring`` draw one control line from the
 register counters. No id is used twice, so the first row of a later draw
 follows the highest id that ever stood in the table.

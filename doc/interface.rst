@@ -186,10 +186,12 @@ While ``CTRL.ENABLE`` is 0 the block keeps ``tready`` high and discards every
 pixel that is not part of a frame in progress, without counting it. A
 discarded pixel puts the framing in the dropping state, so when software sets
 ``ENABLE`` in the middle of a camera frame, the block waits for the next
-``tuser`` and counts no missing start. Enable is sampled at each start of
-frame, so a frame in progress when software clears it is still completed or
-aborted by the usual rules. A ``tuser`` that aborts such a frame is counted
-as usual but starts no frame.
+``tuser`` and counts no missing start. Enable is sampled in the cycle in
+which a ``tuser`` pixel is taken, so a frame in progress when software clears
+it is still completed or aborted by the usual rules, and a ``tuser`` pixel
+taken while ``ENABLE`` was 1 that waits in the holding register still starts
+its frame. A ``tuser`` that aborts such a frame is counted as usual but
+starts no frame.
 
 Reset
 -----
@@ -217,7 +219,10 @@ rising edge after the rise, the ports open as follows:
    * - APB
      - A transfer whose setup phase is in cycle 3 or later runs normally. A
        transfer already under way in cycles 1 and 2 is taken as if its setup
-       phase were in cycle 3 and ends in cycle 4 with one wait state.
+       phase were in cycle 3. It ends in cycle 4, except for a template
+       access, which then takes the wait states of `Template table`_. Every
+       template row is unwritten after reset, so such a write ends in cycle
+       13 at the earliest and a read in cycle 6 at the earliest.
    * - Pixel stream
      - ``tready`` rises in cycle 4, so the first pixel is taken at the end of
        cycle 4 at the earliest.
@@ -229,7 +234,10 @@ Registers
 
 Registers are 32 bits wide at word addresses. Every access completes with
 ``pready`` high in the access phase (no wait states) unless the table says
-otherwise. ``pslverr`` is set, and a write has no effect, for an address that
+otherwise. A write takes effect at the end of its access phase, so every
+unit sees the old value up to and including the cycle in which ``pready`` is
+high and the new value from the next cycle on. ``pslverr`` is set, and a
+write has no effect, for an address that
 is not in the map, a write to a read-only register, a write with ``pstrb``
 other than ``0xF``, an address whose two low bits are not 0, and a write
 whose value the table marks as refused. Bits that the table does not name
@@ -920,6 +928,27 @@ Where requests meet
    * - ``RING_TAIL`` write while a record is being written
      - The record being written proceeds, and the new tail is used for the
        next fullness test
+   * - ``RING_TAIL`` write whose access phase is in the cycle in which the
+       result writer tests the ring for the next record
+     - The test uses the tail before the write, so a record that the old
+       tail finds full is dropped and counted. A write one cycle earlier is
+       used. When the next record is waiting, the test falls in the cycle
+       after the last write response of the record before it, which is the
+       first cycle in which ``RING_HEAD`` shows that record published.
+   * - ``CTRL.ENABLE`` write whose access phase is in the cycle in which a
+       ``tuser`` pixel is taken
+     - The pixel sees ``ENABLE`` before the write. Setting ``ENABLE`` in that
+       cycle starts no frame with that pixel, and the pixels up to the next
+       ``tuser`` are dropped without a count. Clearing it in that cycle lets the frame start, and it is completed
+       or aborted by the usual rules. A write one cycle earlier is seen by
+       the pixel.
+   * - Events raised by several units in one cycle
+     - They enter the queue in this order: frame done or record write
+       error, ion lost, the errors of the pixel stream and calibration,
+       order acquired or reorder. When the queue has room for only some of
+       them, the earlier ones take it. An order report taken by the queue in
+       that cycle goes behind the events of earlier cycles and ahead of
+       these.
    * - ``IRQ_STATUS`` clear and the same event in one cycle
      - The bit stays set
    * - Counter read and increment in one cycle

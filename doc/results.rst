@@ -79,6 +79,9 @@ ring against the values of ``RING_HEAD`` and ``RING_TAIL`` in that cycle. If
 The record is then consumed and discarded without any write, and
 ``result_count_record_overflow`` pulses. Otherwise the record goes to slot
 ``RING_HEAD`` at ``RING_BASE + 2048 * RING_HEAD``.
+A ``RING_TAIL`` write whose access phase is in that cycle reaches the writer
+in the next cycle, so the test does not see it (see :doc:`interface`, Where
+requests meet).
 
 The record is written as INCR bursts of 64-bit beats. Burst ``k`` covers words
 ``16k`` to ``16k + 15`` at slot address plus ``128k``, and the last burst is
@@ -143,6 +146,9 @@ event with ``tlast`` set. Events come from four sources:
 The queue registers its inputs, so every event is routed in the cycle after
 it is raised. Events raised in one cycle are taken in the order of this
 table, the record writer first, because its events concern the oldest frame.
+An order report taken in a cycle goes behind the events raised before that
+cycle and ahead of those raised in it (see :doc:`interface`, Where requests
+meet).
 
 Every kind except frame done changes the sequencer's picture of the crystal
 and is never lost. There is one pending register for each such kind. The

@@ -79,9 +79,9 @@ ring against the values of ``RING_HEAD`` and ``RING_TAIL`` in that cycle. If
 The record is then consumed and discarded without any write, and
 ``result_count_record_overflow`` pulses. Otherwise the record goes to slot
 ``RING_HEAD`` at ``RING_BASE + 2048 * RING_HEAD``.
-A ``RING_TAIL`` write whose access phase is in that cycle reaches the writer
-in the next cycle, so the test does not see it (see :doc:`interface`, Where
-requests meet).
+A ``RING_TAIL`` write whose access phase is in the cycle of the test reaches
+the writer in the next cycle, so the test does not see it (see
+:doc:`interface`, Where requests meet).
 
 The record is written as INCR bursts of 64-bit beats. Burst ``k`` covers words
 ``16k`` to ``16k + 15`` at slot address plus ``128k``, and the last burst is

@@ -234,11 +234,10 @@ Registers
 
 Registers are 32 bits wide at word addresses. Every access completes with
 ``pready`` high in the access phase (no wait states) unless the table says
-otherwise. A write takes effect at the end of its access phase, so every
-unit sees the old value up to and including the cycle in which ``pready`` is
-high and the new value from the next cycle on. ``pslverr`` is set, and a
-write has no effect, for an address that
-is not in the map, a write to a read-only register, a write with ``pstrb``
+otherwise. A write takes effect at the end of its access phase, so no part
+of the block sees the new value before the cycle after the one in which
+``pready`` is high. ``pslverr`` is set, and a write has no effect, for an
+address that is not in the map, a write to a read-only register, a write with ``pstrb``
 other than ``0xF``, an address whose two low bits are not 0, and a write
 whose value the table marks as refused. Bits that the table does not name
 are ignored on writes and read as 0. A refused write changes nothing, even
@@ -933,15 +932,16 @@ Where requests meet
      - The test uses the tail before the write, so a record that the old
        tail finds full is dropped and counted. A write one cycle earlier is
        used. When the next record is waiting, the test falls in the cycle
-       after the last write response of the record before it, which is the
-       first cycle in which ``RING_HEAD`` shows that record published.
+       after the last write response of the record before it. For a
+       published record that is the first cycle in which ``RING_HEAD`` has
+       its new value.
    * - ``CTRL.ENABLE`` write whose access phase is in the cycle in which a
        ``tuser`` pixel is taken
      - The pixel sees ``ENABLE`` before the write. Setting ``ENABLE`` in that
        cycle starts no frame with that pixel, and the pixels up to the next
-       ``tuser`` are dropped without a count. Clearing it in that cycle lets the frame start, and it is completed
-       or aborted by the usual rules. A write one cycle earlier is seen by
-       the pixel.
+       ``tuser`` are dropped without a count. Clearing it in that cycle lets
+       the frame start, and it is completed or aborted by the usual rules. A
+       write one cycle earlier is seen by the pixel.
    * - Events raised by several units in one cycle
      - They enter the queue in this order: frame done or record write
        error, ion lost, the errors of the pixel stream and calibration,

@@ -237,9 +237,9 @@ Registers are 32 bits wide at word addresses. Every access completes with
 otherwise. A write takes effect at the end of its access phase, so no part
 of the block sees the new value before the cycle after the one in which
 ``pready`` is high. ``pslverr`` is set, and a write has no effect, for an
-address that is not in the map, a write to a read-only register, a write with ``pstrb``
-other than ``0xF``, an address whose two low bits are not 0, and a write
-whose value the table marks as refused. Bits that the table does not name
+address that is not in the map, a write to a read-only register, a write
+with ``pstrb`` other than ``0xF``, an address whose two low bits are not 0,
+and a write whose value the table marks as refused. Bits that the table does not name
 are ignored on writes and read as 0. A refused write changes nothing, even
 in the fields that were valid, and ``SH_TMPL`` checks all four species
 fields whatever the species count. Accesses to the template table take wait

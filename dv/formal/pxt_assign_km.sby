@@ -19,9 +19,9 @@ i4: smtbmc yices
 cover: smtbmc yices
 
 [script]
-i2: read_slang -D PXT_KM_IDX_W=1 pxt_pkg_km_small.sv pxt_assign_pkg.sv pxt_assign_argmin_model.sv pxt_assign_km.sv pxt_assign_km_prop.sv --top pxt_assign_km
-i4: read_slang -D PXT_KM_IDX_W=2 pxt_pkg_km_small.sv pxt_assign_pkg.sv pxt_assign_argmin_model.sv pxt_assign_km.sv pxt_assign_km_prop.sv --top pxt_assign_km
-cover: read_slang -D PXT_KM_IDX_W=2 pxt_pkg_km_small.sv pxt_assign_pkg.sv pxt_assign_argmin_model.sv pxt_assign_km.sv pxt_assign_km_prop.sv --top pxt_assign_km
+i2: read_slang -D PXT_KM_IDX_W=1 pxt_pkg_km_small.sv pxt_assign_pkg.sv pxt_assign_argmin_model.sv pxt_assign_km.sv pxt_formal_reset.sv pxt_assign_km_prop.sv --top pxt_assign_km
+i4: read_slang -D PXT_KM_IDX_W=2 pxt_pkg_km_small.sv pxt_assign_pkg.sv pxt_assign_argmin_model.sv pxt_assign_km.sv pxt_formal_reset.sv pxt_assign_km_prop.sv --top pxt_assign_km
+cover: read_slang -D PXT_KM_IDX_W=2 pxt_pkg_km_small.sv pxt_assign_pkg.sv pxt_assign_argmin_model.sv pxt_assign_km.sv pxt_formal_reset.sv pxt_assign_km_prop.sv --top pxt_assign_km
 prep -top pxt_assign_km
 
 [files]
@@ -29,4 +29,5 @@ pxt_pkg_km_small.sv
 ../../rtl/assign/pxt_assign_pkg.sv
 pxt_assign_argmin_model.sv
 ../../rtl/assign/pxt_assign_km.sv
+pxt_formal_reset.sv
 pxt_assign_km_prop.sv

@@ -22,11 +22,6 @@ module pxt_assign_km_prop
     input logic [MaxIons-1:0][IonIdxW-1:0] held_row
 );
 
-  // Formal only: the start flag is the one register that relies on its
-  // initial value, to hold the reset low in the first cycle.
-  /* verilator lint_off PROCASSINIT */
-  logic               started_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic               busy_q;
   logic [IonCntW-1:0] sites_q;
   logic [IonCntW-1:0] ions_q;
@@ -37,17 +32,10 @@ module pxt_assign_km_prop
   logic [MaxIons-1:0] matched;
 
   // Reset in the first cycle only
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-    end
-  end
+  pxt_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Keep the job as it was started
   always_ff @(posedge clk or negedge rst_n) begin

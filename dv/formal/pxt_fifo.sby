@@ -16,12 +16,13 @@ d4: abc pdr
 cover: smtbmc yices
 
 [script]
-d2: read_slang pxt_fifo.sv pxt_stream_prop.sv pxt_fifo_prop.sv --top pxt_fifo -G Width=2 -G Depth=2
-d4: read_slang pxt_fifo.sv pxt_stream_prop.sv pxt_fifo_prop.sv --top pxt_fifo -G Width=2 -G Depth=4
-cover: read_slang pxt_fifo.sv pxt_stream_prop.sv pxt_fifo_prop.sv --top pxt_fifo -G Width=2 -G Depth=4
+d2: read_slang pxt_fifo.sv pxt_formal_reset.sv pxt_stream_prop.sv pxt_fifo_prop.sv --top pxt_fifo -G Width=2 -G Depth=2
+d4: read_slang pxt_fifo.sv pxt_formal_reset.sv pxt_stream_prop.sv pxt_fifo_prop.sv --top pxt_fifo -G Width=2 -G Depth=4
+cover: read_slang pxt_fifo.sv pxt_formal_reset.sv pxt_stream_prop.sv pxt_fifo_prop.sv --top pxt_fifo -G Width=2 -G Depth=4
 prep -top pxt_fifo
 
 [files]
 ../../rtl/common/pxt_fifo.sv
+pxt_formal_reset.sv
 pxt_stream_prop.sv
 pxt_fifo_prop.sv

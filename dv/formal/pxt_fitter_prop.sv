@@ -47,11 +47,6 @@ module pxt_fitter_prop
     input logic                                      upd_valid
 );
 
-  // Formal only: the start flag is the one register that relies on its
-  // initial value, to hold the reset low in the first cycle.
-  /* verilator lint_off PROCASSINIT */
-  logic                      started_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   // The solver drives the pick
   /* verilator lint_off UNDRIVEN */
   (* anyseq *)
@@ -71,17 +66,10 @@ module pxt_fitter_prop
   logic [FrameNumW-1:0]      token_frame_q;
 
   // Reset in the first cycle only
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-    end
-  end
+  pxt_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   assign eof_take   = match_fit_valid && match_fit_ready && match_fit_kind == BeatEof;
   assign frame_done = eof_take && half_filling[fill_half];

@@ -41,11 +41,6 @@ module pxt_frame_store_prop
 
   localparam int unsigned RespLatency = 4;
 
-  // Formal only: the start flag is the one register that relies on its
-  // initial value, to hold the reset low in the first cycle.
-  /* verilator lint_off PROCASSINIT */
-  logic                                           started_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic                                           frame_alloc;
   logic                                           det_fire;
   logic                                           match_fire;
@@ -69,17 +64,10 @@ module pxt_frame_store_prop
   logic                                           match_inside;
 
   // Reset in the first cycle only
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-    end
-  end
+  pxt_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   assign frame_alloc = ingest_store_wr_valid && ingest_store_wr.sof && store_ingest_bank_free;
   assign det_fire    = det_store_req_valid && det_store_req_ready;

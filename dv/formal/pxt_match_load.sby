@@ -13,7 +13,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang pxt_pkg.sv pxt_match_pkg.sv pxt_ram_1r1w_free.sv pxt_fifo.sv pxt_match_load.sv pxt_match_load_prop.sv --top pxt_match_load
+read_slang pxt_pkg.sv pxt_match_pkg.sv pxt_ram_1r1w_free.sv pxt_fifo.sv pxt_match_load.sv pxt_formal_reset.sv pxt_match_load_prop.sv --top pxt_match_load
 prep -top pxt_match_load
 # Drop the window data and the records, so that only the control is left to prove
 delete -port pxt_match_load/win_wr_data pxt_match_load/records
@@ -29,4 +29,5 @@ opt_clean
 pxt_ram_1r1w_free.sv
 ../../rtl/common/pxt_fifo.sv
 ../../rtl/match/pxt_match_load.sv
+pxt_formal_reset.sv
 pxt_match_load_prop.sv

@@ -15,27 +15,15 @@ module pxt_match_load_prop
     input logic             load_start
 );
 
-  // Formal only: the start flag is the one register that relies on its
-  // initial value, to hold the reset low in the first cycle.
-  /* verilator lint_off PROCASSINIT */
-  logic            started_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic [SeqW-1:0] out_count_q;
   logic [SeqW-1:0] held;
   logic            req_take;
 
   // Reset in the first cycle only
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-    end
-  end
+  pxt_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -13,11 +13,12 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang pxt_pkg.sv pxt_perm_pkg.sv pxt_perm_events.sv pxt_perm_events_prop.sv --top pxt_perm_events
+read_slang pxt_pkg.sv pxt_perm_pkg.sv pxt_perm_events.sv pxt_formal_reset.sv pxt_perm_events_prop.sv --top pxt_perm_events
 prep -top pxt_perm_events
 
 [files]
 ../../rtl/common/pxt_pkg.sv
 ../../rtl/perm/pxt_perm_pkg.sv
 ../../rtl/perm/pxt_perm_events.sv
+pxt_formal_reset.sv
 pxt_perm_events_prop.sv

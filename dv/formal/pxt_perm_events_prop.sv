@@ -22,11 +22,6 @@ module pxt_perm_events_prop
     input logic       [ EvMergeW-1:0] hold_count
 );
 
-  // Formal only: the start flag is the one register that relies on its
-  // initial value, to hold the reset low in the first cycle.
-  /* verilator lint_off PROCASSINIT */
-  logic                       started_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic                       frame_seen_q;
   logic                       reorder_new;
   logic                       take;
@@ -46,17 +41,10 @@ module pxt_perm_events_prop
   pxt_event_t                 report_q;
 
   // Reset in the first cycle only
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-    end
-  end
+  pxt_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   assign reorder_new = events_frame_valid && events_declare;
   assign take = reorder_new && pick && !token_q;

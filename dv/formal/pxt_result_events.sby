@@ -13,10 +13,11 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang pxt_pkg.sv pxt_result_events.sv pxt_result_events_prop.sv --top pxt_result_events
+read_slang pxt_pkg.sv pxt_result_events.sv pxt_formal_reset.sv pxt_result_events_prop.sv --top pxt_result_events
 prep -top pxt_result_events
 
 [files]
 ../../rtl/common/pxt_pkg.sv
 ../../rtl/result/pxt_result_events.sv
+pxt_formal_reset.sv
 pxt_result_events_prop.sv

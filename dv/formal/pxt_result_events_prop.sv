@@ -38,11 +38,6 @@ module pxt_result_events_prop
 
   localparam int unsigned KindW = $bits(pxt_event_e);
 
-  // Formal only: the start flag is the one register that relies on its
-  // initial value, to hold the reset low in the first cycle.
-  /* verilator lint_off PROCASSINIT */
-  logic                       started_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   // The solver drives the pick
   /* verilator lint_off UNDRIVEN */
   (* anyseq *)
@@ -70,17 +65,10 @@ module pxt_result_events_prop
   logic                       report_wait_q;
 
   // Reset in the first cycle only
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-    end
-  end
+  pxt_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   assign pop = m_axis_res_tvalid && m_axis_res_tready;
   assign out_kind = pxt_event_e'(m_axis_res_tdata[ResDataW-1-:KindW]);

@@ -13,7 +13,7 @@ cover: depth 30
 smtbmc yices
 
 [script]
-read_slang pxt_pkg.sv pxt_ram_1r1w_free.sv pxt_fifo.sv pxt_result_writer.sv pxt_result_writer_prop.sv --top pxt_result_writer
+read_slang pxt_pkg.sv pxt_ram_1r1w_free.sv pxt_fifo.sv pxt_result_writer.sv pxt_formal_reset.sv pxt_result_writer_prop.sv --top pxt_result_writer
 prep -top pxt_result_writer
 # Drop the data outputs, so that only the control is left to prove
 delete -port pxt_result_writer/m_axi_wdata pxt_result_writer/m_axi_awaddr
@@ -24,4 +24,5 @@ opt_clean
 pxt_ram_1r1w_free.sv
 ../../rtl/common/pxt_fifo.sv
 ../../rtl/result/pxt_result_writer.sv
+pxt_formal_reset.sv
 pxt_result_writer_prop.sv

@@ -49,11 +49,6 @@ module pxt_result_writer_prop
   localparam int unsigned OpenW = BurstW + 1;
   localparam int unsigned RecCntW = 2;
 
-  // Formal only: the start flag is the one register that relies on its
-  // initial value, to hold the reset low in the first cycle.
-  /* verilator lint_off PROCASSINIT */
-  logic                 started_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic                 armed_q;
   logic                 rec_first;
   logic                 aw_fire;
@@ -81,17 +76,10 @@ module pxt_result_writer_prop
   logic                 token_buf;
 
   // Reset in the first cycle only
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-    end
-  end
+  pxt_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   assign rec_first = track_result_rec_valid && track_result_rec_ready && words_q == '0;
   assign aw_fire = m_axi_awvalid && m_axi_awready;

@@ -13,10 +13,11 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang pxt_skid.sv pxt_stream_prop.sv pxt_skid_prop.sv --top pxt_skid -G Width=2
+read_slang pxt_skid.sv pxt_formal_reset.sv pxt_stream_prop.sv pxt_skid_prop.sv --top pxt_skid -G Width=2
 prep -top pxt_skid
 
 [files]
 ../../rtl/common/pxt_skid.sv
+pxt_formal_reset.sv
 pxt_stream_prop.sv
 pxt_skid_prop.sv

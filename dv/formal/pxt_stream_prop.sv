@@ -18,11 +18,6 @@ module pxt_stream_prop #(
 
   localparam int unsigned CntW = $clog2(Depth + 1);
 
-  // Formal only: the start flag is the one register that relies on its
-  // initial value, to hold the reset low in the first cycle.
-  /* verilator lint_off PROCASSINIT */
-  logic             started_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic             push;
   logic             pop;
   logic             take;
@@ -39,17 +34,10 @@ module pxt_stream_prop #(
   logic [Width-1:0] hold_data_q;
 
   // Reset in the first cycle only
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-    end
-  end
+  pxt_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;

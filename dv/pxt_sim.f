@@ -3,7 +3,8 @@
 -f rtl/pxt.f
 -f dv/macros/macros.f
 
-// Bound checkers (one module a file), then every bind
+// Bound checkers and their helper (one module a file), then every bind
+dv/checkers/pxt_first_edge.sv
 dv/checkers/pxt_fifo_chk.sv
 dv/checkers/pxt_skid_chk.sv
 dv/checkers/pxt_ram_1r1w_chk.sv

@@ -36,12 +36,13 @@ module pxt_cal_fetch_chk
   localparam int unsigned MaxBeats = 16;
 
   // Read address channel
-  // Skip the first clock edge. A random start can leave the internal reset
-  // low with no falling edge, and the simulator then clears the flops only
-  // at that edge, where the level holds them cleared in silicon.
-  bit edge_seen = 1'b0;
+  // Skip the first clock edge after a random start
+  logic edge_seen;
 
-  always @(posedge clk) edge_seen <= 1'b1;
+  pxt_first_edge u_first_edge (
+      .clk      (clk),
+      .edge_seen(edge_seen)
+  );
 
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n && edge_seen |-> !m_axi_arvalid && !m_axi_rready)

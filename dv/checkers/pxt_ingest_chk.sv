@@ -158,12 +158,13 @@ module pxt_ingest_chk
   assert property (@(posedge clk) disable iff (!rst_n) ingest_regs_capture |-> !s_axis_pix_tready)
   else $error("pxt_ingest_chk %m: pixel taken in a capture cycle");
 
-  // Skip the first clock edge. A random start can leave the internal reset
-  // low with no falling edge, and the simulator then clears the flops only
-  // at that edge, where the level holds them cleared in silicon.
-  bit edge_seen = 1'b0;
+  // Skip the first clock edge after a random start
+  logic edge_seen;
 
-  always @(posedge clk) edge_seen <= 1'b1;
+  pxt_first_edge u_first_edge (
+      .clk      (clk),
+      .edge_seen(edge_seen)
+  );
 
   a_reset_stall :
   assert property (@(posedge clk) !rst_n && edge_seen |-> !s_axis_pix_tready && !ingest_regs_capture)

@@ -117,12 +117,13 @@ module pxt_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable))
   else $error("pxt_regs_chk %m: irq does not match status and enable");
 
-  // Skip the first clock edge. A random start can leave the internal reset
-  // low with no falling edge, and the simulator then clears the flops only
-  // at that edge, where the level holds them cleared in silicon.
-  bit edge_seen = 1'b0;
+  // Skip the first clock edge after a random start
+  logic edge_seen;
 
-  always @(posedge clk) edge_seen <= 1'b1;
+  pxt_first_edge u_first_edge (
+      .clk      (clk),
+      .edge_seen(edge_seen)
+  );
 
   a_irq_reset :
   assert property (@(posedge clk) !rst_n && edge_seen |-> !irq)

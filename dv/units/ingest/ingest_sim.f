@@ -12,6 +12,7 @@ rtl/ingest/pxt_cal_read.sv
 rtl/ingest/pxt_cal_fetch.sv
 rtl/ingest/pxt_ingest.sv
 dv/macros/fakeregfile_128x64.sv
+dv/checkers/pxt_first_edge.sv
 dv/checkers/pxt_axis_chk.sv
 dv/checkers/pxt_ingest_chk.sv
 dv/checkers/pxt_cal_fetch_chk.sv

@@ -104,7 +104,7 @@ or ``ID::testcase`` for one testcase.
        that no accepted burst owes are dropped.
    * - Kuhn-Munkres proof
      - The partial-permutation proof is bounded: 2 ions to depth 40 and 4
-       ions to depth 24, with the argmin replaced by a model. At 64 ions only
+       ions to depth 30, with the argmin replaced by a model. At 64 ions only
        simulation checks it.
    * - Detector tail with a crowded last row
      - The detector ends 11 rows of ``WIDTH / 2`` cycles plus 49 cycles

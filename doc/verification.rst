@@ -466,8 +466,9 @@ come from ``dv/formal/pxt_pkg_km_small.sv`` and its argmin tree, which needs
 rule (``dv/formal/pxt_assign_argmin_model.sv``). An inductive proof would
 need lemmas on the alternating paths behind each augmentation, which are not
 written, so this proof is bounded from reset. At four ions a job that
-matches every site finishes in 20 cycles, so depth 24 covers such jobs but
-not every longer search. The full-size property runs in the assignment
+matches every site finishes in 20 cycles, and a second full job after a
+shorter first one ends by cycle 28 (cover of ``pxt_review_km``), so depth 30
+covers two jobs in a row but not every longer search. The full-size property runs in the assignment
 tests through the checker.
 
 Note that the Yosys front end gives every read of an undriven signal a free
@@ -514,7 +515,7 @@ reads disagree and the proof fails on a trace that cannot happen.
    * - ``pxt_assign_km_i4``
      - 4 ions, argmin model, costs free
      - smtbmc (yices)
-     - Bounded, depth 24, passed in 65 s
+     - Bounded, depth 30, passed in about 9 minutes (``make formal``)
    * - ``pxt_match_load_prove``
      - Full size, candidate positions free
      - abc pdr

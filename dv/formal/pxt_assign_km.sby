@@ -9,7 +9,7 @@ cover
 i2: mode bmc
 i2: depth 40
 i4: mode bmc
-i4: depth 24
+i4: depth 30
 cover: mode cover
 cover: depth 24
 

@@ -53,11 +53,6 @@ module pxt_cal_fetch_prop
   localparam int unsigned MinHeight = 8;
   localparam int unsigned MaxHeight = 128;
 
-  // Formal only: the start flag is the one register that relies on its
-  // initial value, to hold the reset low in the first cycle.
-  /* verilator lint_off PROCASSINIT */
-  logic                  started_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic                  reset_seen_q;
   logic                  ar_fire;
   logic                  r_fire;
@@ -65,17 +60,14 @@ module pxt_cal_fetch_prop
   logic                  beat_open_q;
 
   // Reset in the first cycle only
-  always_ff @(posedge clk) begin
-    started_q    <= 1'b1;
-    reset_seen_q <= !rst_n;
-  end
+  pxt_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-    end
+  // Note the reset cycle
+  always_ff @(posedge clk) begin
+    reset_seen_q <= !rst_n;
   end
 
   assign ar_fire = m_axi_arvalid && m_axi_arready;

@@ -1,5 +1,5 @@
 # pxt_assign_km: a second finished job within the depths of the bounded
-# partial-permutation proof (40 cycles at two ions, 24 at four)
+# partial-permutation proof (40 cycles at two ions, 30 at four)
 [tasks]
 i2
 i4
@@ -7,7 +7,7 @@ i4
 [options]
 mode cover
 i2: depth 40
-i4: depth 24
+i4: depth 30
 
 [engines]
 smtbmc yices

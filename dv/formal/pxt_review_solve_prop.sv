@@ -16,28 +16,16 @@ module pxt_review_solve_prop (
 
   localparam int unsigned Period = 5;
 
-  // Formal only: the start flag is the one register that relies on its
-  // initial value, to hold the reset low in the first cycle.
-  /* verilator lint_off PROCASSINIT */
-  logic       started_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic [2:0] gap_q;
   logic [7:0] taken_q;
   logic [7:0] updated_q;
   logic [7:0] in_flight;
 
   // Reset in the first cycle only
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-    end
-  end
+  pxt_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Count cycles since the last system, and systems taken and updated
   always_ff @(posedge clk or negedge rst_n) begin

@@ -5,7 +5,9 @@ The design was reviewed before the RTL was written, by reviewers who had no
 part in it. They worked concrete cases through it and reported the faults
 they could show. A second set of cases was found later by checking the
 design against the requirements, and cases 18 to 21 by a review of the built
-fitter against a float64 run of its algorithm. The table keeps each failing case, its
+fitter against a float64 run of its algorithm. Cases 23 to 29 are the
+weaknesses that the first release candidate listed in its known issues and the
+faults of a later line-by-line review of the solver and the proofs. The table keeps each failing case, its
 severity, the fix and the test or run that covers it, named by its row in the
 tests lists and its testcase.
 
@@ -185,3 +187,57 @@ tests lists and its testcase.
      - ``STATUS.RING_BUSY`` and the sequence of :doc:`interface`, Moving the
        ring.
      - ``top.ring::ring_moved_with_frames_in_flight``, ``top.ring::ring_busy_with_start_held``, ``regs::test_ring_busy``
+   * - 23
+     - A read beat that arrives while no burst is accepted (illegal in AXI)
+       is taken as map data while the first burst still waits for
+       ``arready``.
+     - low
+     - The fetch counts accepted bursts and takes a beat only while one owes
+       it. Beats no burst owes are dropped. A beat that arrives while a
+       burst owes one cannot be told apart, because every read uses ID 0.
+     - ``ingest.ingest::test_stray_read_beats``, ``pxt_cal_fetch_prove``
+   * - 24
+     - Software clears ``ENABLE`` and writes ``RING_BASE`` while a record is
+       still owed, and the record lands in the new ring.
+     - medium
+     - ``RING_BASE`` and ``RING_SLOTS`` writes are refused while
+       ``STATUS.RING_BUSY`` is 1 as well as while ``ENABLE`` is 1.
+     - ``regs::test_ring_move_while_busy``, ``top.ring::ring_moved_with_frames_in_flight``
+   * - 25
+     - A template coefficient that was never written reads back as an
+       undefined value, unknown in simulation.
+     - low
+     - A written bit for each of the 72 template rows, cleared by reset. A
+       row reads as zero until written, and its first write fills the other
+       eight coefficients with zero. Clearing the table after reset (about
+       650 cycles of stalled accesses) and a bit per coefficient (648 flops)
+       were rejected.
+     - ``regs::test_tmpl_unwritten_known``, ``regs.tables::template_unwritten_reads_zero``
+   * - 26
+     - A neighbour that starts at amplitude 1 in a window symmetric about it
+       moves 0.4 pixel from the float64 fit in two rounds, because products
+       rounded half up make the sums of opposite rows differ by one step.
+     - medium
+     - Products round to nearest with ties away from zero (:doc:`fitter`).
+     - ``fit.unit::test_residual_sum_saturation``, ``fit.accuracy_ci``
+   * - 27
+     - With ``FIT_CONVERGE`` at 32 pixels or more, a position step larger
+       than 32 pixels is reported as converged, because the step is held to
+       32 pixels before the test.
+     - low
+     - A step held at that limit never counts as converged.
+     - ``fit.review_solver::test_converged_large_step``
+   * - 28
+     - At four ions the bounded Kuhn-Munkres proof (depth 24) never reached
+       a full-size job that follows another one.
+     - low
+     - Depth 30 at four ions, with a cover that shows such a second job is
+       reached.
+     - ``pxt_assign_km_i4``, ``pxt_review_km_i4``
+   * - 29
+     - The fitter's proof cuts the solver, so no proof showed that the solver
+       queue takes every system and updates each once.
+     - low
+     - A proof of the solver's queue and schedule with its datapath left
+       out, under the row pipeline's one system a period.
+     - ``pxt_review_solve``

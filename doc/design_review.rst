@@ -5,9 +5,9 @@ The design was reviewed before the RTL was written, by reviewers who had no
 part in it. They worked concrete cases through it and reported the faults
 they could show. A second set of cases was found later by checking the
 design against the requirements, and cases 18 to 21 by a review of the built
-fitter against a float64 run of its algorithm. Cases 23 to 29 are the
-weaknesses that the first release candidate listed in its known issues and the
-faults of a later line-by-line review of the solver and the proofs. The table keeps each failing case, its
+fitter against a float64 run of its algorithm. Cases 23 to 29 are
+weaknesses that the known issues listed before and faults that a later
+line-by-line review of the solver and the proofs found. The table keeps each failing case, its
 severity, the fix and the test or run that covers it, named by its row in the
 tests lists and its testcase.
 

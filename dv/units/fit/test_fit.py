@@ -349,6 +349,32 @@ def with_and_without(dut, scene, limit):
     return limited, open_range
 
 
+def round3_spread(scene, ion=1):
+    """Spread of the model's round-3 y of a neighbour when the round-2 y of every ion
+    but ion 0 moves up or down by one unit in the last place of Q11.14."""
+    results = fm.fit_frame(scene.ions, scene.windows, scene.cfg)
+    state = [r.history[1][0] for r in results]
+    neighbours, _ = fm.find_neighbours(scene.ions, scene.cfg)
+    size = scene.cfg.tmpl_size[scene.ions[ion].species]
+    sigma = scene.cfg.sigma(scene.ions[ion].species)
+    grid_x, grid_y = fm.window_grid(scene.ions[ion].x, scene.ions[ion].y, size)
+    pix, valid = scene.windows[ion]
+    ends = []
+    for shift in (-2.0 ** -14, 2.0 ** -14):
+        moved = [p.copy() for p in state]
+        for j in range(1, len(moved)):
+            moved[j][1] += shift
+        data = np.asarray(pix, dtype=np.float64)[:size, :size] / fm.CODE_SCALE
+        for j in neighbours[ion]:
+            nx, ny, namp, _ = moved[j]
+            data = data - namp * fm.gaussian(grid_x, grid_y, nx, ny, sigma)
+        normal, rhs = fm.normal_equations(data, np.asarray(valid)[:size, :size], grid_x, grid_y,
+                                          moved[ion], sigma)
+        step, _ = fm.ldl_solve(normal, rhs)
+        ends.append(moved[ion][1] + float(np.clip(step[1] / 2.0, -1.0, 1.0)))
+    return abs(ends[1] - ends[0])
+
+
 @cocotb.test()
 async def test_residual_saturation(dut):
     """Neighbour models far above the pixels on one pixel: the residual saturates to Q15.8."""
@@ -360,8 +386,10 @@ async def test_residual_saturation(dut):
         assert moved or abs(limited.amplitude - open_range.amplitude) > 1 or abs(
             limited.background - open_range.background) > 1, "no residual saturated"
 
-    # Compare the neighbours only up to round 2. In round 3 they start at A = 1, where
-    # their position steps rest on sums that cancel to within the exponential table's error.
+    # Compare the neighbours only up to round 2. In round 3 they start at A = 1, where one
+    # unit in the last place of their round-2 positions moves their result by 0.2 pixel.
+    for scene in scenes[2:]:
+        assert round3_spread(scene) > 1 / 64, "round-3 neighbours are decided, judge them"
     _, _, check = await run_scenes(dut, 15, scenes, strict=False)
     dut._log.info("positions of the neighbours after round 3 are logged above but not judged")
     problems = [line for line in check.failures + check.position_failures
@@ -380,8 +408,10 @@ async def test_residual_sum_saturation(dut):
         assert abs(limited.background - open_range.background) > 1, "no residual sum saturated"
 
     # Judge every ion of the two-round frames. In round 3 the neighbours start at A = 1
-    # again, off the centre of their windows, and their position steps rest on sums that
-    # cancel to within the exponential table's error, so only ion 0 is judged there.
+    # again, where one unit in the last place of their round-2 positions moves their
+    # result by 0.2 pixel, so only ion 0 is judged there.
+    for scene in scenes[2:]:
+        assert round3_spread(scene) > 1 / 64, "round-3 neighbours are decided, judge them"
     _, _, check = await run_scenes(dut, 16, scenes, strict=False)
     unjudged = [line for line in check.failures + check.position_failures
                 if re.match(r"frame [23] ion [1-9]", line)]

@@ -83,11 +83,14 @@ or ``ID::testcase`` for one testcase.
        and four rounds take 8,918 fitter cycles, about 4,400 more than that
        row, which puts the record near 17,900 cycles (estimated, not
        measured).
-   * - Residual-sum saturation scene
-     - In ``fit.unit::test_residual_sum_saturation`` the fitted ion matches
-       the model, but the neighbours, whose own sums saturate with a
-       position sum near zero, differ from it by up to 0.4 pixel. They are
-       not judged, and the cause is not known.
+   * - Round-3 neighbours of the saturation scenes
+     - In ``fit.unit::test_residual_saturation`` and
+       ``test_residual_sum_saturation`` the neighbours restart at amplitude 1
+       in round 3, where one unit in the last place of their round-2
+       positions moves their round-3 positions by 0.17 to 0.22 pixel in the
+       float64 model. The fitter differs from the model there by up to 0.24
+       pixel, so these ions are not judged. The tests check that they stay
+       that sensitive and would demand the comparison otherwise.
    * - Statistical power of ``fit.rounds``
      - The row fits three frames a scene and allows two standard errors, so
        it catches a large rise of the error over the rounds but not a rise

@@ -12,7 +12,9 @@ The row's columns: id, directory, toplevel, file list, test module, then any
 extra words. An extra word timeout=S sets the wall-clock limit in seconds
 (default PXT_TEST_TIMEOUT or 1800); random_start=N starts every flop of the
 top from a random two-state value drawn with seed N; no_specify turns the
-specify blocks of cell models off; every other extra word
+specify blocks of cell models off; tests=REGEX runs only the tests of the
+module whose names match REGEX (cocotb's test filter), so that a long
+module can be split over several rows; every other extra word
 goes to poppy (+define+NAME=V, -GName=V, plusargs).
 
 Outputs in build/tests/ID/: files.f (the flat file list), sim.log,
@@ -112,6 +114,7 @@ def run(row):
 
     timeout = float(os.environ.get("PXT_TEST_TIMEOUT", "1800"))
     extra = []
+    test_filter = None
     for w in row["extra"]:
         if w.startswith("timeout="):
             timeout = float(w.split("=", 1)[1])
@@ -119,6 +122,8 @@ def run(row):
             extra += [f"--two-state=random:{w.split('=', 1)[1]}", "--two-state-module", row["top"]]
         elif w == "no_specify":
             extra.append("-nospecify")
+        elif w.startswith("tests="):
+            test_filter = w.split("=", 1)[1]
         else:
             extra.append(w)
     seed = os.environ.get("PXT_SEED", "1")
@@ -139,6 +144,9 @@ def run(row):
         "PXT_ROOT": ROOT,
         "PXT_BUILD_DIR": bdir,
     })
+    if test_filter:
+        env.pop("COCOTB_TESTCASE", None)
+        env["COCOTB_TEST_FILTER"] = test_filter
     cmd = ["poppy", "sim", "-f", flat, "--top", row["top"], "--timescale", "1ns/1ps",
            "--seed", seed, "-vpi", cocotb_config("--lib-name-path", "vpi", "icarus"), *extra]
     with open(log, "w", encoding="utf-8") as fh:

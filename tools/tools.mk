@@ -234,6 +234,10 @@ GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*
     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 gate_netlist  = $(if $(filter synth,$(GATE_NETLIST)),$(abspath $(SYN_DIR)/pxt_top/pxt_top.v),$(call pnr_netlist,pxt_top))
 
+# Netlist rows of dv/top/gate.list, in order. Each row is judged as soon as
+# it ends, and the last call gives the verdict of the whole run.
+GATE_ROWS    ?= gate.top.reset gate.top.linear gate.top.2d
+
 gate-sim:
 	@echo "== gate-level simulation of the $(GATE_NETLIST) netlist of pxt_top"
 	@test -f $(gate_netlist) || { echo "no netlist $(gate_netlist)"; exit 1; }
@@ -243,5 +247,10 @@ gate-sim:
 	   echo "-f dv/macros/macros.f"; } > $(GATE_DIR)/gate.f
 	@rm -rf $(GATE_DIR)/ions
 	@PXT_ION_RECORD=$(abspath $(GATE_DIR)/ions) $(RUN_TEST) --list dv/top/gate.list gate.rtl
-	@PXT_ION_REPLAY=$(abspath $(GATE_DIR)/ions) $(RUN_TEST) --list dv/top/gate.list --flist $(GATE_DIR)/gate.f gate.top
-	@$(CHECK_RESULTS) gate.rtl gate.top
+	@$(CHECK_RESULTS) gate.rtl || :
+	@for row in $(GATE_ROWS); do \
+	  PXT_ION_REPLAY=$(abspath $(GATE_DIR)/ions) $(RUN_TEST) --list dv/top/gate.list \
+	    --flist $(GATE_DIR)/gate.f $$row; \
+	  $(CHECK_RESULTS) $$row || :; \
+	done
+	@$(CHECK_RESULTS) gate.rtl $(GATE_ROWS)

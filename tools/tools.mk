@@ -235,7 +235,9 @@ GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*
 gate_netlist  = $(if $(filter synth,$(GATE_NETLIST)),$(abspath $(SYN_DIR)/pxt_top/pxt_top.v),$(call pnr_netlist,pxt_top))
 
 # Netlist rows of dv/top/gate.list, in order. Each row is judged as soon as
-# it ends, and the last call gives the verdict of the whole run.
+# it ends, and the last call gives the verdict of the whole run. The loop is
+# marked recursive so that --output-sync shows each verdict when it comes,
+# which also means that make -n runs it.
 GATE_ROWS    ?= gate.top.reset gate.top.linear gate.top.2d
 
 gate-sim:
@@ -248,7 +250,7 @@ gate-sim:
 	@rm -rf $(GATE_DIR)/ions
 	@PXT_ION_RECORD=$(abspath $(GATE_DIR)/ions) $(RUN_TEST) --list dv/top/gate.list gate.rtl
 	@$(CHECK_RESULTS) gate.rtl || :
-	@for row in $(GATE_ROWS); do \
+	+@for row in $(GATE_ROWS); do \
 	  PXT_ION_REPLAY=$(abspath $(GATE_DIR)/ions) $(RUN_TEST) --list dv/top/gate.list \
 	    --flist $(GATE_DIR)/gate.f $$row; \
 	  $(CHECK_RESULTS) $$row || :; \

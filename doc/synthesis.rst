@@ -33,7 +33,9 @@ to the list.
 Every result goes to ``build/syn/<top>/``, and ``make synth`` writes the
 table to ``build/syn/summary.txt``. These targets are not part of ``make lint
 test elab``. A run of all tops took about 25 minutes with three tops at a
-time on a loaded eight-core machine, most of it for ``pxt_top``. You can
+time on a loaded eight-core machine, most of it for ``pxt_top``.
+``make synth-pxt_top SYN_THREADS=2`` alone took 25 minutes on the loaded
+machine and held 2.8 GB. You can
 set ``SYN_DIR`` (output folder), ``SYN_THREADS`` (threads for each top, default
 8) and ``SYN_FLIST`` (file list) on the command line. ``make synth`` fails if a
 top did not build, after it has printed the table.
@@ -557,14 +559,29 @@ from unknown values. Its three tests check that every control output of
 the ports is 0 or 1 on each of the first 32 cycles after reset, and run two
 64x16 frames with three ions in linear mode and in 2D mode, with every
 record compared with the model. The netlist has no name for the fitter's
-ion stream, which the model takes its ions from, so the same test runs on
-the RTL first (row ``gate.rtl`` of ``dv/top/gate.list``) and its ion frames
-are replayed on the netlist run. The row ``top.gate_random`` runs the same
+ion stream, which the model takes its ions from, so the module runs on the
+RTL first (row ``gate.rtl`` of ``dv/top/gate.list``) and its ion frames are
+replayed on the netlist run. The row ``top.gate_random`` runs the same
 module on the RTL from a random two-state start, in CI.
 
+On the netlist, each test has a row of its own, run in this order:
+``gate.top.reset``, ``gate.top.linear`` and ``gate.top.2d``. Each row is
+judged as soon as it ends, so the reset check reports within minutes and
+does not wait for the two long tests. Every row reads the netlist again,
+which takes about 4 minutes. ``GATE_ROWS`` picks the rows, for example:
+
+.. code-block:: text
+
+    make gate-sim GATE_NETLIST=synth GATE_ROWS=gate.top.2d
+
+The loop over the netlist rows is marked recursive so that make shows each
+verdict as it comes, so ``make -n gate-sim`` runs the simulations too.
+
 No routed netlist of ``pxt_top`` exists yet, so the run was made on the
-synthesized one (``make gate-sim GATE_NETLIST=synth``). The simulator
-read the 1,143,278 cells in about 3 minutes and held up to 14 GB.
+synthesized one (``make gate-sim GATE_NETLIST=synth``), the netlist of
+``make synth-pxt_top`` in the table above. The simulator held up to
+12.8 GB and simulated about 36 cycles a minute on one core of the loaded
+machine, so one frame test of about 4,200 cycles takes about two hours.
 
 .. list-table:: Gate-level run of the synthesized ``pxt_top``
    :header-rows: 1
@@ -574,23 +591,21 @@ read the 1,143,278 cells in about 3 minutes and held up to 14 GB.
      - Result
      - Measured by
    * - Control outputs known after reset
-     - fails, as ``m_axi_wlast`` is unknown (the other 11 are known)
-     - ``make gate-sim GATE_NETLIST=synth``
+     - passed, all 12 known on each of the 32 cycles
+     - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.reset``
    * - Linear mode, two 64x16 frames
-     - passed, both records equal to the model's and on the same cycles
-       as in the RTL run (2,718 and 3,793)
-     - ``make gate-sim GATE_NETLIST=synth``
-   * - 2D mode, two 64x16 frames
      - not finished
-     - ``make gate-sim GATE_NETLIST=synth``
+     - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.linear``
+   * - 2D mode, two 64x16 frames
+     - not started
+     - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.2d``
 
-``m_axi_wlast`` is unknown after reset in the RTL run as well. It is read
-from the storage of the result writer's W FIFO, which has no reset. AXI
-lets WLAST take any value while WVALID is low, but the test counts it as a
-control output. The linear test took about an hour of the netlist run
-on the loaded machine, so a whole run needs a little over two hours.
-The run has a limit of ten hours. The 2D test was still running when this
-was written.
+The RTL run of the same module (row ``gate.rtl``) passed all three tests,
+and ``m_axi_wlast`` is now known from reset in both runs. The linear and 2D
+tests were still running on the netlist when this was written. An earlier
+run on the netlist of the previous fitter (1,143,278 cells) passed the
+linear test with both records equal to the model's and on the same cycles
+as in the RTL run.
 
 Not run
 ~~~~~~~

@@ -6,7 +6,7 @@ import cocotb
 import numpy as np
 
 from env.camera import frame_beats
-from env.flow import bring_up, drain, finish
+from env.flow import bring_up, drain, finish, watch_head
 from env.regs import REGS
 from env.scene import frames, species_psf_word
 from env.tb import seed_from_env
@@ -15,11 +15,8 @@ WIDTH, HEIGHT = 512, 64
 LATENCY_LIMIT = 20_000
 
 
-def lattice_frames(columns, rows, count, seed, top):
-    """Frames of a rows x columns lattice of four species whose last row lies at y = top."""
-    rng = np.random.default_rng(seed)
-    x = np.tile(12.0 + (WIDTH - 24.0) / max(columns - 1, 1) * np.arange(columns), rows)
-    y = np.repeat(top - 12.0 * np.arange(rows)[::-1], columns)
+def render_frames(x, y, count, rng):
+    """Frames of ions of random species placed at x, y, each frame with fresh jitter and noise."""
     species = rng.integers(0, 4, x.size)
     sigmas = np.array([frames.SPECIES_SIGMA[k] for k in species])
     photons = rng.uniform(500.0, 5000.0, x.size)
@@ -30,6 +27,14 @@ def lattice_frames(columns, rows, count, seed, top):
                              photons=photons, sigma=sigmas, background=background)
         images.append(frames.render(truth, HEIGHT, WIDTH, rng))
     return images
+
+
+def lattice_frames(columns, rows, count, seed, top):
+    """Frames of a rows x columns lattice of four species whose last row lies at y = top."""
+    rng = np.random.default_rng(seed)
+    x = np.tile(12.0 + (WIDTH - 24.0) / max(columns - 1, 1) * np.arange(columns), rows)
+    y = np.repeat(top - 12.0 * np.arange(rows)[::-1], columns)
+    return render_frames(x, y, count, rng)
 
 
 def zigzag_frames(count, seed, pitch, bottom):
@@ -38,25 +43,7 @@ def zigzag_frames(count, seed, pitch, bottom):
     index = np.arange(32)
     x = WIDTH / 2 - pitch * 31 / 4 + pitch * (index // 2) + pitch / 2 * (index % 2)
     y = bottom - pitch * (index % 2)
-    species = rng.integers(0, 4, x.size)
-    sigmas = np.array([frames.SPECIES_SIGMA[k] for k in species])
-    photons = rng.uniform(500.0, 5000.0, x.size)
-    background = float(rng.uniform(2.0, 20.0))
-    images = []
-    for _ in range(count):
-        truth = frames.Truth(x=x + rng.normal(0.0, 0.1, x.size), y=y + rng.normal(0.0, 0.1, x.size),
-                             photons=photons, sigma=sigmas, background=background)
-        images.append(frames.render(truth, HEIGHT, WIDTH, rng))
-    return images
-
-
-async def watch_head(tb, changes, stop):
-    last = 0
-    while not stop:
-        head = await tb.read_ok(REGS.RING_HEAD)
-        if head is not None and head != last:
-            changes.append((tb.cycle, head))
-            last = head
+    return render_frames(x, y, count, rng)
 
 
 async def record_latencies(dut, tb, images):

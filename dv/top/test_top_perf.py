@@ -5,20 +5,9 @@ import time
 import cocotb
 
 from env.camera import frame_beats
-from env.flow import bring_up, drain, finish
-from env.regs import REGS
+from env.flow import bring_up, drain, finish, watch_head
 from env.scene import chain_frames
 from env.tb import seed_from_env
-
-
-async def watch_head(tb, changes, stop):
-    """Read RING_HEAD back to back and log the cycle of each change."""
-    last = 0
-    while not stop:
-        head = await tb.read_ok(REGS.RING_HEAD)
-        if head is not None and head != last:
-            changes.append((tb.cycle, head))
-            last = head
 
 
 @cocotb.test(timeout_time=30, timeout_unit="ms")

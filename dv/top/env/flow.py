@@ -67,6 +67,16 @@ async def drain(tb, host, settle_cycles=400, limit=20_000):
     return accepted, records, overflow
 
 
+async def watch_head(tb, changes, stop):
+    """Read RING_HEAD back to back and log the cycle of each change."""
+    last = 0
+    while not stop:
+        head = await tb.read_ok(REGS.RING_HEAD)
+        if head is not None and head != last:
+            changes.append((tb.cycle, head))
+            last = head
+
+
 async def finish(tb, host, events="sourced"):
     """Compare records, events, counters and irq with the model, then fail on any error.
 

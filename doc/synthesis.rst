@@ -594,18 +594,21 @@ machine, so one frame test of about 4,200 cycles takes about two hours.
      - passed, all 12 known on each of the 32 cycles
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.reset``
    * - Linear mode, two 64x16 frames
-     - not finished
+     - stopped at cycle 702 of about 4,200, before the first frame, to
+       free memory, so no record was compared
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.linear``
    * - 2D mode, two 64x16 frames
-     - not started
+     - not run
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.2d``
 
 The RTL run of the same module (row ``gate.rtl``) passed all three tests,
-and ``m_axi_wlast`` is now known from reset in both runs. The linear and 2D
-tests were still running on the netlist when this was written. An earlier
-run on the netlist of the previous fitter (1,143,278 cells) passed the
-linear test with both records equal to the model's and on the same cycles
-as in the RTL run.
+and ``m_axi_wlast`` is now known from reset in both runs. The linear run
+was stopped after about half an hour of simulation, once the templates were written
+and the frame size configured, because the machine was short of memory.
+Neither frame test has finished on a netlist of the current fitter. An
+earlier run on the netlist of the previous fitter (1,143,278 cells) passed
+the linear test with both records equal to the model's and on the same
+cycles as in the RTL run.
 
 Not run
 ~~~~~~~
@@ -615,6 +618,7 @@ The following was not run or did not finish, so no figure above covers it:
 * Place and route of ``pxt_top`` past global placement, and with it the
   equivalence check of its routed netlist (``make equiv-routed``) and a
   gate-level run of a routed netlist.
+* The linear and 2D tests on a netlist of the current fitter.
 * Layout of the units ``pxt_detector``, ``pxt_frame_store``,
   ``pxt_cal_fetch``, ``pxt_regs`` and ``pxt_result`` on their own, and a
   layout of ``pxt_fitter`` without router faults.

@@ -603,10 +603,10 @@ machine, so one frame test of about 4,200 cycles takes about two hours.
 
 The RTL run of the same module (row ``gate.rtl``) passed all three tests,
 and ``m_axi_wlast`` is now known from reset in both runs. The linear run
-was stopped after about half an hour of simulation, once the templates were written
-and the frame size configured, because the machine was short of memory.
-Neither frame test has finished on a netlist of the current fitter. An
-earlier run on the netlist of the previous fitter (1,143,278 cells) passed
+was stopped after about half an hour of simulation, once the templates
+were written and the frame size configured, because the machine was short
+of memory. Neither frame test has finished on a netlist of the current
+fitter. An earlier run on the netlist of the previous fitter (1,143,278 cells) passed
 the linear test with both records equal to the model's and on the same
 cycles as in the RTL run.
 

@@ -574,8 +574,9 @@ which takes about 4 minutes. ``GATE_ROWS`` picks the rows, for example:
 
     make gate-sim GATE_NETLIST=synth GATE_ROWS=gate.top.2d
 
-The loop over the netlist rows is marked recursive so that make shows each
-verdict as it comes, so ``make -n gate-sim`` runs the simulations too.
+Note that ``make -n gate-sim`` runs the simulations too, because the loop
+over the netlist rows is marked recursive for make to show each verdict as
+it comes.
 
 No routed netlist of ``pxt_top`` exists yet, so the run was made on the
 synthesized one (``make gate-sim GATE_NETLIST=synth``), the netlist of
@@ -606,9 +607,9 @@ and ``m_axi_wlast`` is now known from reset in both runs. The linear run
 was stopped after about half an hour of simulation, once the templates
 were written and the frame size configured, because the machine was short
 of memory. Neither frame test has finished on a netlist of the current
-fitter. An earlier run on the netlist of the previous fitter (1,143,278 cells) passed
-the linear test with both records equal to the model's and on the same
-cycles as in the RTL run.
+fitter. An earlier run on the netlist of the previous fitter (1,143,278
+cells) passed the linear test with both records equal to the model's and
+on the same cycles as in the RTL run.
 
 Not run
 ~~~~~~~

@@ -29,6 +29,7 @@ module pxt_matcher_chk
     input logic                          match_fit_ready,
     input pxt_fit_beat_t                 match_fit_beat,
     input logic                          tag_fifo_ready,
+    input logic           [         3:0] tag_fifo_count,
     input logic                          result_fifo_ready,
     input logic                          result_push,
     input logic                          row_fifo_ready,
@@ -101,6 +102,12 @@ module pxt_matcher_chk
   a_tag_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) req_accept |-> tag_fifo_ready)
   else $error("pxt_matcher_chk: read tag FIFO full");
+
+  // The store answers every read four cycles after it is taken, so at most
+  // four of the eight tag places are used (proved by pxt_cover_match_tag)
+  a_tag_fifo_level :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_fifo_count <= 4'd4)
+  else $error("pxt_matcher_chk: %0d read tags waiting", tag_fifo_count);
 
   a_result_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) result_push |-> result_fifo_ready)

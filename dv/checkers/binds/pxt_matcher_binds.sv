@@ -20,6 +20,7 @@ bind pxt_matcher pxt_matcher_chk u_pxt_matcher_chk (
     .match_fit_ready       (match_fit_ready),
     .match_fit_beat        (match_fit_beat),
     .tag_fifo_ready        (u_load.tag_in_ready),
+    .tag_fifo_count        (u_load.tag_count),
     .result_fifo_ready     (u_out.res_in_ready),
     .result_push           (u_out.result_valid),
     .row_fifo_ready        (u_out.row_fifo_in_ready),

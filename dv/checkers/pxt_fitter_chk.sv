@@ -3,36 +3,39 @@
 module pxt_fitter_chk
   import pxt_pkg::*;
 (
-    input logic                         clk,
+    input logic                          clk,
     // The reset clears the checker's flops and disables its properties
     /* verilator lint_off SYNCASYNCNET */
-    input logic                         rst_n,
+    input logic                          rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                         match_fit_ready,
-    input logic                         fit_track_valid,
-    input logic                         fit_track_ready,
-    input pxt_ion_beat_t                fit_track_beat,
-    input logic                         upd_valid,
-    input logic                         engine_in_round,
-    input logic          [ IonCntW-1:0] engine_count,
-    input logic          [ IonCntW-1:0] engine_updates,
-    input logic          [         1:0] half_filling,
-    input logic          [         1:0] half_full,
-    input logic                         fill_half,
-    input logic                         fit_half,
-    input logic          [         1:0] win_en,
-    input logic          [         1:0] win_we,
-    input logic                         release_half,
-    input logic                         engine_idle,
-    input logic                         engine_output,
-    input logic          [FitIterW-1:0] round,
-    input logic          [FitIterW-1:0] rounds,
-    input logic                         round_rd_en,
-    input logic          [   IonIdxW:0] round_rd_addr,
-    input logic                         round_start,
-    input logic                         solve_sys_valid,
-    input logic                         solve_queue_ready,
-    input logic                         solve_busy
+    input logic                          match_fit_ready,
+    input logic                          fit_track_valid,
+    input logic                          fit_track_ready,
+    input pxt_ion_beat_t                 fit_track_beat,
+    input logic                          upd_valid,
+    input logic                          engine_in_round,
+    input logic          [  IonCntW-1:0] engine_count,
+    input logic          [  IonCntW-1:0] engine_updates,
+    input logic          [          1:0] half_filling,
+    input logic          [          1:0] half_full,
+    input logic                          fill_half,
+    input logic                          fit_half,
+    input logic          [          1:0] win_en,
+    input logic          [          1:0] win_we,
+    input logic                          release_half,
+    input logic                          engine_idle,
+    input logic                          engine_output,
+    input logic          [ FitIterW-1:0] round,
+    input logic          [ FitIterW-1:0] rounds,
+    input logic                          round_rd_en,
+    input logic          [    IonIdxW:0] round_rd_addr,
+    input logic                          round_start,
+    input logic                          solve_sys_valid,
+    input logic                          solve_queue_ready,
+    input logic          [          1:0] solve_queue_count,
+    input logic                          rows_issuing,
+    input logic          [TmplSizeW-1:0] rows_size,
+    input logic                          solve_busy
 );
 
   logic             beat_accept;
@@ -95,6 +98,35 @@ module pxt_fitter_chk
   a_solve_idle :
   assert property (@(posedge clk) disable iff (!rst_n) round_start |-> !solve_busy)
   else $error("pxt_fitter_chk: round started while the solver was busy");
+
+  // The row pipeline sends no two systems within five cycles while every
+  // window it issues has five rows or more, and the solver takes one on the
+  // first cycle of every five, so the queue holds at most one (proved by
+  // pxt_cover_fit_rows and pxt_cover_fit_queue)
+  localparam int unsigned SolvePeriod = 5;
+
+  logic [SolvePeriod-2:0] sys_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sys_seen_q <= '0;
+    end else begin
+      sys_seen_q <= {sys_seen_q[SolvePeriod-3:0], solve_sys_valid};
+    end
+  end
+
+  a_rows_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rows_issuing |-> rows_size >= TmplSizeW'(SolvePeriod))
+  else $error("pxt_fitter_chk: window rows issued at template size %0d", rows_size);
+
+  a_sys_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) solve_sys_valid |-> sys_seen_q == '0)
+  else $error("pxt_fitter_chk: two systems within %0d cycles", SolvePeriod);
+
+  a_solve_queue_level :
+  assert property (@(posedge clk) disable iff (!rst_n) solve_queue_count <= 2'd1)
+  else $error("pxt_fitter_chk: %0d systems in the solver queue", solve_queue_count);
 
   // Each frame: one SOF, at most 64 ions (none when aborted), one EOF
   always @(posedge clk or negedge rst_n) begin

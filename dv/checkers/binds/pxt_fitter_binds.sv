@@ -27,5 +27,8 @@ bind pxt_fitter pxt_fitter_chk u_pxt_fitter_chk (
     .round_start      (round_start),
     .solve_sys_valid  (sys_valid),
     .solve_queue_ready(u_solve.queue_in_ready),
+    .solve_queue_count(u_solve.queue_count),
+    .rows_issuing     (u_rows.issuing_q),
+    .rows_size        (set_size[u_rows.cur_set_q]),
     .solve_busy       ((|u_solve.at) || u_solve.queue_out_valid)
 );

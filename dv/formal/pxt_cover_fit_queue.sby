@@ -1,0 +1,39 @@
+# pxt_fit_solve queue level under the row pipeline's system spacing, with the
+# solve data path dropped
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 8
+cover: mode cover
+cover: depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang pxt_pkg.sv pxt_fit_pkg.sv pxt_fit_tables_pkg.sv pxt_fifo.sv pxt_recip.sv pxt_fit_delay.sv pxt_fit_sum.sv pxt_fit_mul.sv pxt_fit_mac.sv pxt_fit_hold.sv pxt_fit_scale.sv pxt_fit_ldl.sv pxt_fit_update.sv pxt_fit_solve.sv pxt_cover_fit_queue_prop.sv --top pxt_fit_solve
+prep -top pxt_fit_solve
+# Drop the results, so that only the control is left to prove
+delete -port pxt_fit_solve/upd_ion pxt_fit_solve/upd_param pxt_fit_solve/upd_converged pxt_fit_solve/upd_clipped
+flatten
+opt_clean
+
+[files]
+../../rtl/common/pxt_pkg.sv
+../../rtl/fit/pxt_fit_pkg.sv
+../../rtl/fit/pxt_fit_tables_pkg.sv
+../../rtl/common/pxt_fifo.sv
+../../rtl/common/pxt_recip.sv
+../../rtl/fit/pxt_fit_delay.sv
+../../rtl/fit/pxt_fit_sum.sv
+../../rtl/fit/pxt_fit_mul.sv
+../../rtl/fit/pxt_fit_mac.sv
+../../rtl/fit/pxt_fit_hold.sv
+../../rtl/fit/pxt_fit_scale.sv
+../../rtl/fit/pxt_fit_ldl.sv
+../../rtl/fit/pxt_fit_update.sv
+../../rtl/fit/pxt_fit_solve.sv
+pxt_cover_fit_queue_prop.sv

@@ -63,17 +63,17 @@ ELABORATION_ONLY = {
     "rtl/perm/pxt_perm_exchange.sv": ["pair_table", "double_table"],
 }
 
-# Cover points that no row can reach, with the reason. They are listed but do
-# not fail the target.
+# Cover points that no row can reach, with the proof of the bound. They are
+# listed but do not fail the target.
 UNREACHABLE_COVERS = {
-    "c_full_match_tag": "the frame store answers every read exactly four cycles after it is "
-                        "accepted, so at most four tags wait in the eight-entry FIFO",
-    "c_full_match_result": "at most four candidates are in flight and the four-entry FIFO never "
-                           "filled under the fit-stream holds of match.unit (ready in one cycle of "
-                           "ten), which was not proved",
-    "c_full_fit_queue": "the row pipeline sends at most one system every five cycles and the "
-                        "solver takes one on the first cycle of every five, so at most one of the "
-                        "solver queue's two places is used",
+    "c_full_match_tag": "proved by pxt_cover_match_tag (k-induction, depth 4): the frame store "
+                        "answers every read exactly four cycles after it is accepted (proved by "
+                        "pxt_frame_store), so at most four of the eight tag places are used",
+    "c_full_fit_queue": "proved by pxt_cover_fit_rows and pxt_cover_fit_queue (k-induction, "
+                        "depths 30 and 8): the row pipeline sends no two systems within five "
+                        "cycles while every window has five rows or more (the registers allow "
+                        "5, 7 and 9), and the solver takes one on the first cycle of every five, "
+                        "so at most one of the queue's two places is used",
 }
 
 # Least total line and branch coverage, in percent

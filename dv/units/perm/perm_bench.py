@@ -8,6 +8,9 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from perm_brute import (EV_ORDER_ACQUIRED, EV_ORDER_REPORT, EV_REORDER, LINEAR, MAX_IONS,
                         BrutePerm, order_reports)
 
+# Merged count of an event, which saturates
+MERGED_MAX = 15
+
 
 def pack_job(job):
     return (job.frame_num << 49 | job.mode << 48 | job.clear << 47 | job.sites << 40
@@ -279,6 +282,11 @@ class PermBench:
                            f"at cycle {event['cycle']} that no reorder owes")
                 continue
             stands_for = max(event["merged"], 1)
+            if event["merged"] == MERGED_MAX:
+                # A saturated count stands for 15 or more, up to the event's own frame
+                frames = [frame_num for frame_num, _ in queue]
+                if event["frame"] in frames[MERGED_MAX - 1:]:
+                    stands_for = frames.index(event["frame"], MERGED_MAX - 1) + 1
             if len(queue) < stands_for:
                 self.error(f"reorder event of frame {event['frame']} (merged {event['merged']}) "
                            f"with {len(queue)} declarations left")

@@ -601,6 +601,18 @@ cover run.
        carries the frame number it arrived with. A round reads the round
        table of the round before it and never the one being written, and the
        output reads the table of the last round.
+   * - ``pxt_cover_match_tag``
+     - The read tag FIFO of ``pxt_match_load`` holds exactly the reads
+       accepted in the last four cycles, so at most four of its eight places
+       are used and it never refuses a tag. k-induction of depth 4.
+   * - ``pxt_cover_fit_rows``
+     - The row pipeline of the fitter sends no two systems within five
+       cycles, whatever the round starts and set inputs do. k-induction of
+       depth 30, with the tag pipeline mapped to flops.
+   * - ``pxt_cover_fit_queue``
+     - Under that spacing the solver queue of ``pxt_fit_solve`` holds at most
+       one system and never refuses one, whatever the round starts do.
+       k-induction of depth 8.
 
 The result writer proof also asserts, and proves, lemmas on the internal
 state of the staging buffers and burst counters, because plain k-induction
@@ -632,6 +644,15 @@ The environment is restricted by these assumptions:
   until it is taken.
 * Fitter: solver results only inside a round, at most one an ion, which
   ``pxt_fitter_chk`` asserts (``a_update_in_round``).
+* Matcher tag FIFO: a response exactly four cycles after each accepted read
+  and at no other time, which the frame store proof proves.
+* Fitter row pipeline: a template size of 5 or more for the set being
+  issued. Column preparation copies it from the frame context, and the
+  registers refuse sizes other than 5, 7 and 9. ``pxt_fitter_chk`` asserts
+  it (``a_rows_size``).
+* Fitter solver queue: no two systems within five cycles, which
+  ``pxt_cover_fit_rows`` proves and ``pxt_fitter_chk`` asserts
+  (``a_sys_spacing``).
 
 The following is not proved, and only simulation checks it:
 
@@ -853,15 +874,15 @@ the position of every track, coasting tracks included:
    * - ``c_full_fit_queue``
      - ``pxt_fitter_cov``
      - ``u_queue`` of ``pxt_fit_solve`` full
-     - unreachable (see below)
+     - unreachable, proved (see below)
    * - ``c_full_match_tag``
      - ``pxt_matcher_cov``
      - ``u_tag_fifo`` of ``pxt_match_load`` full
-     - unreachable (see below)
+     - unreachable, proved (see below)
    * - ``c_full_match_result``
      - ``pxt_matcher_cov``
      - ``u_result_fifo`` of ``pxt_match_out`` full
-     - unreachable (see below)
+     - ``match.fifos``
    * - ``c_full_match_row``
      - ``pxt_matcher_cov``
      - ``u_row_fifo`` of ``pxt_match_out`` full
@@ -893,10 +914,8 @@ runs of the two slow ``top.order`` tests alone), with a print added for the
 run in each point's action block and taken out again. The column names the
 rows in which a hit was seen, not every row that hits a point. Of the fitter
 rows ``fit.unit`` and ``fit.review`` had been measured, on the fitter before
-the time-shared solver. Both fill ``u_out`` of ``pxt_fitter``. The solver's
-queue of two places never holds more than one system, because the row
-pipeline sends at most one every five cycles and the solver takes one on
-the first cycle of every five, so its point is listed as unreachable.
+the time-shared solver. Both fill ``u_out`` of ``pxt_fitter``. The result
+FIFO point was measured by ``coverage.py`` on the ``match.fifos`` row alone.
 
 Of the tests checked, only the two slow tests of ``top.order``
 (``swap_followed_by_tracks`` and ``zigzag_followed_by_tracks``) hit the
@@ -914,15 +933,25 @@ over eight frames each, with ``ASSIGN_SKIP`` at 0x04000400. Their tracks come
 to 0.3 pixels (swap) and 1.9 pixels (zig-zag) of each other, the swap is still
 declared once at the right site, and the zig-zag declares no reorder.
 
-Three points cannot be reached and are listed in ``UNREACHABLE_COVERS`` of
-``dv/scripts/coverage.py`` with their reasons, so that they do not fail the
+Two points cannot be reached and are listed in ``UNREACHABLE_COVERS`` of
+``dv/scripts/coverage.py`` with their proofs, so that they do not fail the
 target. The tag FIFO of ``pxt_match_load`` has eight entries, and the frame
 store answers every read exactly four cycles after it is accepted, so at
-most four tags wait in it. The result FIFO of ``pxt_match_out`` has four
-entries and at most four candidates are in flight. It never filled in any
-row, the fit-stream holds of ``match.unit`` (ready in one cycle of ten)
-included, but that it cannot fill was not proved. The solver queue of
-``pxt_fit_solve`` is the third, as explained above.
+most four tags wait in it (``pxt_cover_match_tag``). The solver queue of
+``pxt_fit_solve`` has two places. The row pipeline sends no two systems
+within five cycles, because every window has five rows or more and each row
+takes at least one cycle to issue, and the solver takes a system on the
+first cycle of every five, so at most one place is used
+(``pxt_cover_fit_rows`` and ``pxt_cover_fit_queue``). The checkers assert
+both bounds in every test (``a_tag_fifo_level``, ``a_sys_spacing``,
+``a_solve_queue_level``).
+
+The result FIFO of ``pxt_match_out`` was once listed as unreachable too,
+because it never filled under the fit-stream holds of ``match.unit``. It
+fills when the fit stream holds the SOF beat of a frame while four windows
+are scored, as ``match.fifos`` shows. No result is lost, because a load
+starts only while fewer than four windows are held, so at most four results
+wait (``a_result_fifo_room``).
 
 .. list-table:: Coverage of the RTL, measured by ``make coverage``
    :header-rows: 1

@@ -10,25 +10,13 @@ module pxt_cover_fit_queue_prop (
 
   localparam int unsigned Period = 5;
 
-  // Formal only: the start flag is the one register that relies on its
-  // initial value, to hold the reset low in the first cycle.
-  /* verilator lint_off PROCASSINIT */
-  logic              started_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic [Period-2:0] sys_q;
 
   // Reset in the first cycle only
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-    end
-  end
+  pxt_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Keep the last four cycles of systems
   always_ff @(posedge clk or negedge rst_n) begin

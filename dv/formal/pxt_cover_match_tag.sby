@@ -14,7 +14,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang pxt_pkg.sv pxt_match_pkg.sv pxt_ram_1r1w_free.sv pxt_fifo.sv pxt_match_load.sv pxt_cover_match_tag_prop.sv --top pxt_match_load
+read_slang pxt_pkg.sv pxt_match_pkg.sv pxt_ram_1r1w_free.sv pxt_fifo.sv pxt_match_load.sv pxt_formal_reset.sv pxt_cover_match_tag_prop.sv --top pxt_match_load
 prep -top pxt_match_load
 # Drop the window data and the records, so that only the control is left to prove
 delete -port pxt_match_load/win_wr_data pxt_match_load/records
@@ -30,4 +30,5 @@ opt_clean
 pxt_ram_1r1w_free.sv
 ../../rtl/common/pxt_fifo.sv
 ../../rtl/match/pxt_match_load.sv
+pxt_formal_reset.sv
 pxt_cover_match_tag_prop.sv

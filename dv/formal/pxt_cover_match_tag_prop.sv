@@ -11,26 +11,14 @@ module pxt_cover_match_tag_prop (
 
   localparam int unsigned RespLatency = 4;
 
-  // Formal only: the start flag is the one register that relies on its
-  // initial value, to hold the reset low in the first cycle.
-  /* verilator lint_off PROCASSINIT */
-  logic                   started_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic [RespLatency-1:0] take_q;
   logic [            3:0] waiting;
 
   // Reset in the first cycle only
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-    end
-  end
+  pxt_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Keep the reads accepted in the last four cycles
   always_ff @(posedge clk or negedge rst_n) begin

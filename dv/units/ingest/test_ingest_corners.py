@@ -404,3 +404,46 @@ async def test_listed_start_pixel(dut):
     start = [n for n, write in enumerate(env.writes) if write[0] == "W" and write[1]][1]
     dut._log.info("listed start pixel: next frame starts %s after %d before the cut",
                   [write[6] for write in env.writes[start:start + 3]], env.writes[cut - 1][6])
+
+
+@cocotb.test()
+async def test_failed_list_words(dut):
+    """A bad-pixel list of 24 words across a 128-byte boundary with three
+    failed words: each is charged to the row in which gathering reaches it,
+    if that row is in the window."""
+    env = await start_env(dut, 5)
+    width, height = 48, 8
+    x0, y0 = 4 * env.rng.randrange(2, 40), env.rng.randrange(3, 100)
+    fields = await use_window(env, width, height, x0, y0)
+
+    # Four entries a row from two rows above the window to two below
+    entries = [(x0 + env.rng.randrange(-2, width + 2), y0 + row)
+               for row in range(-2, height + 2) for _ in range(4)]
+    regs = place_maps(env, 0, fields, entries)
+
+    # Fail words reached in row 0, in row 2 and below the window
+    for word in (2, 9, 22):
+        env.memory.failing.add(regs[3] + 8 * word)
+    env.set_maps(1, *regs)
+    for _ in range(2):
+        await env.step()
+
+    # Send two frames with maps
+    errors = []
+    for number in range(2):
+        raw = raw_frame(env, width, height)
+        cal = map_frame(env, number, regs, fields, raw)
+        errors += [(ERR_CAL, number)] * len(cal.error_rows)
+        env.send(frame_beats(env.rng, width, height, raw=raw))
+    await env.run(tail=60)
+    env.set_maps(0, *regs)
+    await env.run(tail=60)
+
+    rows = sorted(cal.error_rows)
+    assert rows == [0, 2], f"model charges the failed words to rows {rows}"
+    check_corner(env, errors, "failed list words")
+    assert env.cal_marks == [(0, row) for row in rows] * 2, f"marks at {env.cal_marks}"
+    assert len(env.cal_counts) == 2 * len(rows), f"{len(env.cal_counts)} counted"
+    assert env.status == {0: STATUS_CAL_ERROR, 1: STATUS_CAL_ERROR}, f"status {env.status}"
+    dut._log.info("failed list words: rows %s of each frame marked, events %s", rows,
+                  env.errors)

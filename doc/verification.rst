@@ -53,6 +53,13 @@ Unit tests
        no free bank, commit capture at the last line, at an abort and while
        idle, enable, reset in mid-frame, frames calibrated from maps and a
        bad-pixel list while the memory sends read beats that no burst owes
+   * - ``ingest.corners``
+     - Full-width windows at every origin phase, whose rows need a map word
+       past the row buffer, a failed row 0 in a frame started by the pixel
+       that aborts the frame before it (also with ``tlast``), a frame with a
+       bad-pixel list cut by a start pixel that starts a frame without maps
+       at once, a listed first pixel after a row cut by an abort, and failed
+       list words across a 128-byte boundary
    * - ``store``
      - Random aligned and unaligned reads against a model, read and write
        collisions, watermark waits, an abort while a matcher read waits

@@ -17,7 +17,7 @@ ERR_CAL = 6
 STATUS_CAL_ERROR = 0b10
 SLVERR = 2
 
-# Host memory: one region of both maps per window, lists apart
+# Host memory layout, one region of both maps a window
 MAP_BASE = 0x4000_0000
 MAP_REGION = 0x10_0000
 GAIN_OFFSET = 0x8_0000

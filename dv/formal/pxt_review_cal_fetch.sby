@@ -14,7 +14,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang pxt_pkg.sv pxt_ingest_pkg.sv pxt_cal_pkg.sv pxt_ram_1r1w_free.sv pxt_cal_list.sv pxt_cal_read.sv pxt_cal_fetch.sv pxt_cal_fetch_prop.sv pxt_review_cal_fetch_prop.sv --top pxt_cal_fetch
+read_slang pxt_pkg.sv pxt_ingest_pkg.sv pxt_cal_pkg.sv pxt_ram_1r1w_free.sv pxt_cal_list.sv pxt_cal_read.sv pxt_cal_fetch.sv pxt_formal_reset.sv pxt_cal_fetch_prop.sv pxt_review_cal_fetch_prop.sv --top pxt_cal_fetch
 prep -top pxt_cal_fetch
 flatten
 # Let the row reader release buffers and end frames at any time
@@ -29,5 +29,6 @@ pxt_ram_1r1w_free.sv
 ../../rtl/ingest/pxt_cal_list.sv
 ../../rtl/ingest/pxt_cal_read.sv
 ../../rtl/ingest/pxt_cal_fetch.sv
+pxt_formal_reset.sv
 pxt_cal_fetch_prop.sv
 pxt_review_cal_fetch_prop.sv

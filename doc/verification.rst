@@ -441,7 +441,7 @@ Formal proofs
 ``make formal`` runs every SymbiYosys file in ``dv/formal`` with two proofs at
 a time, work folders in ``build/formal``, and prints one line per proof with
 its result, its kind and its depth, then a closing ``N passed, N failed``
-line. A failed proof, a proof still open after 400 s and an undecided
+line. A failed proof, a proof still open after 1,200 s and an undecided
 k-induction all count as failures, and so does an unreached cover. The whole
 run takes about four minutes (22 proofs, 460 s of proof time, on a shared
 machine), and CI runs it as part of ``make check``.

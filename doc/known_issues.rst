@@ -97,9 +97,14 @@ or ``ID::testcase`` for one testcase.
        of a few percent. ``make fit-study`` measures the rounds on 100
        frames a scene.
    * - Fitter timing before layout
-     - ``make synth-pxt_fitter`` meets the layout estimate by 16 ps. Its
-       ideal-clock slack is -228 ps, on the operand select of the solver's
-       shared multiply units.
+     - ``make synth-pxt_fitter`` meets the layout estimate by 17 ps and
+       ``make synth-pxt_top`` by 64 ps. Their ideal-clock slacks are -167 ps
+       and -468 ps, from the round counter of the solver through the operand
+       select of a shared multiply unit into its 40x14 slice products
+       (``pxt_fit_mac``). Synthesized alone, the solver misses by 196 ps
+       there and by 142 ps in the sum of the slices. Slicing the operand to
+       16 bits, or registering the selected operands a cycle ahead, would
+       mend it and was not done.
    * - Stray read beats at the calibration fetch
      - A read beat that arrives while an accepted burst still owes beats
        cannot be told from that burst's data, because every read uses ID 0.

@@ -8,7 +8,9 @@ module pxt_fitter_chk
     /* verilator lint_off SYNCASYNCNET */
     input logic                         rst_n,
     /* verilator lint_on SYNCASYNCNET */
+    input logic                         match_fit_valid,
     input logic                         match_fit_ready,
+    input pxt_fit_beat_t                match_fit_beat,
     input logic                         fit_track_valid,
     input logic                         fit_track_ready,
     input pxt_ion_beat_t                fit_track_beat,
@@ -16,6 +18,7 @@ module pxt_fitter_chk
     input logic                         engine_in_round,
     input logic          [ IonCntW-1:0] engine_count,
     input logic          [ IonCntW-1:0] engine_updates,
+    input logic          [         1:0] half_empty,
     input logic          [         1:0] half_filling,
     input logic          [         1:0] half_full,
     input logic                         fill_half,
@@ -163,5 +166,63 @@ module pxt_fitter_chk
       round_rd_en |-> (engine_output ? round_rd_addr[IonIdxW] == round[0] && round == rounds :
       round_rd_addr[IonIdxW] == !round[0]) && !(upd_valid && round_rd_addr[IonIdxW] == round[0]))
   else $error("pxt_fitter_chk: round table read from the round being written");
+
+  // Frame order through the window halves
+  logic                      frame_in;
+  logic [1:0]                order_count_q;
+  logic [1:0][FrameNumW-1:0] order_frame_q;
+  logic [1:0]                full_count;
+
+  assign frame_in = match_fit_valid && match_fit_ready && match_fit_beat.kind == BeatEof &&
+      half_filling[fill_half];
+  assign full_count = 2'(half_full[0]) + 2'(half_full[1]);
+
+  // Queue the frame number of every frame that fills a half
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_count_q <= '0;
+      order_frame_q <= '0;
+    end else begin
+      order_count_q <= order_count_q + 2'(frame_in) - 2'(release_half);
+      if (release_half) begin
+        order_frame_q[0] <= order_frame_q[1];
+      end
+      if (frame_in) begin
+        order_frame_q[1'(order_count_q-2'(release_half))] <= match_fit_beat.ctx.frame_num;
+      end
+    end
+  end
+
+  a_half_states :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (half_full[fit_half] || fill_half == fit_half) &&
+      (fill_half != fit_half || !half_full[fit_half] || half_full[!fit_half]) &&
+      !half_filling[!fill_half] && (half_empty | half_filling | half_full) == 2'b11)
+  else $error("pxt_fitter_chk: window half states out of turn");
+
+  a_frames_held :
+  assert property (@(posedge clk) disable iff (!rst_n) order_count_q == full_count)
+  else
+    $error(
+        "pxt_fitter_chk: %0d frames completed and not sent, %0d halves full",
+        order_count_q,
+        full_count
+    );
+
+  a_frame_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_half |-> order_count_q != '0 && fit_track_beat.kind == BeatEof &&
+      fit_track_beat.ctx.frame_num == order_frame_q[0])
+  else
+    $error(
+        "pxt_fitter_chk: EOF beat of frame %0d left, frame %0d was next",
+        fit_track_beat.ctx.frame_num,
+        order_frame_q[0]
+    );
+
+  a_output_rounds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_output |-> engine_count == '0 || round == rounds)
+  else $error("pxt_fitter_chk: output at round %0d of %0d", round, rounds);
 
 endmodule

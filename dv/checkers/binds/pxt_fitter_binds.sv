@@ -3,7 +3,9 @@
 bind pxt_fitter pxt_fitter_chk u_pxt_fitter_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .match_fit_valid  (match_fit_valid),
     .match_fit_ready  (match_fit_ready),
+    .match_fit_beat   (match_fit_beat),
     .fit_track_valid  (fit_track_valid),
     .fit_track_ready  (fit_track_ready),
     .fit_track_beat   (fit_track_beat),
@@ -11,6 +13,7 @@ bind pxt_fitter pxt_fitter_chk u_pxt_fitter_chk (
     .engine_in_round  (state_q == EngRound),
     .engine_count     (count_q),
     .engine_updates   (updates_q),
+    .half_empty       ({half_state_q[1] == HalfEmpty, half_state_q[0] == HalfEmpty}),
     .half_filling     ({half_state_q[1] == HalfFilling, half_state_q[0] == HalfFilling}),
     .half_full        ({half_state_q[1] == HalfFull, half_state_q[0] == HalfFull}),
     .fill_half        (fill_half_q),

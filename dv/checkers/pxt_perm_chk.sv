@@ -4,28 +4,29 @@ module pxt_perm_chk
   import pxt_pkg::*;
   import pxt_perm_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            track_perm_job_valid,
-    input logic                            track_perm_job_ready,
-    input pxt_perm_job_t                   track_perm_job,
-    input logic                            track_perm_site_valid,
-    input logic                            track_perm_site_ready,
-    input pxt_perm_site_t                  track_perm_site,
-    input logic                            perm_track_answer_valid,
-    input logic                            perm_track_answer_ready,
-    input pxt_perm_answer_t                perm_track_answer,
-    input logic                            perm_result_event_valid,
-    input pxt_event_t                      perm_result_event,
-    input logic                            perm_result_report_valid,
-    input logic                            perm_result_report_ready,
-    input pxt_event_t                      perm_result_report,
-    input logic                            events_frame_valid,
-    input logic                            events_declare,
-    input logic             [ IonCntW-1:0] events_acquired,
-    input logic                            events_raise_new,
-    input logic                            events_hold_valid,
-    input logic             [EvMergeW-1:0] events_hold_count
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             track_perm_job_valid,
+    input logic                             track_perm_job_ready,
+    input pxt_perm_job_t                    track_perm_job,
+    input logic                             track_perm_site_valid,
+    input logic                             track_perm_site_ready,
+    input pxt_perm_site_t                   track_perm_site,
+    input logic                             perm_track_answer_valid,
+    input logic                             perm_track_answer_ready,
+    input pxt_perm_answer_t                 perm_track_answer,
+    input logic                             perm_result_event_valid,
+    input pxt_event_t                       perm_result_event,
+    input logic                             perm_result_report_valid,
+    input logic                             perm_result_report_ready,
+    input pxt_event_t                       perm_result_report,
+    input logic                             events_frame_valid,
+    input logic             [FrameNumW-1:0] events_frame_num,
+    input logic                             events_declare,
+    input logic             [  IonCntW-1:0] events_acquired,
+    input logic                             events_raise_new,
+    input logic                             events_hold_valid,
+    input logic             [ EvMergeW-1:0] events_hold_count
 );
 
   // Hold every offer until it is taken
@@ -107,6 +108,25 @@ module pxt_perm_chk
       events_hold_valid && !events_raise_new |=>
       events_hold_valid || (perm_result_event_valid && perm_result_event.kind == EvReorder))
   else $error("pxt_perm_chk %m: held reorder dropped");
+
+  // Frame number of a reorder raised at once
+  logic [FrameNumW-1:0] frame_num_q;
+
+  always_ff @(posedge clk) begin
+    frame_num_q <= events_frame_num;
+  end
+
+  a_reorder_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      events_frame_valid && events_declare && events_raise_new |=>
+      perm_result_event_valid && perm_result_event.kind == EvReorder &&
+      perm_result_event.frame_num == frame_num_q)
+  else
+    $error(
+        "pxt_perm_chk %m: direct reorder of frame %0d carries frame %0d",
+        frame_num_q,
+        perm_result_event.frame_num
+    );
 
   a_acquired_kept :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -18,6 +18,7 @@ bind pxt_perm pxt_perm_chk u_pxt_perm_chk (
     .perm_result_report_ready(perm_result_report_ready),
     .perm_result_report      (perm_result_report),
     .events_frame_valid      (u_events.events_frame_valid),
+    .events_frame_num        (u_events.events_frame_num),
     .events_declare          (u_events.events_declare),
     .events_acquired         (u_events.events_acquired),
     .events_raise_new        (u_events.raise_new),

@@ -35,6 +35,10 @@ module pxt_fitter_chk
     input logic                         round_start,
     input logic                         solve_sys_valid,
     input logic                         solve_queue_ready,
+    input logic          [         1:0] solve_queue_count,
+    input logic                         solve_queue_pop,
+    input logic                         solve_entry_early,
+    input logic          [         6:0] solve_stages_busy,
     input logic                         solve_busy
 );
 
@@ -224,5 +228,41 @@ module pxt_fitter_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       engine_output |-> engine_count == '0 || round == rounds)
   else $error("pxt_fitter_chk: output at round %0d of %0d", round, rounds);
+
+  // Solver systems taken and answered
+  logic [7:0] solve_taken_q;
+  logic [7:0] solve_updated_q;
+  logic [7:0] solve_in_flight;
+
+  assign solve_in_flight = 8'(solve_stages_busy) + 8'(solve_queue_count) + 8'(upd_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      solve_taken_q   <= '0;
+      solve_updated_q <= '0;
+    end else begin
+      if (solve_sys_valid && solve_queue_ready) begin
+        solve_taken_q <= solve_taken_q + 1'b1;
+      end
+      if (upd_valid) begin
+        solve_updated_q <= solve_updated_q + 1'b1;
+      end
+    end
+  end
+
+  a_solve_pop_period :
+  assert property (@(posedge clk) disable iff (!rst_n) solve_queue_pop |-> !solve_entry_early)
+  else $error("pxt_fitter_chk: solver queue popped inside a period");
+
+  a_solve_systems :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      solve_taken_q - solve_updated_q == solve_in_flight)
+  else
+    $error(
+        "pxt_fitter_chk: %0d systems taken, %0d answered, %0d in flight",
+        solve_taken_q,
+        solve_updated_q,
+        solve_in_flight
+    );
 
 endmodule

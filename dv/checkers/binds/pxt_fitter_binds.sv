@@ -30,5 +30,9 @@ bind pxt_fitter pxt_fitter_chk u_pxt_fitter_chk (
     .round_start      (round_start),
     .solve_sys_valid  (sys_valid),
     .solve_queue_ready(u_solve.queue_in_ready),
+    .solve_queue_count(u_solve.queue_count),
+    .solve_queue_pop  (u_solve.queue_pop),
+    .solve_entry_early(|u_solve.at[3:0]),
+    .solve_stages_busy(7'($countones(u_solve.at))),
     .solve_busy       ((|u_solve.at) || u_solve.queue_out_valid)
 );

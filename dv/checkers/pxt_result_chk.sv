@@ -30,6 +30,8 @@ module pxt_result_chk
     input logic                                     result_count_record_written,
     input logic                                     result_count_record_overflow,
     input logic                                     result_count_write_error,
+    input logic                                     perm_result_report_valid,
+    input logic                                     perm_result_report_ready,
     input logic                                     writer_events_valid,
     input logic          [           FrameNumW-1:0] writer_events_frame,
     input logic          [$clog2(QueueDepth+1)-1:0] event_queue_count,
@@ -212,6 +214,11 @@ module pxt_result_chk
   end
 
   // Formal properties
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(writer_events_valid && result_count_record_overflow && !result_count_write_error))
+  else $error("pxt_result_chk %m: record both published and discarded");
+
   for (genvar i = 0; i < 4; i++) begin : g_event_source
     a_event_pend :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -234,5 +241,95 @@ module pxt_result_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       event_drain |-> 32'(event_queue_count) < QueueDepth)
   else $error("pxt_result_chk %m: pending event moved into a full queue");
+
+  // Follow one state-changing event or order report through the queue
+  localparam int unsigned KindW = $bits(pxt_event_e);
+  localparam int unsigned CountW = $clog2(QueueDepth + 1);
+
+  logic       [       2:0] follow_pick_q;
+  logic       [       1:0] follow_source;
+  logic                    follow_event;
+  logic                    follow_report;
+  logic       [CountW-1:0] follow_earlier;
+  logic       [CountW-1:0] follow_raised;
+  logic                    res_pop;
+  pxt_event_e              res_kind;
+  logic                    follow_q;
+  logic                    follow_pend_q;
+  logic       [       2:0] follow_idx_q;
+  logic       [CountW-1:0] follow_ahead_q;
+  pxt_event_e              follow_kind_q;
+
+  assign follow_source = follow_pick_q[1:0];
+  assign follow_event = !follow_q && !follow_pick_q[2] && event_raise_valid[follow_source] &&
+      event_raise[follow_source].kind != EvFrameDone;
+  assign follow_report = !follow_q && follow_pick_q == 3'd4 && perm_result_report_valid &&
+      perm_result_report_ready;
+  assign follow_earlier = CountW'($countones(event_raise_valid & ((4'd1 << follow_source) - 1'b1)));
+  assign follow_raised = CountW'($countones(event_raise_valid));
+  assign res_pop = m_axis_res_tvalid && m_axis_res_tready;
+  assign res_kind = pxt_event_e'(m_axis_res_tdata[ResDataW-1-:KindW]);
+
+  // Draw a source (0 to 3), the report (4) or none for the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      follow_pick_q <= '0;
+    end else begin
+      follow_pick_q <= 3'($urandom_range(7));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      follow_q       <= 1'b0;
+      follow_pend_q  <= 1'b0;
+      follow_idx_q   <= '0;
+      follow_ahead_q <= '0;
+      follow_kind_q  <= EvFrameDone;
+    end else if (follow_event) begin
+      follow_q       <= 1'b1;
+      follow_pend_q  <= event_raise_pend[follow_source];
+      follow_idx_q   <= 3'(KindW'(event_raise[follow_source].kind) - 1'b1);
+      follow_ahead_q <= event_queue_count + follow_earlier - CountW'(res_pop);
+      follow_kind_q  <= event_raise[follow_source].kind;
+    end else if (follow_report) begin
+      follow_q       <= 1'b1;
+      follow_pend_q  <= 1'b0;
+      follow_ahead_q <= event_queue_count + follow_raised - CountW'(res_pop);
+      follow_kind_q  <= EvOrderReport;
+    end else if (follow_q && follow_pend_q) begin
+      if (event_drain && event_drain_idx == follow_idx_q) begin
+        follow_pend_q  <= 1'b0;
+        follow_ahead_q <= event_queue_count - CountW'(res_pop);
+      end
+    end else if (follow_q && res_pop) begin
+      if (follow_ahead_q == '0) begin
+        follow_q <= 1'b0;
+      end else begin
+        follow_ahead_q <= follow_ahead_q - 1'b1;
+      end
+    end
+  end
+
+  a_follow_pend :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      follow_q && follow_pend_q |-> event_pend_busy[follow_idx_q])
+  else
+    $error("pxt_result_chk %m: followed %s event left its pending register", follow_kind_q.name());
+
+  a_follow_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      follow_q && !follow_pend_q |-> follow_ahead_q < event_queue_count)
+  else $error("pxt_result_chk %m: followed %s event lost from the queue", follow_kind_q.name());
+
+  a_follow_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      follow_q && !follow_pend_q && res_pop && follow_ahead_q == '0 |-> res_kind == follow_kind_q)
+  else
+    $error(
+        "pxt_result_chk %m: %s event left in the turn of the followed %s event",
+        res_kind.name(),
+        follow_kind_q.name()
+    );
 
 endmodule

@@ -23,6 +23,8 @@ bind pxt_result pxt_result_chk u_pxt_result_chk (
     .result_count_record_written (result_count_record_written),
     .result_count_record_overflow(result_count_record_overflow),
     .result_count_write_error    (result_count_write_error),
+    .perm_result_report_valid    (perm_result_report_valid),
+    .perm_result_report_ready    (perm_result_report_ready),
     .writer_events_valid         (writer_events_valid),
     .writer_events_frame         (writer_events_event.frame_num),
     .event_queue_count           (u_events.count_q),

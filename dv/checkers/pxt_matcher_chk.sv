@@ -33,6 +33,8 @@ module pxt_matcher_chk
     input logic                          result_push,
     input logic                          row_fifo_ready,
     input logic                          row_push,
+    input logic                          load_start,
+    input logic           [   SlotW-1:0] load_req_slot,
     input logic           [    SeqW-1:0] start_count,
     input logic           [    SeqW-1:0] loaded_count,
     input logic           [    SeqW-1:0] mac_count,
@@ -287,6 +289,20 @@ module pxt_matcher_chk
     $error(
         "pxt_matcher_chk %m: window row written into slot %0d, held by an earlier window",
         win_wr_addr[WinAddrW-1:WinRowW]
+    );
+
+  a_load_room :
+  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> 32'(slot_held) < NumSlots)
+  else $error("pxt_matcher_chk %m: window load started with %0d windows held", slot_held);
+
+  a_req_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_accept |-> 32'(slot_held) < NumSlots && load_req_slot == start_count[SlotW-1:0])
+  else
+    $error(
+        "pxt_matcher_chk %m: row read tagged with slot %0d, window %0d is loading",
+        load_req_slot,
+        start_count
     );
 
 endmodule

@@ -444,9 +444,13 @@ its covers, and a property module (``dv/formal/<unit>_prop.sv``) that is
 bound into the unit. The FIFO and the skid buffer share one property module,
 ``dv/formal/pxt_stream_prop.sv``, and their files hold only its bind. The
 properties are immediate assertions on registered copies of the signals, because the
-Yosys front end proves only those. The same properties are written as
-concurrent SVA in the bound checker of the unit, in a block marked
-"Formal properties", so every unit test also checks them. The harness holds
+Yosys front end proves only those. Every property that a proof states of
+the design is also a concurrent assertion in the bound checker of the unit,
+mostly in a block marked "Formal properties", so every unit test also checks
+it. The only exception is the FIFO's ``out_valid`` rule, which the checker
+asserts for flop storage only (see below). Where a proof follows one picked
+beat or frame, the checker follows a randomly chosen one the same way, or
+keeps a queue of all of them (the fitter's frame order). The harness holds
 ``rst_n`` low in the first cycle and high after it. Every other input is free
 unless an assumption in the property module says otherwise. A tracked-token
 argument gives order and content: the solver picks any one accepted beat (or
@@ -619,10 +623,11 @@ cover run.
 
 The result writer proof also asserts, and proves, lemmas on the internal
 state of the staging buffers and burst counters, because plain k-induction
-needs them. The calibration fetch (address alignment, the descriptor
-count and the count of open bursts), the event queue (the place of the followed event) and the fitter
-(the states of the window halves, the output queue, the followed frame and
-the round count) carry such lemmas too, so that PDR or k-induction closes. They are proof aids and are not in the checker.
+needs them. The calibration fetch (address alignment, the descriptor count
+and the count of open bursts), the event queue (the place of the followed
+event), the fitter (the output queue and the followed frame) and the solver
+schedule (the period phase of each system) carry such lemmas too, so that
+PDR or k-induction closes. They are proof aids and are not in the checker.
 
 The environment is restricted by these assumptions:
 

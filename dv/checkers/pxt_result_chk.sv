@@ -247,6 +247,7 @@ module pxt_result_chk
   localparam int unsigned CountW = $clog2(QueueDepth + 1);
 
   logic       [       2:0] follow_pick_q;
+  logic       [       3:0] follow_eligible;
   logic       [       1:0] follow_source;
   logic                    follow_event;
   logic                    follow_report;
@@ -260,17 +261,31 @@ module pxt_result_chk
   logic       [CountW-1:0] follow_ahead_q;
   pxt_event_e              follow_kind_q;
 
-  assign follow_source = follow_pick_q[1:0];
-  assign follow_event = !follow_q && !follow_pick_q[2] && event_raise_valid[follow_source] &&
-      event_raise[follow_source].kind != EvFrameDone;
-  assign follow_report = !follow_q && follow_pick_q == 3'd4 && perm_result_report_valid &&
-      perm_result_report_ready;
+  // Prefer the drawn source, else the first with a state-changing event
+  for (genvar i = 0; i < 4; i++) begin : g_follow_eligible
+    assign follow_eligible[i] = event_raise_valid[i] && event_raise[i].kind != EvFrameDone;
+  end
+
+  always_comb begin
+    follow_source = follow_pick_q[1:0];
+    if (!follow_eligible[follow_pick_q[1:0]]) begin
+      for (int i = 3; i >= 0; i--) begin
+        if (follow_eligible[i]) begin
+          follow_source = 2'(i);
+        end
+      end
+    end
+  end
+
+  assign follow_report = !follow_q && perm_result_report_valid && perm_result_report_ready &&
+      (follow_pick_q[2] || follow_eligible == '0);
+  assign follow_event = !follow_q && follow_eligible != '0 && !follow_report;
   assign follow_earlier = CountW'($countones(event_raise_valid & ((4'd1 << follow_source) - 1'b1)));
   assign follow_raised = CountW'($countones(event_raise_valid));
   assign res_pop = m_axis_res_tvalid && m_axis_res_tready;
   assign res_kind = pxt_event_e'(m_axis_res_tdata[ResDataW-1-:KindW]);
 
-  // Draw a source (0 to 3), the report (4) or none for the next cycle
+  // Draw a source, and whether a report taken beside an event is followed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       follow_pick_q <= '0;

@@ -242,109 +242,122 @@ module pxt_result_chk
       event_drain |-> 32'(event_queue_count) < QueueDepth)
   else $error("pxt_result_chk %m: pending event moved into a full queue");
 
-  // Follow one state-changing event or order report through the queue
+  // Follow state-changing events and order reports through the queue. One
+  // follower takes every event it can, and the others skip more and more of
+  // them, so that events raised while the first is held are followed too.
   localparam int unsigned KindW = $bits(pxt_event_e);
   localparam int unsigned CountW = $clog2(QueueDepth + 1);
+  localparam int unsigned Followers = 4;
 
-  logic       [       2:0] follow_pick_q;
   logic       [       3:0] follow_eligible;
-  logic       [       1:0] follow_source;
-  logic                    follow_event;
-  logic                    follow_report;
-  logic       [CountW-1:0] follow_earlier;
   logic       [CountW-1:0] follow_raised;
   logic                    res_pop;
   pxt_event_e              res_kind;
-  logic                    follow_q;
-  logic                    follow_pend_q;
-  logic       [       2:0] follow_idx_q;
-  logic       [CountW-1:0] follow_ahead_q;
-  pxt_event_e              follow_kind_q;
 
-  // Prefer the drawn source, else the first with a state-changing event
   for (genvar i = 0; i < 4; i++) begin : g_follow_eligible
     assign follow_eligible[i] = event_raise_valid[i] && event_raise[i].kind != EvFrameDone;
   end
 
-  always_comb begin
-    follow_source = follow_pick_q[1:0];
-    if (!follow_eligible[follow_pick_q[1:0]]) begin
-      for (int i = 3; i >= 0; i--) begin
-        if (follow_eligible[i]) begin
-          follow_source = 2'(i);
-        end
-      end
-    end
-  end
-
-  assign follow_report = !follow_q && perm_result_report_valid && perm_result_report_ready &&
-      (follow_pick_q[2] || follow_eligible == '0);
-  assign follow_event = !follow_q && follow_eligible != '0 && !follow_report;
-  assign follow_earlier = CountW'($countones(event_raise_valid & ((4'd1 << follow_source) - 1'b1)));
   assign follow_raised = CountW'($countones(event_raise_valid));
   assign res_pop = m_axis_res_tvalid && m_axis_res_tready;
   assign res_kind = pxt_event_e'(m_axis_res_tdata[ResDataW-1-:KindW]);
 
-  // Draw a source, and whether a report taken beside an event is followed
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      follow_pick_q <= '0;
-    end else begin
-      follow_pick_q <= 3'($urandom_range(7));
-    end
-  end
+  for (genvar f = 0; f < Followers; f++) begin : g_follow
+    logic       [       1:0] draw_source_q;
+    logic                    draw_report_q;
+    logic       [       2:0] draw_skip_q;
+    logic                    allowed;
+    logic       [       1:0] source;
+    logic                    take_event;
+    logic                    take_report;
+    logic       [CountW-1:0] earlier;
+    logic                    follow_q;
+    logic                    pend_q;
+    logic       [       2:0] idx_q;
+    logic       [CountW-1:0] ahead_q;
+    pxt_event_e              kind_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      follow_q       <= 1'b0;
-      follow_pend_q  <= 1'b0;
-      follow_idx_q   <= '0;
-      follow_ahead_q <= '0;
-      follow_kind_q  <= EvFrameDone;
-    end else if (follow_event) begin
-      follow_q       <= 1'b1;
-      follow_pend_q  <= event_raise_pend[follow_source];
-      follow_idx_q   <= 3'(KindW'(event_raise[follow_source].kind) - 1'b1);
-      follow_ahead_q <= event_queue_count + follow_earlier - CountW'(res_pop);
-      follow_kind_q  <= event_raise[follow_source].kind;
-    end else if (follow_report) begin
-      follow_q       <= 1'b1;
-      follow_pend_q  <= 1'b0;
-      follow_ahead_q <= event_queue_count + follow_raised - CountW'(res_pop);
-      follow_kind_q  <= EvOrderReport;
-    end else if (follow_q && follow_pend_q) begin
-      if (event_drain && event_drain_idx == follow_idx_q) begin
-        follow_pend_q  <= 1'b0;
-        follow_ahead_q <= event_queue_count - CountW'(res_pop);
-      end
-    end else if (follow_q && res_pop) begin
-      if (follow_ahead_q == '0) begin
-        follow_q <= 1'b0;
+    // Draw a source, whether a report beside an event is taken, and a skip
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        draw_source_q <= '0;
+        draw_report_q <= 1'b0;
+        draw_skip_q   <= '0;
       end else begin
-        follow_ahead_q <= follow_ahead_q - 1'b1;
+        draw_source_q <= 2'($urandom_range(3));
+        draw_report_q <= 1'($urandom_range(1));
+        draw_skip_q   <= 3'($urandom_range(7));
       end
     end
+
+    // Prefer the drawn source, else the first with a state-changing event
+    always_comb begin
+      source = draw_source_q;
+      if (!follow_eligible[draw_source_q]) begin
+        for (int i = 3; i >= 0; i--) begin
+          if (follow_eligible[i]) begin
+            source = 2'(i);
+          end
+        end
+      end
+    end
+
+    assign allowed = !follow_q && 32'(draw_skip_q) < (8 >> f);
+    assign take_report = allowed && perm_result_report_valid && perm_result_report_ready &&
+        (draw_report_q || follow_eligible == '0);
+    assign take_event = allowed && follow_eligible != '0 && !take_report;
+    assign earlier = CountW'($countones(event_raise_valid & ((4'd1 << source) - 1'b1)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        follow_q <= 1'b0;
+        pend_q   <= 1'b0;
+        idx_q    <= '0;
+        ahead_q  <= '0;
+        kind_q   <= EvFrameDone;
+      end else if (take_event) begin
+        follow_q <= 1'b1;
+        pend_q   <= event_raise_pend[source];
+        idx_q    <= 3'(KindW'(event_raise[source].kind) - 1'b1);
+        ahead_q  <= event_queue_count + earlier - CountW'(res_pop);
+        kind_q   <= event_raise[source].kind;
+      end else if (take_report) begin
+        follow_q <= 1'b1;
+        pend_q   <= 1'b0;
+        ahead_q  <= event_queue_count + follow_raised - CountW'(res_pop);
+        kind_q   <= EvOrderReport;
+      end else if (follow_q && pend_q) begin
+        if (event_drain && event_drain_idx == idx_q) begin
+          pend_q  <= 1'b0;
+          ahead_q <= event_queue_count - CountW'(res_pop);
+        end
+      end else if (follow_q && res_pop) begin
+        if (ahead_q == '0) begin
+          follow_q <= 1'b0;
+        end else begin
+          ahead_q <= ahead_q - 1'b1;
+        end
+      end
+    end
+
+    a_follow_pend :
+    assert property (@(posedge clk) disable iff (!rst_n) follow_q && pend_q |-> event_pend_busy[idx_q])
+    else $error("pxt_result_chk %m: followed %s event left its pending register", kind_q.name());
+
+    a_follow_queued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        follow_q && !pend_q |-> ahead_q < event_queue_count)
+    else $error("pxt_result_chk %m: followed %s event lost from the queue", kind_q.name());
+
+    a_follow_turn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        follow_q && !pend_q && res_pop && ahead_q == '0 |-> res_kind == kind_q)
+    else
+      $error(
+          "pxt_result_chk %m: %s event left in the turn of the followed %s event",
+          res_kind.name(),
+          kind_q.name()
+      );
   end
-
-  a_follow_pend :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      follow_q && follow_pend_q |-> event_pend_busy[follow_idx_q])
-  else
-    $error("pxt_result_chk %m: followed %s event left its pending register", follow_kind_q.name());
-
-  a_follow_queued :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      follow_q && !follow_pend_q |-> follow_ahead_q < event_queue_count)
-  else $error("pxt_result_chk %m: followed %s event lost from the queue", follow_kind_q.name());
-
-  a_follow_turn :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      follow_q && !follow_pend_q && res_pop && follow_ahead_q == '0 |-> res_kind == follow_kind_q)
-  else
-    $error(
-        "pxt_result_chk %m: %s event left in the turn of the followed %s event",
-        res_kind.name(),
-        follow_kind_q.name()
-    );
 
 endmodule

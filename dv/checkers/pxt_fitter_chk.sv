@@ -250,6 +250,7 @@ module pxt_fitter_chk
     end
   end
 
+  // The queue pops only when no system entered the solver in the last four cycles
   a_solve_pop_period :
   assert property (@(posedge clk) disable iff (!rst_n) solve_queue_pop |-> !solve_entry_early)
   else $error("pxt_fitter_chk: solver queue popped inside a period");

@@ -34,7 +34,7 @@ module pxt_matcher_chk
     input logic                          row_fifo_ready,
     input logic                          row_push,
     input logic                          load_start,
-    input logic           [   SlotW-1:0] load_req_slot,
+    input logic           [  WinAddrW:0] load_req_tag,
     input logic           [    SeqW-1:0] start_count,
     input logic           [    SeqW-1:0] loaded_count,
     input logic           [    SeqW-1:0] mac_count,
@@ -290,6 +290,11 @@ module pxt_matcher_chk
         "pxt_matcher_chk %m: window row written into slot %0d, held by an earlier window",
         win_wr_addr[WinAddrW-1:WinRowW]
     );
+
+  // Slot field of a row read tag
+  logic [SlotW-1:0] load_req_slot;
+
+  assign load_req_slot = load_req_tag[WinAddrW-:SlotW];
 
   a_load_room :
   assert property (@(posedge clk) disable iff (!rst_n) load_start |-> 32'(slot_held) < NumSlots)

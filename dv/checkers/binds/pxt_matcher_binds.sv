@@ -25,7 +25,7 @@ bind pxt_matcher pxt_matcher_chk u_pxt_matcher_chk (
     .row_fifo_ready        (u_out.row_fifo_in_ready),
     .row_push              (u_out.build_valid_q),
     .load_start            (u_load.load_start),
-    .load_req_slot         (u_load.tag_in[SlotW+WinRowW-:SlotW]),
+    .load_req_tag          (u_load.tag_in),
     .start_count           (start_count),
     .loaded_count          (loaded_count),
     .mac_count             (u_mac.mac_count_q),

@@ -246,36 +246,36 @@ module pxt_result_chk
   // follower takes every event it can, and the others skip more and more of
   // them, so that events raised while the first is held are followed too.
   localparam int unsigned KindW = $bits(pxt_event_e);
-  localparam int unsigned CountW = $clog2(QueueDepth + 1);
+  localparam int unsigned FollowCntW = $clog2(QueueDepth + 1);
   localparam int unsigned Followers = 4;
 
-  logic       [       3:0] follow_eligible;
-  logic       [CountW-1:0] follow_raised;
-  logic                    res_pop;
-  pxt_event_e              res_kind;
+  logic       [           3:0] follow_eligible;
+  logic       [FollowCntW-1:0] follow_raised;
+  logic                        res_pop;
+  pxt_event_e                  res_kind;
 
   for (genvar i = 0; i < 4; i++) begin : g_follow_eligible
     assign follow_eligible[i] = event_raise_valid[i] && event_raise[i].kind != EvFrameDone;
   end
 
-  assign follow_raised = CountW'($countones(event_raise_valid));
+  assign follow_raised = FollowCntW'($countones(event_raise_valid));
   assign res_pop = m_axis_res_tvalid && m_axis_res_tready;
   assign res_kind = pxt_event_e'(m_axis_res_tdata[ResDataW-1-:KindW]);
 
   for (genvar f = 0; f < Followers; f++) begin : g_follow
-    logic       [       1:0] draw_source_q;
-    logic                    draw_report_q;
-    logic       [       2:0] draw_skip_q;
-    logic                    allowed;
-    logic       [       1:0] source;
-    logic                    take_event;
-    logic                    take_report;
-    logic       [CountW-1:0] earlier;
-    logic                    follow_q;
-    logic                    pend_q;
-    logic       [       2:0] idx_q;
-    logic       [CountW-1:0] ahead_q;
-    pxt_event_e              kind_q;
+    logic       [           1:0] draw_source_q;
+    logic                        draw_report_q;
+    logic       [           2:0] draw_skip_q;
+    logic                        allowed;
+    logic       [           1:0] source;
+    logic                        take_event;
+    logic                        take_report;
+    logic       [FollowCntW-1:0] earlier;
+    logic                        follow_q;
+    logic                        pend_q;
+    logic       [           2:0] idx_q;
+    logic       [FollowCntW-1:0] ahead_q;
+    pxt_event_e                  kind_q;
 
     // Draw a source, whether a report beside an event is taken, and a skip
     always_ff @(posedge clk or negedge rst_n) begin
@@ -306,7 +306,7 @@ module pxt_result_chk
     assign take_report = allowed && perm_result_report_valid && perm_result_report_ready &&
         (draw_report_q || follow_eligible == '0);
     assign take_event = allowed && follow_eligible != '0 && !take_report;
-    assign earlier = CountW'($countones(event_raise_valid & ((4'd1 << source) - 1'b1)));
+    assign earlier = FollowCntW'($countones(event_raise_valid & ((4'd1 << source) - 1'b1)));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -319,17 +319,17 @@ module pxt_result_chk
         follow_q <= 1'b1;
         pend_q   <= event_raise_pend[source];
         idx_q    <= 3'(KindW'(event_raise[source].kind) - 1'b1);
-        ahead_q  <= event_queue_count + earlier - CountW'(res_pop);
+        ahead_q  <= event_queue_count + earlier - FollowCntW'(res_pop);
         kind_q   <= event_raise[source].kind;
       end else if (take_report) begin
         follow_q <= 1'b1;
         pend_q   <= 1'b0;
-        ahead_q  <= event_queue_count + follow_raised - CountW'(res_pop);
+        ahead_q  <= event_queue_count + follow_raised - FollowCntW'(res_pop);
         kind_q   <= EvOrderReport;
       end else if (follow_q && pend_q) begin
         if (event_drain && event_drain_idx == idx_q) begin
           pend_q  <= 1'b0;
-          ahead_q <= event_queue_count - CountW'(res_pop);
+          ahead_q <= event_queue_count - FollowCntW'(res_pop);
         end
       end else if (follow_q && res_pop) begin
         if (ahead_q == '0) begin

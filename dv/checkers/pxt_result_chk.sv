@@ -30,6 +30,8 @@ module pxt_result_chk
     input logic                                     result_count_record_written,
     input logic                                     result_count_record_overflow,
     input logic                                     result_count_write_error,
+    input logic                                     perm_result_report_valid,
+    input logic                                     perm_result_report_ready,
     input logic                                     writer_events_valid,
     input logic          [           FrameNumW-1:0] writer_events_frame,
     input logic          [$clog2(QueueDepth+1)-1:0] event_queue_count,
@@ -212,6 +214,11 @@ module pxt_result_chk
   end
 
   // Formal properties
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(writer_events_valid && result_count_record_overflow && !result_count_write_error))
+  else $error("pxt_result_chk %m: record both published and discarded");
+
   for (genvar i = 0; i < 4; i++) begin : g_event_source
     a_event_pend :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -234,5 +241,123 @@ module pxt_result_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       event_drain |-> 32'(event_queue_count) < QueueDepth)
   else $error("pxt_result_chk %m: pending event moved into a full queue");
+
+  // Follow state-changing events and order reports through the queue. One
+  // follower takes every event it can, and the others skip more and more of
+  // them, so that events raised while the first is held are followed too.
+  localparam int unsigned KindW = $bits(pxt_event_e);
+  localparam int unsigned FollowCntW = $clog2(QueueDepth + 1);
+  localparam int unsigned Followers = 4;
+
+  logic       [           3:0] follow_eligible;
+  logic       [FollowCntW-1:0] follow_raised;
+  logic                        res_pop;
+  pxt_event_e                  res_kind;
+
+  for (genvar i = 0; i < 4; i++) begin : g_follow_eligible
+    assign follow_eligible[i] = event_raise_valid[i] && event_raise[i].kind != EvFrameDone;
+  end
+
+  assign follow_raised = FollowCntW'($countones(event_raise_valid));
+  assign res_pop = m_axis_res_tvalid && m_axis_res_tready;
+  assign res_kind = pxt_event_e'(m_axis_res_tdata[ResDataW-1-:KindW]);
+
+  for (genvar f = 0; f < Followers; f++) begin : g_follow
+    logic       [           1:0] draw_source_q;
+    logic                        draw_report_q;
+    logic       [           2:0] draw_skip_q;
+    logic                        allowed;
+    logic       [           1:0] source;
+    logic                        take_event;
+    logic                        take_report;
+    logic       [FollowCntW-1:0] earlier;
+    logic                        follow_q;
+    logic                        pend_q;
+    logic       [           2:0] idx_q;
+    logic       [FollowCntW-1:0] ahead_q;
+    pxt_event_e                  kind_q;
+
+    // Draw a source, whether a report beside an event is taken, and a skip
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        draw_source_q <= '0;
+        draw_report_q <= 1'b0;
+        draw_skip_q   <= '0;
+      end else begin
+        draw_source_q <= 2'($urandom_range(3));
+        draw_report_q <= 1'($urandom_range(1));
+        draw_skip_q   <= 3'($urandom_range(7));
+      end
+    end
+
+    // Prefer the drawn source, else the first with a state-changing event
+    always_comb begin
+      source = draw_source_q;
+      if (!follow_eligible[draw_source_q]) begin
+        for (int i = 3; i >= 0; i--) begin
+          if (follow_eligible[i]) begin
+            source = 2'(i);
+          end
+        end
+      end
+    end
+
+    assign allowed = !follow_q && 32'(draw_skip_q) < (8 >> f);
+    assign take_report = allowed && perm_result_report_valid && perm_result_report_ready &&
+        (draw_report_q || follow_eligible == '0);
+    assign take_event = allowed && follow_eligible != '0 && !take_report;
+    assign earlier = FollowCntW'($countones(event_raise_valid & ((4'd1 << source) - 1'b1)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        follow_q <= 1'b0;
+        pend_q   <= 1'b0;
+        idx_q    <= '0;
+        ahead_q  <= '0;
+        kind_q   <= EvFrameDone;
+      end else if (take_event) begin
+        follow_q <= 1'b1;
+        pend_q   <= event_raise_pend[source];
+        idx_q    <= 3'(KindW'(event_raise[source].kind) - 1'b1);
+        ahead_q  <= event_queue_count + earlier - FollowCntW'(res_pop);
+        kind_q   <= event_raise[source].kind;
+      end else if (take_report) begin
+        follow_q <= 1'b1;
+        pend_q   <= 1'b0;
+        ahead_q  <= event_queue_count + follow_raised - FollowCntW'(res_pop);
+        kind_q   <= EvOrderReport;
+      end else if (follow_q && pend_q) begin
+        if (event_drain && event_drain_idx == idx_q) begin
+          pend_q  <= 1'b0;
+          ahead_q <= event_queue_count - FollowCntW'(res_pop);
+        end
+      end else if (follow_q && res_pop) begin
+        if (ahead_q == '0) begin
+          follow_q <= 1'b0;
+        end else begin
+          ahead_q <= ahead_q - 1'b1;
+        end
+      end
+    end
+
+    a_follow_pend :
+    assert property (@(posedge clk) disable iff (!rst_n) follow_q && pend_q |-> event_pend_busy[idx_q])
+    else $error("pxt_result_chk %m: followed %s event left its pending register", kind_q.name());
+
+    a_follow_queued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        follow_q && !pend_q |-> ahead_q < event_queue_count)
+    else $error("pxt_result_chk %m: followed %s event lost from the queue", kind_q.name());
+
+    a_follow_turn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        follow_q && !pend_q && res_pop && ahead_q == '0 |-> res_kind == kind_q)
+    else
+      $error(
+          "pxt_result_chk %m: %s event left in the turn of the followed %s event",
+          res_kind.name(),
+          kind_q.name()
+      );
+  end
 
 endmodule

@@ -129,3 +129,8 @@ or ``ID::testcase`` for one testcase.
        record when its frame is accepted. The block refuses them as long as
        ``STATUS.RING_BUSY`` is 1, so ``top.ring`` sends its moves of the
        owed-record window without mirroring them to the model.
+   * - Result event followers
+     - The result checker follows queued events with four sampled
+       followers, so an event of the wrong kind within a push of several
+       events can pass it. A planted fault of that kind was caught only by
+       the result testbench (``result::test_event_hold``).

@@ -164,11 +164,11 @@ includes the macros.
      - 32 ``fakeram7_2048x39``, 6 ``fakeram7_256x256``, 50 ``fakeregfile_128x64``, 26 ``fakeregfile_64x64``
      - ``make synth-pxt_top``
    * - ``pxt_ingest``
-     - 4,714
-     - 729
-     - 161
-     - 255
-     - 777
+     - 4,628
+     - 723
+     - 211
+     - 192
+     - 831
      - met
      - none
      - ``make synth-pxt_ingest``
@@ -218,11 +218,11 @@ includes the macros.
      - 3 ``fakeregfile_128x64``
      - ``make synth-pxt_result``
    * - ``pxt_regs``
-     - 9,016
-     - 1,530
-     - 478
-     - 185
-     - 915
+     - 9,394
+     - 1,586
+     - 497
+     - 291
+     - 916
      - met
      - none
      - ``make synth-pxt_regs``
@@ -236,11 +236,11 @@ includes the macros.
      - 8 ``fakeregfile_64x64``
      - ``make synth-pxt_matcher``
    * - ``pxt_fitter``
-     - 255,006
-     - 55,176
-     - -228
-     - 16
-     - 1,261
+     - 258,068
+     - 55,619
+     - -167
+     - 17
+     - 1,266
      - marginal
      - 6 ``fakeram7_256x256``, 6 ``fakeregfile_128x64``
      - ``make synth-pxt_fitter``
@@ -254,23 +254,24 @@ includes the macros.
      - none
      - ``make synth-pxt_perm``
    * - ``pxt_cal_fetch``
-     - 14,900
-     - 3,356
-     - 208
-     - 253
+     - 14,936
+     - 3,360
+     - 171
+     - 242
      - 1,363
      - met
      - 4 ``fakeregfile_128x64``
      - ``make synth-pxt_cal_fetch``
 
 Every check below ended with a proof. ``pxt_fitter``, ``pxt_ingest``,
-``pxt_regs`` and ``pxt_result`` were checked on the final RTL, the fitter
-with its time-shared solver in about five minutes on 4 threads. The other
-units did not change after their checks. An earlier check of the fitter
+``pxt_regs`` and ``pxt_cal_fetch`` were checked again after their latest
+RTL changes, and ``pxt_result`` on its final RTL. The other units did not
+change after their checks. On 2 threads the fitter took about nine minutes
+of checking and twelve for the whole target. An earlier check of the fitter
 before the time-shared solver used up its 1,800 s on 2 threads without an
 answer. Where the reference holds constant unknown values, which its
 findings list, they were taken as don't-care. Each unit was checked by its
-own target, in the order of ``make equiv``.
+own target.
 
 .. list-table:: Equivalence of netlist and RTL
    :header-rows: 1
@@ -495,16 +496,16 @@ measured after detailed routing with extracted parasitics.
      - 1.3 GB
      - ``make pnr-pxt_perm``
    * - ``pxt_ingest``
-     - 6,331, 0
-     - 44.2 x 44.2
+     - 6,135, 0
+     - 44.1 x 44.1
      - 54%
-     - +714.8
+     - +738.3
      - +19.5
      - 0
      - 0.54
-     - 5:30
+     - 1:43
      - 0.4 GB
-     - ``make pnr-pxt_ingest``
+     - ``make pnr-pxt_ingest PNR_SYNTH=0``
 
 The fitter with its time-shared solver was laid out twice and does not
 close its routing. At the settings above (45% utilization) the router left
@@ -516,7 +517,16 @@ square, with 305,356 cells and 12 macros at 38% utilization, setup met at
 WC (+201.6 ps, TNS 0), hold met at BC (+16.3 ps) and 44.6 mW at WC, but
 with 340 router faults, all on M4 against the power straps (metal and
 corner spacing, end-of-line rules) in a band beside the 256-bit-wide
-macros. :doc:`known_issues` lists the miss.
+macros. :doc:`known_issues` lists the miss. These fitter figures are of
+the RTL before products were rounded to nearest with ties away from zero
+and before a position step held at its 32-pixel limit stopped counting as
+converged. The layout of the fitter was not run again on the current RTL.
+
+The layout of ``pxt_ingest`` was run on the netlist of
+``make synth-pxt_ingest`` from the current RTL. Note that the target counts
+the router's faults but does not look for unrouted nets. For this run the
+final database was read once more by hand, and every signal net with two or
+more pins had its wires.
 
 Setup TNS is 0 at WC in every routed unit above. The cell counts include
 the buffers and hold cells of the layout, but no tap or fill cells. Power
@@ -602,7 +612,7 @@ The following was not run or did not finish, so no figure above covers it:
   gate-level run of a routed netlist.
 * Layout of the units ``pxt_detector``, ``pxt_frame_store``,
   ``pxt_cal_fetch``, ``pxt_regs`` and ``pxt_result`` on their own, and a
-  layout of ``pxt_fitter`` without router faults.
+  layout of ``pxt_fitter`` without router faults or on the current RTL.
 * KLayout's DRC deck on the GDS (the flow's ``make drc``). The DRC count
   above is the router's own check.
 * Power with the switching activity of a test. The power figures use the

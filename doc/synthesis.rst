@@ -157,10 +157,10 @@ includes the macros.
      - Macros
      - Measured by
    * - ``pxt_top``
-     - 855,925
-     - 267,235
-     - -246
-     - 29
+     - 856,873
+     - 267,415
+     - -468
+     - 64
      - 952
      - marginal
      - 32 ``fakeram7_2048x39``, 6 ``fakeram7_256x256``, 50 ``fakeregfile_128x64``, 26 ``fakeregfile_64x64``

@@ -1,4 +1,4 @@
-// Result writer unit testbench top
+// Result unit testbench top
 
 module pxt_result_tb
   import pxt_pkg::*;
@@ -16,6 +16,12 @@ module pxt_result_tb
     input  logic                 err_valid,
     input  logic [          3:0] err_code,
     input  logic [FrameNumW-1:0] err_frame,
+    input  logic                 perm_event_valid,
+    input  logic [ ResDataW-1:0] perm_event,
+    input  logic                 perm_report_valid,
+    output logic                 perm_report_ready,
+    input  logic [ ResDataW-1:0] perm_report,
+    output logic                 perm_reorder_merged,
     input  logic [ AxiAddrW-1:0] ring_base,
     input  logic [ SlotIdxW-1:0] ring_slots,
     input  logic [ SlotIdxW-1:0] ring_tail,
@@ -43,8 +49,6 @@ module pxt_result_tb
 );
 
   pxt_rec_word_t rec;
-  logic          perm_report_ready;
-  logic          perm_reorder_merged;
 
   // Pack the record word
   assign rec.frame_num = rec_frame_num;
@@ -63,11 +67,11 @@ module pxt_result_tb
       .ingest_result_err_valid     (err_valid),
       .ingest_result_err_code      (pxt_err_e'(err_code)),
       .ingest_result_err_frame     (err_frame),
-      .perm_result_event_valid     (1'b0),
-      .perm_result_event           ('0),
-      .perm_result_report_valid    (1'b0),
+      .perm_result_event_valid     (perm_event_valid),
+      .perm_result_event           (pxt_event_t'(perm_event)),
+      .perm_result_report_valid    (perm_report_valid),
       .perm_result_report_ready    (perm_report_ready),
-      .perm_result_report          ('0),
+      .perm_result_report          (pxt_event_t'(perm_report)),
       .result_perm_reorder_merged  (perm_reorder_merged),
       .regs_result_ring_base       (ring_base),
       .regs_result_ring_slots      (ring_slots),

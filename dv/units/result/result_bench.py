@@ -143,7 +143,8 @@ class ResultBench:
         dut.rst_n.value = 0
         for name in ("rec_valid", "rec_frame_num", "rec_data", "rec_header", "rec_last",
                      "track_event_valid", "track_event", "err_valid", "err_code", "err_frame",
-                     "ring_clear", "awready", "wready", "bvalid", "bresp", "res_tready"):
+                     "ring_clear", "awready", "wready", "bvalid", "bresp", "res_tready",
+                     "perm_event_valid", "perm_event", "perm_report_valid", "perm_report"):
             getattr(dut, name).value = 0
         self.drive_ring()
         Clock(dut.clk, CLK_NS, unit="ns").start()
@@ -161,7 +162,7 @@ class ResultBench:
         dut = self.dut
         dut.rst_n.value = 0
         for name in ("rec_valid", "track_event_valid", "err_valid", "awready", "wready",
-                     "bvalid", "res_tready"):
+                     "bvalid", "res_tready", "perm_event_valid", "perm_report_valid"):
             getattr(dut, name).value = 0
         for _ in range(cycles):
             await FallingEdge(dut.clk)

@@ -45,8 +45,6 @@ class SourcesBench(ResultBench):
         self.defer = set()  # frames whose outcome plan_now decides
 
     async def start(self):
-        for name in ("perm_event_valid", "perm_event", "perm_report_valid", "perm_report"):
-            getattr(self.dut, name).value = 0
         await super().start()
         self.events = SourceEventModel()
 

@@ -707,29 +707,57 @@ async def candidate_limit_2d(dut):
     bench.finish()
 
 
-@cocotb.test()
-async def held_reorder_counts(dut):
-    """Merged counts and order-report series of reorders held in the search, against the model"""
-    rng = random.Random(SEED * 7 + 13)
-    bench = PermBench(dut, dut._log)
-    await bench.start()
-    frames = Frames(bench, reorder_margin=2000, reorder_frames=1)
-    crystal = Crystal(rng, [0, 1, 0, 0, 1, 1, 0, 1])
-    await frames.send(crystal.beats(read=clean_read), clear=1)
-    await acquire(frames, crystal, 2)
-    output = perm_model.ReorderOutput()
+class HeldReorders:
+    """A chain of eight acquired in linear mode, whose reorders the tests declare
+    one frame at a time while the order reports are held, with the model's events"""
 
-    async def declare(site, merge=False):
+    def __init__(self, bench, seed):
+        self.bench = bench
+        self.rng = random.Random(seed)
+        self.frames = Frames(bench, reorder_margin=2000, reorder_frames=1)
+        self.crystal = Crystal(self.rng, [0, 1, 0, 0, 1, 1, 0, 1])
+        self.output = perm_model.ReorderOutput()
+
+    async def acquire(self):
+        await self.frames.send(self.crystal.beats(read=clean_read), clear=1)
+        await acquire(self.frames, self.crystal, 2)
+
+    async def declare(self, site, merge=False):
+        bench, frames, output = self.bench, self.frames, self.output
         number = frames.number
         if merge:
             bench.merge_next.add(number)
-        crystal.swap(site)
-        outcome = await frames.send(crystal.beats(read=clean_read))
+        self.crystal.swap(site)
+        outcome = await frames.send(self.crystal.beats(read=clean_read))
         expect(bench, outcome.declared, f"frame {number}: swap at {site} not declared")
         output.declare(number, outcome.events[0][1], outcome.entries)
         if merge and output.sent[-1][3] == number:
             output.merged()
         return number
+
+    async def compare(self):
+        """Drain the search and compare its reorder and report events with the model's"""
+        bench = self.bench
+        bench.report_hold = False
+        await bench.drain(200)
+        seen = [(e["kind"], e["merged"], e["payload"], e["frame"]) for e in bench.events
+                if e["kind"] in (EV_REORDER, EV_ORDER_REPORT)]
+        for event in seen:
+            bench.dut._log.info("kind %d merged %d payload %06x frame %#x", *event)
+        expect(bench, seen == self.output.sent, f"reorder and report events {format_events(seen)}, "
+                                                f"model {format_events(self.output.sent)}")
+        return seen
+
+
+@cocotb.test()
+async def held_reorder_counts(dut):
+    """Merged counts and order-report series of reorders held in the search, against the model"""
+    bench = PermBench(dut, dut._log)
+    await bench.start()
+    held_reorders = HeldReorders(bench, SEED * 7 + 13)
+    await held_reorders.acquire()
+    frames, crystal, output = held_reorders.frames, held_reorders.crystal, held_reorders.output
+    declare = held_reorders.declare
 
     async def release(cycles=300):
         bench.report_hold = False
@@ -764,14 +792,7 @@ async def held_reorder_counts(dut):
     output.merged()
     output.series_done()
 
-    bench.report_hold = False
-    await bench.drain(200)
-    seen = [(e["kind"], e["merged"], e["payload"], e["frame"]) for e in bench.events
-            if e["kind"] in (EV_REORDER, EV_ORDER_REPORT)]
-    for event in seen:
-        dut._log.info("kind %d merged %d payload %06x frame %#x", *event)
-    expect(bench, seen == output.sent, f"reorder and report events {format_events(seen)}, "
-                                       f"model {format_events(output.sent)}")
+    await held_reorders.compare()
     bench.finish()
 
 

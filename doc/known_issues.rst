@@ -67,7 +67,9 @@ or ``ID::testcase`` for one testcase.
        The better one (35% utilization, placement density 0.50) met setup at
        WC by 201.6 ps and hold at BC by 16.3 ps but left 340 router faults,
        all on M4 against the power straps beside the 256-bit-wide macros. The
-       first, at 45%, left 289 and stopped at extraction. See
+       first, at 45%, left 289 and stopped at extraction. Both ran on the
+       RTL before the fitter's symmetric product rounding and its
+       convergence rule at the 32-pixel step limit, and were not rerun. See
        :doc:`synthesis`, Layout.
    * - Crowded 2D crystals
      - Below about 3.5 widths a 9x9 window qualifies 12 to 18 neighbours in

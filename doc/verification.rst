@@ -419,8 +419,8 @@ register counters. No id is used twice, so the first row of a later draw
 follows the highest id that ever stood in the table.
 
 ``m26`` turns ``<`` into ``<=`` in a select that takes the smaller of two
-values, and when they are equal both arms give the same value (3,960
-partitions proved). ``m32`` narrows the cast of the constant 2^17 - 1 in a
+values, and when they are equal both arms give the same value (3,963
+partitions proved on the line as it now stands). ``m32`` narrows the cast of the constant 2^17 - 1 in a
 compare of the solver's update from 27 to 25 bits, which still holds it
 (665 partitions proved). ``m25`` made the checkers fire and then ran past
 its time limit, which counts as a kill.

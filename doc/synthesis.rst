@@ -357,9 +357,13 @@ Every run starts afresh in ``build/pnr/<top>/``, with the flow's log in
 ``flow.log`` and the wall time and peak memory of the whole run in
 ``time.log``. ``PNR_CORES`` sets the threads (default 2). At the end,
 ``syn/pnr_report.py`` reads the flow's reports and writes ``summary.txt``.
-The target fails when setup misses at WC, hold misses at BC or the router
-leaves a DRC fault, and also when a report or one of its sections is
-missing or holds a line that the script cannot read.
+The target fails when setup misses at WC, hold misses at BC, the router
+leaves a DRC fault or a signal net of two or more pins has no routed wire,
+and also when a report or one of its sections is missing or holds a line
+that the script cannot read. The unrouted-net count was added after the
+unit layouts of the table below. Its commands were run alone on the routed
+``pxt_ingest`` (no unrouted net of 6,450) and on its placed design (all
+5,671 unrouted), but not yet inside a whole ``make pnr-<unit>`` run.
 
 Set-up
 ~~~~~~

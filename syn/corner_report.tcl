@@ -35,6 +35,21 @@ puts $out "cells $cells"
 puts $out "macros $macros"
 puts $out "physical_cells $physical"
 
+# Count signal nets of two or more pins that carry no routed wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $out "unrouted_nets $unrouted"
+
 # Sum the slack of the failing endpoints of one scene
 proc scene_slack {scene delay} {
   set worst ""

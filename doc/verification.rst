@@ -441,10 +441,11 @@ Formal proofs
 ``make formal`` runs every SymbiYosys file in ``dv/formal`` with two proofs at
 a time, work folders in ``build/formal``, and prints one line per proof with
 its result, its kind and its depth, then a closing ``N passed, N failed``
-line. A failed proof, a proof still open after 1,200 s and an undecided
+line. A failed proof, a proof still open after 1,800 s and an undecided
 k-induction all count as failures, and so does an unreached cover. The whole
-run takes about four minutes (22 proofs, 460 s of proof time, on a shared
-machine), and CI runs it as part of ``make check``.
+run had 34 proofs and 1,753 s of proof time on a machine shared with a
+coverage run, about 15 minutes on two processes, most of it the
+Kuhn-Munkres proof at four ions. CI runs it as part of ``make check``.
 
 Each unit has its own ``.sby`` file, with one task per proof and one for
 its covers, and a property module (``dv/formal/<unit>_prop.sv``) that is
@@ -526,7 +527,7 @@ reads disagree and the proof fails on a trace that cannot happen.
    * - ``pxt_assign_km_i4``
      - 4 ions, argmin model, costs free
      - smtbmc (yices)
-     - Bounded, depth 30, passed in about 9 minutes (``make formal``)
+     - Bounded, depth 30, passed in 714 s on a loaded machine (``make formal``)
    * - ``pxt_match_load_prove``
      - Full size, candidate positions free
      - abc pdr

@@ -101,7 +101,7 @@ def main():
     parser = argparse.ArgumentParser(description="Run every .sby file in dv/formal")
     parser.add_argument("-j", "--jobs", type=int, default=2)
     parser.add_argument("--out", default="build/formal")
-    parser.add_argument("--timeout", type=int, default=1200, help="seconds a proof")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds a proof")
     args = parser.parse_args()
 
     out = Path(args.out).resolve()

@@ -444,7 +444,7 @@ its result, its kind and its depth, then a closing ``N passed, N failed``
 line. A failed proof, a proof still open after 1,800 s and an undecided
 k-induction all count as failures, and so does an unreached cover. The whole
 run had 34 proofs and 1,619 s of proof time on a machine shared with a
-coverage run, about 15 minutes on two processes, most of it the
+coverage run, shared by two processes, most of it spent on the
 Kuhn-Munkres proof at four ions. CI runs it as part of ``make check``.
 
 Each unit has its own ``.sby`` file, with one task per proof and one for

@@ -443,9 +443,9 @@ a time, work folders in ``build/formal``, and prints one line per proof with
 its result, its kind and its depth, then a closing ``N passed, N failed``
 line. A failed proof, a proof still open after 1,800 s and an undecided
 k-induction all count as failures, and so does an unreached cover. The whole
-run had 34 proofs and 1,619 s of proof time on a machine shared with a
-coverage run, shared by two processes, most of it spent on the
-Kuhn-Munkres proof at four ions. CI runs it as part of ``make check``.
+run had 34 proofs and 1,619 s of proof time, split over two processes on a
+machine that also ran a coverage run. The Kuhn-Munkres proof at four ions
+took 714 s of it. CI runs it as part of ``make check``.
 
 Each unit has its own ``.sby`` file, with one task per proof and one for
 its covers, and a property module (``dv/formal/<unit>_prop.sv``) that is

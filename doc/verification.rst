@@ -706,11 +706,9 @@ The following is not proved, and only simulation checks it:
   matcher tests (``a_slot_write``, ``a_slots_held``).
 * The fit computation of the fitter: neighbour search, parameter
   preparation, row pipeline and solver, which the proof cuts.
-* Read beats that arrive with no burst accepted, which AXI forbids. The
-  top-level tests send such beats after a reset, and the checker lets the
-  fetch accept and drop them. A bounded run without the read-data
-  assumption shows that a beat of this kind is taken as burst data when it
-  arrives while the first granted burst still waits for ``arready``.
+* A read beat that arrives while an accepted burst still owes beats. The
+  fetch cannot tell it from that burst's data, because every read uses ID 0.
+  Beats that no accepted burst owes are proved never taken.
 
 Coverage
 --------
@@ -765,7 +763,8 @@ of an ``if`` (an implicit ``else`` included), a ``case`` item or a ``?:``
 operator. A line or an arm is hit when any instance of its module reached
 it in any row. The results of the rows are judged by
 ``dv/check_results.py`` as in ``make test``, so a failing testcase listed in
-:doc:`known_issues` does not fail the target.
+:doc:`known_issues` does not fail the target, and ``summary.txt`` marks its
+row ``known``.
 
 The target fails (exits non-zero) in each of these cases:
 

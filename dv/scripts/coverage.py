@@ -533,12 +533,20 @@ def report(out, rows, results, verdict_lines):
         text.append(f"  {name} is unreachable: {UNREACHABLE_COVERS[name]}")
     text.append("")
 
-    # Test rows
+    # Test rows, a row whose every failure is a listed known issue marked as such
+    known = set()
+    results_txt = os.path.join(out, "results.txt")
+    if os.path.isfile(results_txt):
+        with open(results_txt, encoding="utf-8") as handle:
+            known = {line.split()[1] for line in handle if line.startswith("XFAIL ")}
     not_run = [r for r in rows if not results[r["id"]]["ran"]]
     text.append(f"Test rows: {len(rows)}, ran {len(rows) - len(not_run)}, could not run {len(not_run)}")
     for row in rows:
         result = results[row["id"]]
-        mark = "ok" if result.get("clean") else ("FAIL" if result["ran"] else "NOT RUN")
+        counts = results_counts(os.path.join(out, "tests", row["id"], "results.xml"))
+        names = counts[1] if counts and result["ran"] else []
+        listed = bool(names) and all(f"{row['id']}::{name}" in known for name in names)
+        mark = "ok" if result.get("clean") else ("known" if listed else "FAIL" if result["ran"] else "NOT RUN")
         text.append(f"  {mark:<8}{row['id']:<22}{result['verdict']}")
         for error in result.get("errors", []):
             text.append(f"            {error}")

@@ -932,18 +932,9 @@ the position of every track, coasting tracks included:
      - Event queue of ``pxt_result_events`` full (eight events)
      - ``result``
 
-The unit rows in the last column were measured by ``make coverage``
-(``track.table`` with its site-stream test in a run of that row alone).
-That run had not reached the top-level rows when this table was written,
-so the points of ``pxt_top_cov`` and the two ``pxt_result_cov`` points of
-``top.order`` were checked in ``make test`` runs of ``top.order``,
-``top.fit``, ``top.cal`` and ``top.templates`` (the close-pair points in
-runs of the two slow ``top.order`` tests alone), with a print added for the
-run in each point's action block and taken out again. The column names the
-rows in which a hit was seen, not every row that hits a point. Of the fitter
-rows ``fit.unit`` and ``fit.review`` had been measured, on the fitter before
-the time-shared solver. Both fill ``u_out`` of ``pxt_fitter``. The result
-FIFO point was measured by ``coverage.py`` on the ``match.fifos`` row alone.
+The last column names rows that hit each point. The complete run of
+``make coverage`` below hit all 22 reachable points, and its
+``summary.txt`` lists every row and instance that hit each one.
 
 Of the tests checked, only the two slow tests of ``top.order``
 (``swap_followed_by_tracks`` and ``zigzag_followed_by_tracks``) hit the
@@ -991,10 +982,10 @@ wait (``a_result_fifo_room``).
      - Branches
      - Branch coverage
    * - ``rtl/ingest``
-     - 721
-     - 98.2%
-     - 298
-     - 97.0%
+     - 728
+     - 100.0%
+     - 300
+     - 100.0%
    * - ``rtl/store``
      - 175
      - 100.0%
@@ -1002,24 +993,24 @@ wait (``a_result_fifo_room``).
      - 100.0%
    * - ``rtl/detect``
      - 779
-     - 99.5%
+     - 100.0%
      - 299
-     - 97.7%
+     - 99.7%
    * - ``rtl/match``
      - 733
-     - 99.6%
+     - 100.0%
      - 293
-     - 98.6%
+     - 99.3%
    * - ``rtl/fit``
-     - 853
-     - 98.1%
-     - 384
-     - 94.5%
+     - 1,147
+     - 98.6%
+     - 532
+     - 96.1%
    * - ``rtl/track``
      - 673
      - 99.4%
      - 233
-     - 97.0%
+     - 97.4%
    * - ``rtl/assign``
      - 453
      - 99.6%
@@ -1029,16 +1020,16 @@ wait (``a_result_fifo_room``).
      - 656
      - 99.4%
      - 264
-     - 97.7%
+     - 98.1%
    * - ``rtl/result``
      - 227
-     - 99.1%
-     - 94
-     - 97.9%
-   * - ``rtl/regs``
-     - 328
      - 100.0%
-     - 146
+     - 94
+     - 98.9%
+   * - ``rtl/regs``
+     - 359
+     - 100.0%
+     - 161
      - 100.0%
    * - ``rtl/common``
      - 249
@@ -1051,31 +1042,22 @@ wait (``a_result_fifo_room``).
      - 0
      - n/a
    * - Total
-     - 5,863
-     - 99.2%
-     - 2,371
-     - 97.6%
+     - 6,195
+     - 99.6%
+     - 2,536
+     - 98.5%
 
 Both totals and every unit folder are above the threshold. The figures
 merge the unit tests with the top-level tests, and every unit of the block
-runs in the top-level rows. They come from an earlier run, on the RTL before
-the last fitter changes, in which each row still had the time-out of its
-tests list. Of the 57 rows, 54 ran and 241 testcases passed. ``top.clean``
-and ``top.clean_random`` ran out of 600 s and ``top.order`` ran out of
-1,200 s while still making progress, so they left no data and the target
-failed. The two testcases that failed (``top.cal::sof_with_last_on_failed_row``
-and ``top.fit::saturated_pixels``) fail the same way in ``make test`` and are
-listed in :doc:`known_issues`.
-
-A run with the scaled time-outs and the cover points was started with
-``JOBS=3`` on eight cores shared with other work (a load average of 20 to 30).
-Its ``pxt_top`` build took 54 minutes and its ``pxt_fitter`` build 42 minutes,
-against 10 minutes for ``pxt_top`` on a quieter machine. Every unit row that
-it ran passed except ``track.table``, whose new site-stream test needs a port
-that the wrapper gained after that build. The top-level rows then ran at about
-3,000 cycles a minute, and the first of the six testcases of ``top.order``
-took more than 13 minutes. The run had not finished when these figures were
-last updated, so no complete run with the scaled time-outs exists yet.
+runs in the top-level rows. All 69 rows ran and none timed out: 323
+testcases passed, and ``fit.rounds`` failed as listed in
+:doc:`known_issues`. The run took 41 minutes with ``JOBS=8`` on eight cores
+that also ran ``.ci/run``, the ``pxt_top`` build 17 minutes of it and the
+slowest row, ``top.order``, most of the rest. It ran on the final RTL,
+checkers and tests but for two later changes to the testbenches, which
+merged the two result testbenches into one and shared the held-reorder scene
+of the search tests. Both change no RTL and their rows were run again in
+``make test``.
 
 ``summary.txt`` lists every uncovered line and arm. The larger gaps are
 these:
@@ -1086,28 +1068,25 @@ these:
 
    * - Place
      - What no row reaches
-   * - ``pxt_cal_fetch.sv``, ``g_tail``, and the tail select of
-       ``pxt_cal_read.sv``
-     - A map row with a word past the RAM, which a full-width window at a
-       misaligned origin needs
-   * - ``pxt_ingest.sv``, pending calibration error
-     - A calibration error in the same cycle as another ingest error, which
-       is then held and sent one event later
-   * - Saturation in ``pxt_fit_exp``, ``pxt_fit_inv``, ``pxt_fit_rows``,
-       ``pxt_fit_solve`` and ``pxt_match_out``
-     - An offset, residual, step or amplitude past its fixed-point range
+   * - Saturation in ``pxt_fit_exp``, ``pxt_fit_mul``, ``pxt_fit_rows`` and
+       ``pxt_fit_scale``
+     - An argument, product, residual sum or scaled value past its
+       fixed-point range
    * - ``pxt_fit_nbr.sv``, start while busy
      - A new fit job while the neighbour search of the last one still runs
-   * - ``pxt_det_box.sv``, background and difference saturation
-     - The background estimate and the pixel minus background never leave
-       the 16-bit pixel range
    * - ``pxt_track_cost.sv``, ``build_full_q``
-     - A finished cost row never waits in the build buffer for the output
-       register
+     - A finished cost row waiting in the build buffer for the output
+       register, which the track bench cannot cause because it cannot hold
+       the assigner's ready low
+   * - ``pxt_result_events.sv`` line 179
+     - A held reorder of the search that arrives already merged while the
+       queue is full, because the result bench never drives the search's
+       events and the top-level rows do not fill the queue then
    * - The ``default`` arm of the state machines of ``pxt_assign``,
        ``pxt_fitter``, ``pxt_perm``, ``pxt_perm_linear``,
-       ``pxt_track_merge`` and ``pxt_track_search``
-     - Only an illegal state reaches it
+       ``pxt_track_merge`` and ``pxt_track_search``, and the streak counters
+       of ``pxt_perm`` at 15
+     - Only an illegal state reaches them
 
 The figures leave out the following, each for its reason:
 
@@ -1138,9 +1117,11 @@ A row that cannot run on Verilator goes into ``CANNOT_RUN`` in
 ``dv/scripts/coverage.py`` with its reason and is then reported as such in
 ``summary.txt``. No row is there at present.
 
-Not run yet
------------
+Not run in CI
+-------------
 
-Gate-level simulation of the synthesized netlist and place and route are not
-run yet, and ``make coverage`` is not part of CI because of its run time.
-:doc:`known_issues` lists these.
+``make coverage`` is not part of CI, because its 41 minutes would take CI
+past an hour. It runs every row of the test lists, so a change that passes
+``make test`` can still fail it only on a coverage figure, a cover point or
+a Verilator-only fault. The gate-level runs and the layouts are described in
+:doc:`synthesis`.

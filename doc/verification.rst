@@ -1121,7 +1121,7 @@ Not run in CI
 -------------
 
 ``make coverage`` is not part of CI, because its 41 minutes would take CI
-past an hour. It runs every row of the test lists, so a change that passes
-``make test`` can still fail it only on a coverage figure, a cover point or
-a Verilator-only fault. The gate-level runs and the layouts are described in
+past an hour. It runs every row of the test lists, so where ``make test``
+passes it can fail only on a coverage figure, a cover point or a fault that
+shows on Verilator alone. The gate-level runs and the layouts are described in
 :doc:`synthesis`.

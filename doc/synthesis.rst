@@ -593,10 +593,11 @@ over the netlist rows is marked recursive for make to show each verdict as
 it comes.
 
 No routed netlist of ``pxt_top`` exists yet, so the run was made on the
-synthesized one (``make gate-sim GATE_NETLIST=synth``), the netlist of
-``make synth-pxt_top`` in the table above. The simulator held up to
-12.8 GB and simulated about 36 cycles a minute on one core of the loaded
-machine, so one frame test of about 4,200 cycles takes about two hours.
+synthesized one (``make gate-sim GATE_NETLIST=synth``), the netlist of the
+final RTL from ``make synth-pxt_top`` in the table above (856,873 cells).
+The simulator held up to 12.8 GB and simulated about 75 cycles a minute on
+one core of a machine that also ran a coverage run and CI, so a frame test
+of about 4,000 cycles takes about an hour.
 
 .. list-table:: Gate-level run of the synthesized ``pxt_top``
    :header-rows: 1
@@ -609,21 +610,20 @@ machine, so one frame test of about 4,200 cycles takes about two hours.
      - passed, all 12 known on each of the 32 cycles
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.reset``
    * - Linear mode, two 64x16 frames
-     - stopped at cycle 702 of about 4,200, before the first frame, to
-       free memory, so no record was compared
+     - passed, both records equal to the model's and on the same cycles as
+       in the RTL run (2,862 and 3,937), in 55 minutes
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.linear``
    * - 2D mode, two 64x16 frames
-     - not run
+     - running when this was written
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.2d``
 
 The RTL run of the same module (row ``gate.rtl``) passed all three tests,
-and ``m_axi_wlast`` is now known from reset in both runs. The linear run
-was stopped after about half an hour of simulation, once the templates
-were written and the frame size configured, because the machine was short
-of memory. Neither frame test has finished on a netlist of the current
-fitter. An earlier run on the netlist of the previous fitter (1,143,278
-cells) passed the linear test with both records equal to the model's and
-on the same cycles as in the RTL run.
+and ``m_axi_wlast`` is known from reset in both runs. The netlist held
+1,840 register bits that synthesis had turned into constants, because they
+have no reset and a constant input. On those bits the netlist started from
+unknown values is more defined than the RTL, and the RTL run from unknown
+values passes the reset check as well. The check covers the 12 one-bit
+control outputs, not data outputs such as ``prdata`` or ``m_axi_awaddr``.
 
 Not run
 ~~~~~~~
@@ -633,7 +633,7 @@ The following was not run or did not finish, so no figure above covers it:
 * Place and route of ``pxt_top`` past global placement, and with it the
   equivalence check of its routed netlist (``make equiv-routed``) and a
   gate-level run of a routed netlist.
-* The linear and 2D tests on a netlist of the current fitter.
+* The 2D test on the netlist of the final RTL to its end (see above).
 * Layout of the units ``pxt_detector``, ``pxt_frame_store``,
   ``pxt_cal_fetch``, ``pxt_regs`` and ``pxt_result`` on their own, and a
   layout of ``pxt_fitter`` without router faults or on the current RTL.

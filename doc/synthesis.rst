@@ -618,11 +618,12 @@ of about 4,000 cycles takes about an hour.
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.2d``
 
 The RTL run of the same module (row ``gate.rtl``) passed all three tests,
-and ``m_axi_wlast`` is known from reset in both runs. The netlist held
-1,840 register bits that synthesis had turned into constants, because they
-have no reset and a constant input. On those bits the netlist started from
-unknown values is more defined than the RTL, and the RTL run from unknown
-values passes the reset check as well. The check covers the 12 one-bit
+and ``m_axi_wlast`` is known from reset in both runs. Synthesis turns register
+bits without reset that it finds constant into constants, taking their
+power-up value to be that constant (1,840 bits in the netlist of the RTL
+before its last changes, not counted in this one). On those bits the
+netlist started from unknown values is more defined than the RTL, and the
+RTL run from unknown values passes the reset check as well. The check covers the 12 one-bit
 control outputs, not data outputs such as ``prdata`` or ``m_axi_awaddr``.
 
 Not run

@@ -38,23 +38,11 @@ or ``ID::testcase`` for one testcase.
        The units are routed one by one from the same configuration and
        constraints instead (see :doc:`synthesis`, Layout), which the
        requirements allow past 40,000 cells.
-   * - Coverage on the final RTL
-     - ``make coverage`` now collects the cover points and fails on a unit
-       below 90% or a point never hit, but no complete run exists on this
-       tree. On a loaded eight-core machine the ``pxt_top`` build alone took
-       54 minutes, and the figures of :doc:`verification` are those of the
-       RTL before the fitter change (54 of 57 rows). The cover points of the
-       top level were seen hit in simulator runs with a print in each point,
-       not in a coverage run.
    * - Gate-level simulation of ``pxt_top``
-     - No routed ``pxt_top`` exists, so the synthesized netlist (of the
-       fitter before the time-shared solver) was run instead, at about 35
-       cycles a minute. Its linear-mode test of 64x16 frames gave the
-       model's records on the same cycles as the RTL, with the RTL run's
-       fitted ions fed to the model. The 2D test did not finish. The check
-       that every control output is known after reset found ``m_axi_wlast``
-       unknown, which is now held low between bursts, and was not run
-       again.
+     - No routed ``pxt_top`` exists, so the synthesized netlist of the final
+       RTL was run instead. It leaves reset with every control output known
+       and passes the linear-mode test, but its 2D test, at about an hour a
+       frame test, had not ended when this list was written.
 
 .. list-table:: Missed targets and weaknesses
    :header-rows: 1

@@ -388,7 +388,7 @@ module pxt_match_load
   logic [     TagW-1:0] tag_out;
   logic                 tag_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  // At most five reads are in flight, so the FIFO never fills
+  // At most four reads are in flight, so the FIFO never fills
   logic                 tag_in_ready;
   logic [$clog2(9)-1:0] tag_count;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -58,7 +58,7 @@ module pxt_match_out
   logic                                           res_pop;
   pxt_match_result_t                              res;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Four candidates at most are in flight, so neither FIFO fills
+  // Four candidates at most are in flight, so neither FIFO overflows
   logic                                           res_in_ready;
   logic              [    $clog2(NumSlots+1)-1:0] res_count;
   logic                                           row_fifo_in_ready;

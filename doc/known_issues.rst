@@ -124,3 +124,12 @@ or ``ID::testcase`` for one testcase.
        followers, so an event of the wrong kind within a push of several
        events can pass it. A planted fault of that kind was caught only by
        the result testbench (``result::test_event_hold``).
+   * - Testbench limits
+     - The result bench decides a record's fullness when its first word is
+       handed over, not when the writer tests the ring, so its tests change
+       ``RING_TAIL`` only while the writer is idle (``result.same_cycle``
+       places the tail write itself). The ingest bench expects every line
+       context to be clean, so ``ingest.corners`` checks a failed row 0 on
+       its own. The ``ENABLE`` and ``RING_TAIL`` meetings of
+       :doc:`interface` are pinned in the unit benches, not through APB at
+       the top level.

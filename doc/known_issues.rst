@@ -38,11 +38,10 @@ or ``ID::testcase`` for one testcase.
        The units are routed one by one from the same configuration and
        constraints instead (see :doc:`synthesis`, Layout), which the
        requirements allow past 40,000 cells.
-   * - Gate-level simulation of ``pxt_top``
+   * - Gate-level simulation of a routed ``pxt_top``
      - No routed ``pxt_top`` exists, so the synthesized netlist of the final
-       RTL was run instead. It leaves reset with every control output known
-       and passes the linear-mode test, but its 2D test, at about an hour a
-       frame test, had not ended when this list was written.
+       RTL was run instead, and passed its three tests (see
+       :doc:`synthesis`, Gate-level simulation).
 
 .. list-table:: Missed targets and weaknesses
    :header-rows: 1

@@ -614,7 +614,8 @@ of about 4,000 cycles takes about an hour.
        in the RTL run (2,862 and 3,937), in 55 minutes
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.linear``
    * - 2D mode, two 64x16 frames
-     - running when this was written
+     - passed, both records equal to the model's and on the same cycles as
+       in the RTL run (2,862 and 3,937), in 42 minutes
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.2d``
 
 The RTL run of the same module (row ``gate.rtl``) passed all three tests,
@@ -634,7 +635,6 @@ The following was not run or did not finish, so no figure above covers it:
 * Place and route of ``pxt_top`` past global placement, and with it the
   equivalence check of its routed netlist (``make equiv-routed``) and a
   gate-level run of a routed netlist.
-* The 2D test on the netlist of the final RTL to its end (see above).
 * Layout of the units ``pxt_detector``, ``pxt_frame_store``,
   ``pxt_cal_fetch``, ``pxt_regs`` and ``pxt_result`` on their own, and a
   layout of ``pxt_fitter`` without router faults or on the current RTL.

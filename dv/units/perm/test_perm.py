@@ -713,9 +713,8 @@ class HeldReorders:
 
     def __init__(self, bench, seed):
         self.bench = bench
-        self.rng = random.Random(seed)
         self.frames = Frames(bench, reorder_margin=2000, reorder_frames=1)
-        self.crystal = Crystal(self.rng, [0, 1, 0, 0, 1, 1, 0, 1])
+        self.crystal = Crystal(random.Random(seed), [0, 1, 0, 0, 1, 1, 0, 1])
         self.output = perm_model.ReorderOutput()
 
     async def acquire(self):

@@ -546,7 +546,12 @@ def report(out, rows, results, verdict_lines):
         counts = results_counts(os.path.join(out, "tests", row["id"], "results.xml"))
         names = counts[1] if counts and result["ran"] else []
         listed = bool(names) and all(f"{row['id']}::{name}" in known for name in names)
-        mark = "ok" if result.get("clean") else ("known" if listed else "FAIL" if result["ran"] else "NOT RUN")
+        if result.get("clean"):
+            mark = "ok"
+        elif listed:
+            mark = "known"
+        else:
+            mark = "FAIL" if result["ran"] else "NOT RUN"
         text.append(f"  {mark:<8}{row['id']:<22}{result['verdict']}")
         for error in result.get("errors", []):
             text.append(f"            {error}")

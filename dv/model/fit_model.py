@@ -21,7 +21,6 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-MAX_NEIGHBOURS = 6
 MAX_IONS = 64
 STEP_LIMIT = 1.0
 STEP_HELD = 32.0 - 2.0 ** -14
@@ -84,7 +83,8 @@ class FitResult:
     y_q8: int
     converged: bool
     clipped: bool
-    crowded: bool
+    # The crowded flag bit is reserved and always reads 0
+    crowded: bool = False
     singular: bool = False
     neighbours: list = field(default_factory=list)
     step: tuple = None
@@ -107,16 +107,14 @@ def gaussian(grid_x, grid_y, x, y, sigma):
 
 
 def find_neighbours(ions, cfg):
-    """Neighbour list of every ion, nearest first, and the crowded flags.
+    """Neighbour list of every ion in arrival order.
 
     Ion j is a neighbour of ion i when its integer window centre lies within
     three of its own widths of ion i's window box, 256 (dx^2 + dy^2) <=
-    9 max(psf_j, 8)^2 with dx, dy the distances to the box. The qualifying
-    ions are ordered by their squared distance from i's centre, ties going
-    to the earlier ion.
+    9 max(psf_j, 8)^2 with dx, dy the distances to the box. Every qualifying
+    ion is kept, however many there are.
     """
     lists = []
-    crowded = []
     for i, ion in enumerate(ions):
         half = cfg.tmpl_size[ion.species] // 2
         found = []
@@ -127,12 +125,9 @@ def find_neighbours(ions, cfg):
             box_y = max(abs(ion.y - other.y) - half, 0)
             reach = max(cfg.psf_code[other.species], 8)
             if 256 * (box_x ** 2 + box_y ** 2) <= 9 * reach * reach:
-                dist2 = (ion.x - other.x) ** 2 + (ion.y - other.y) ** 2
-                found.append((dist2, j))
-        found.sort()
-        lists.append([j for _, j in found[:MAX_NEIGHBOURS]])
-        crowded.append(len(found) > MAX_NEIGHBOURS)
-    return lists, crowded
+                found.append(j)
+        lists.append(found)
+    return lists
 
 
 def ldl_solve(matrix, rhs):
@@ -212,7 +207,7 @@ def fit_frame(ions, windows, cfg, rounds=None):
     """
     ions = list(ions)[:MAX_IONS]
     rounds = cfg.rounds if rounds is None else rounds
-    neighbours, crowded = find_neighbours(ions, cfg)
+    neighbours = find_neighbours(ions, cfg)
     grids = []
     data = []
     valid = []
@@ -243,10 +238,6 @@ def fit_frame(ions, windows, cfg, rounds=None):
                                            cfg.sigma(ion.species))
             step, ratio = ldl_solve(normal, rhs)
             if normal[2, 2] < MIN_SHAPE_ENERGY:
-                step = None
-
-            # A crowded ion keeps its round-1 parameters, as after a singular round
-            if round_index > 0 and crowded[i]:
                 step = None
             if step is None:
                 last[i] = (None, None, ratio)
@@ -284,7 +275,7 @@ def fit_frame(ions, windows, cfg, rounds=None):
         results.append(FitResult(
             x=float(x), y=float(y), amplitude=float(amplitude), background=float(background),
             x_q8=to_q8(x), y_q8=to_q8(y),
-            converged=bool(converged), clipped=bool(clipped), crowded=bool(crowded[i]),
+            converged=bool(converged), clipped=bool(clipped),
             singular=singular, neighbours=list(neighbours[i]), step=step, moved=moved,
             pivot_ratio=float(ratio), history=history[i],
         ))

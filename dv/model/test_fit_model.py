@@ -142,37 +142,35 @@ def test_neighbour_rule_window_box():
     beyond = ion_at(28, 10)
     corner = ion_at(26, 16)
     past_corner = ion_at(27, 15)
-    lists, crowded = fm.find_neighbours([centre, edge, beyond, corner, past_corner], cfg)
+    lists = fm.find_neighbours([centre, edge, beyond, corner, past_corner], cfg)
     assert lists[0] == [1, 3]
-    assert not any(crowded)
 
     # Exactly three widths from the box qualifies in one direction only
     wide = ion_at(30, 10, species=1)
-    lists, _ = fm.find_neighbours([centre, wide], cfg)
-    assert lists == [[1], []]
-    lists, _ = fm.find_neighbours([centre, ion_at(31, 10, species=1)], cfg)
-    assert lists == [[], []]
+    assert fm.find_neighbours([centre, wide], cfg) == [[1], []]
+    assert fm.find_neighbours([centre, ion_at(31, 10, species=1)], cfg) == [[], []]
 
 
-def test_neighbour_rule_ties_and_crowding():
+def test_neighbour_rule_keeps_every_ion_in_arrival_order():
     cfg = fm.FitConfig(psf_code=(16, 16, 16, 16))
     centre = ion_at(20, 10)
-    # Equal distances from the centre keep the arrival order
-    ties = [ion_at(22, 10), ion_at(18, 10), ion_at(20, 12), ion_at(20, 8)]
-    lists, crowded = fm.find_neighbours([centre] + ties, cfg)
-    assert lists[0] == [1, 2, 3, 4] and not crowded[0]
 
-    # Six qualifying ions fit, a seventh makes the ion crowded and the farthest is dropped
-    six = ties + [ion_at(25, 10), ion_at(14, 10)]
-    lists, crowded = fm.find_neighbours([centre] + six, cfg)
-    assert lists[0] == [1, 2, 3, 4, 5, 6] and not crowded[0]
-    seven = six + [ion_at(27, 10)]
-    lists, crowded = fm.find_neighbours([centre] + seven, cfg)
-    assert lists[0] == [1, 2, 3, 4, 5, 6] and crowded[0]
-    # A tie at the cut goes to the earlier ion
-    tied_cut = ties + [ion_at(25, 10), ion_at(15, 10), ion_at(20, 15)]
-    lists, crowded = fm.find_neighbours([centre] + tied_cut, cfg)
-    assert lists[0] == [1, 2, 3, 4, 5, 6] and crowded[0]
+    # Check that distance from the centre plays no part in the order
+    far_first = [ion_at(27, 10), ion_at(21, 10), ion_at(13, 13), ion_at(20, 8)]
+    assert fm.find_neighbours([centre] + far_first, cfg)[0] == [1, 2, 3, 4]
+    assert fm.find_neighbours(far_first + [centre], cfg)[4] == [0, 1, 2, 3]
+
+    # Place 63 others inside an 11x11 square: all of them qualify
+    square = [ion_at(20 + dx, 10 + dy) for dy in range(-5, 6) for dx in range(-5, 6)
+              if (dx, dy) != (0, 0)][:63]
+    lists = fm.find_neighbours([centre] + square, cfg)
+    assert lists[0] == list(range(1, 64))
+    assert all(0 in lists[j] for j in range(1, 64))
+
+    # Check that one ion past the reach is left out and the rest keep their order
+    mixed = square[:40] + [ion_at(28, 10)] + square[40:62]
+    lists = fm.find_neighbours([centre] + mixed, cfg)
+    assert lists[0] == [j for j in range(1, 64) if j != 41]
 
 
 def gauss_newton_step(scene, params, index, neighbours):
@@ -213,30 +211,35 @@ def test_damping_from_round_two():
         assert np.allclose(one[i].step, step, rtol=1e-9, atol=1e-9)
 
 
-def test_crowded_ion_held_after_round_one():
+def test_dense_ion_subtracts_every_neighbour():
     rng = np.random.default_rng(20)
     offsets = [(0, 0), (3, 0), (-3, 0), (0, 3), (0, -3), (2, 2), (-2, -2), (2, -2), (-2, 2)]
     xs = [20.2 + dx for dx, _ in offsets] + [40.6]
     ys = [12.3 + dy for _, dy in offsets] + [11.6]
     scene = ff.make_scene(rng, 48, 24, xs, ys, [2000] * 10, [0] * 10, (2.0,), 5)
     one = fm.fit_frame(scene.ions, scene.windows, scene.cfg, rounds=1)
-    assert one[0].crowded
+    assert one[0].neighbours == [1, 2, 3, 4, 5, 6, 7, 8]
+    assert not any(r.crowded for r in one)
 
-    # Round 1 takes the full step, later rounds keep its result and clear the flags
+    # Round 1 takes the full step against all eight neighbours
     start = [fm.initial_params(ion) for ion in scene.ions]
     step = gauss_newton_step(scene, start, 0, one[0].neighbours)
     assert np.allclose(one[0].step, step, rtol=1e-9, atol=1e-9)
+
+    # Later rounds take half steps from the round before, for every coupled ion
     for rounds in (2, 3, 4):
+        before = fm.fit_frame(scene.ions, scene.windows, scene.cfg, rounds=rounds - 1)
         later = fm.fit_frame(scene.ions, scene.windows, scene.cfg, rounds=rounds)
-        for res, first in zip(later, one):
-            if not res.crowded:
-                continue
-            assert (res.x, res.y, res.amplitude, res.background) == (
-                first.x, first.y, first.amplitude, first.background)
-            assert not res.converged and not res.clipped
-    # The lone ion is fitted on
-    assert not later[9].crowded and not one[9].neighbours
-    assert (later[9].x, later[9].y) != (one[9].x, one[9].y)
+        params = [np.array([r.x, r.y, r.amplitude, r.background]) for r in before]
+        for i in range(9):
+            step = 0.5 * gauss_newton_step(scene, params, i, later[i].neighbours)
+            assert np.allclose(later[i].step, step, rtol=1e-9, atol=1e-9), (rounds, i)
+            assert (later[i].x, later[i].y) != (before[i].x, before[i].y)
+
+    # The lone ion takes full steps
+    assert not later[9].neighbours
+    step = gauss_newton_step(scene, params, 9, [])
+    assert np.allclose(later[9].step, step, rtol=1e-9, atol=1e-9)
 
 
 def test_coupled_fixed_point_matches_scipy():

@@ -38,17 +38,17 @@ SIGNIFICANCE = 2.0
 
 # Scenes
 
-def scene_positions(rng, geometry, pitch):
+def scene_positions(rng, geometry, pitch, shape=(CRYSTAL_COLUMNS, CRYSTAL_ROWS)):
     """True positions of one scene at a pitch in pixels, and the frame size around them."""
     if geometry == "chain":
         xs = pitch * np.arange(CHAIN_IONS)
         ys = np.zeros(CHAIN_IONS)
     else:
         # Triangular lattice, odd rows shifted by half a spacing
+        columns, rows = shape
         row_pitch = pitch * np.sqrt(3.0) / 2.0
-        xs = np.array([pitch * (c + 0.5 * (r % 2))
-                       for r in range(CRYSTAL_ROWS) for c in range(CRYSTAL_COLUMNS)])
-        ys = np.array([row_pitch * r for r in range(CRYSTAL_ROWS) for _ in range(CRYSTAL_COLUMNS)])
+        xs = np.array([pitch * (c + 0.5 * (r % 2)) for r in range(rows) for c in range(columns)])
+        ys = np.array([row_pitch * r for r in range(rows) for _ in range(columns)])
     width = int(np.ceil(xs.max() + 2 * MARGIN))
     height = int(np.ceil(ys.max() + 2 * MARGIN))
     xs = xs + MARGIN + rng.uniform(0.0, 1.0) + rng.uniform(-JITTER, JITTER, xs.size)
@@ -56,8 +56,8 @@ def scene_positions(rng, geometry, pitch):
     return xs, ys, width, height
 
 
-def draw_frame(rng, geometry, spacing, sigma, size):
-    xs, ys, width, height = scene_positions(rng, geometry, spacing * sigma)
+def draw_frame(rng, geometry, spacing, sigma, size, shape):
+    xs, ys, width, height = scene_positions(rng, geometry, spacing * sigma, shape)
     photons = np.exp(rng.uniform(*np.log(PHOTON_RANGE), xs.size))
     background = rng.uniform(*BACKGROUND_RANGE)
     return ff.make_scene(rng, width, height, xs, ys, photons, np.zeros(xs.size, dtype=int),
@@ -75,7 +75,7 @@ class Frame:
         self.sigma = cfg.sigma(0)
         self.x_max = cfg.win_width - 1.0
         self.y_max = cfg.win_height - 1.0
-        self.neighbours, self.crowded = fm.find_neighbours(scene.ions, cfg)
+        self.neighbours = fm.find_neighbours(scene.ions, cfg)
         half = self.size // 2
         offsets = np.arange(self.size) - half
         centre_x = np.array([ion.x for ion in scene.ions], dtype=np.float64)
@@ -88,11 +88,11 @@ class Frame:
         self.weight = np.stack([w[1][:self.size, :self.size] for w in scene.windows]).astype(float)
 
         # Pad the neighbour lists with a dummy index whose amplitude is zero
-        self.table = np.full((self.count, fm.MAX_NEIGHBOURS), self.count, dtype=np.int64)
+        widest = max([len(found) for found in self.neighbours] + [1])
+        self.table = np.full((self.count, widest), self.count, dtype=np.int64)
         for i, found in enumerate(self.neighbours):
             self.table[i, :len(found)] = found
         self.coupled = np.array([len(found) > 0 for found in self.neighbours])
-        self.held = np.array(self.crowded, dtype=bool)
         self.start = np.array([fm.initial_params(ion) for ion in scene.ions])
         self.colours = colour_graph(self.neighbours)
 
@@ -159,7 +159,6 @@ class Frame:
                     scale = np.ones(self.count)
                 elif scheme == "damped":
                     scale = np.where(self.coupled & (round_index > 0), 0.5, 1.0)
-                    scale = np.where(self.held & (round_index > 0), 0.0, scale)
                 else:
                     scale = np.full(self.count, 0.5)
                 params = self.update(params, everyone, step, singular, scale)
@@ -273,28 +272,31 @@ def paired_excess(later, first, counts):
 
 
 def study_scene(job):
-    geometry, spacing, sigma, frames, size, seed = job
+    geometry, spacing, sigma, frames, size, seed, shape = job
     rng = np.random.default_rng(seed)
     squares = {scheme: [[] for _ in range(ROUNDS)] for scheme in SCHEMES}
     floor = []
     counts = []
-    crowded = 0
+    links = 0
+    most = 0
     ions = 0
     for _ in range(frames):
-        frame = Frame(draw_frame(rng, geometry, spacing, sigma, size))
+        frame = Frame(draw_frame(rng, geometry, spacing, sigma, size, shape))
         truth = np.stack([frame.scene.truth_x, frame.scene.truth_y], axis=1)
 
         # Count both coordinates of every ion as one sample each
         counts.append(2 * frame.count)
         ions += frame.count
-        crowded += int(np.sum(frame.crowded))
+        links += sum(len(found) for found in frame.neighbours)
+        most = max([most] + [len(found) for found in frame.neighbours])
         for scheme in SCHEMES:
             for round_index, params in enumerate(frame.run(scheme)):
                 squares[scheme][round_index].append(float(np.sum((params[:, :2] - truth) ** 2)))
         floor.append(float(np.sum((frame.joint_fit() - truth) ** 2)))
 
     result = {"geometry": geometry, "spacing": spacing, "sigma": sigma, "size": size,
-              "frames": frames, "ions": ions, "crowded": crowded, "schemes": {}}
+              "frames": frames, "ions": ions, "neighbours": links / max(ions, 1),
+              "most_neighbours": most, "schemes": {}}
     result["floor"] = summarise(floor, counts)
     for scheme in SCHEMES:
         rounds = [summarise(squares[scheme][r], counts) for r in range(ROUNDS)]
@@ -365,14 +367,12 @@ def main():
     parser.add_argument("--seed", type=int, default=2024, help="first seed (default 2024)")
     parser.add_argument("--geometry", choices=GEOMETRIES, default=None,
                         help="study one geometry only (default both)")
-    parser.add_argument("--max-neighbours", type=int, default=fm.MAX_NEIGHBOURS,
-                        help="neighbours kept for an ion, to see the effect of the limit "
-                        f"(default {fm.MAX_NEIGHBOURS})")
+    parser.add_argument("--crystal", default=f"{CRYSTAL_COLUMNS}x{CRYSTAL_ROWS}",
+                        help="columns x rows of the crystals (default "
+                        f"{CRYSTAL_COLUMNS}x{CRYSTAL_ROWS})")
     parser.add_argument("--out", default=None, help="JSON of the results (default in the build folder)")
     args = parser.parse_args()
-
-    # The workers inherit the limit when they fork
-    fm.MAX_NEIGHBOURS = args.max_neighbours
+    shape = tuple(int(n) for n in args.crystal.split("x"))
 
     jobs = []
     for g, geometry in enumerate(GEOMETRIES):
@@ -381,17 +381,18 @@ def main():
         for s, spacing in enumerate(SPACINGS):
             for w, sigma in enumerate(WIDTHS):
                 seed = args.seed + 100 * g + 10 * s + w
-                jobs.append((geometry, spacing, sigma, args.frames, args.size, seed))
+                jobs.append((geometry, spacing, sigma, args.frames, args.size, seed, shape))
 
     # Run the scenes in parallel and report each as it finishes
     started = time.time()
     print(f"fit study: {len(jobs)} scenes, {args.frames} frames each, {args.size}x{args.size} "
-          f"windows, at most {args.max_neighbours} neighbours, {args.jobs} processes", flush=True)
+          f"windows, crystals {args.crystal}, {args.jobs} processes", flush=True)
     results = []
     with Pool(args.jobs) as pool:
         for result in pool.imap(study_scene, jobs):
             damped = result["schemes"]["damped"]
-            print(f"fit study: {label(result)}: {result['ions']} ions, {result['crowded']} crowded, "
+            print(f"fit study: {label(result)}: {result['ions']} ions, "
+                  f"{result['neighbours']:.1f} neighbours an ion (at most {result['most_neighbours']}), "
                   f"damped {'pass' if damped['passed'] else 'miss'}, "
                   f"{time.time() - started:.0f} s", flush=True)
             results.append(result)
@@ -410,7 +411,7 @@ def main():
 
     out = args.out or os.path.join(os.environ.get("PXT_BUILD", os.path.join(ROOT, "build")),
                                    "fit_study",
-                                   f"study_{args.size}_{args.max_neighbours}.json")
+                                   f"study_{args.size}_{args.crystal}.json")
     os.makedirs(os.path.dirname(out), exist_ok=True)
     with open(out, "w", encoding="utf-8") as fh:
         json.dump(results, fh, indent=1)

@@ -5,7 +5,7 @@ from fit_frames import MAX_SIZE
 BEAT_SOF, BEAT_ITEM, BEAT_EOF = 0, 1, 2
 
 # Packed struct fields, most significant first, with their widths
-STATUS_FIELDS = [("crowded", 1), ("tracks_cleared", 1), ("ion_overflow", 1),
+STATUS_FIELDS = [("reserved", 1), ("tracks_cleared", 1), ("ion_overflow", 1),
                  ("cand_overflow", 1), ("cal_error", 1), ("aborted", 1)]
 CFG_FIELDS = [("mode", 1), ("ion_count", 7), ("species_count", 3), ("tmpl_size", 16),
               ("psf_width", 32), ("fit_iters", 3), ("win_x0", 16), ("win_y0", 16),
@@ -19,7 +19,7 @@ FIT_ROW_FIELDS = [("row", 4), ("last", 1), ("valid", MAX_SIZE), ("pix", 16 * MAX
 FIT_BEAT_FIELDS = [("kind", 2), ("ctx", CTX_BITS),
                    ("ion", sum(w for _, w in FIT_ION_FIELDS)),
                    ("row", sum(w for _, w in FIT_ROW_FIELDS))]
-FLAG_FIELDS = [("unfitted", 1), ("converged", 1), ("clipped", 1), ("crowded", 1)]
+FLAG_FIELDS = [("unfitted", 1), ("converged", 1), ("clipped", 1), ("reserved", 1)]
 ION_FIELDS = [("x", 18), ("y", 18), ("species", 2), ("best_score", 16), ("margin", 16),
               ("scores", 64), ("flags", 4)]
 ION_BEAT_FIELDS = [("kind", 2), ("ctx", CTX_BITS), ("ion", sum(w for _, w in ION_FIELDS))]

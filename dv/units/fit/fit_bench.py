@@ -222,8 +222,6 @@ class FrameCheck:
         if got["sof"]["ctx"] != ctx:
             self.failures.append(f"{label}: SOF context {got['sof']['ctx']:#x}, expected {ctx:#x}")
         eof_ctx = ctx if eof_ctx is None else eof_ctx
-        if any(r.crowded for r in results):
-            eof_ctx = fb.with_status(eof_ctx, crowded=1)
         if got["eof"]["ctx"] != eof_ctx:
             self.failures.append(f"{label}: EOF status {fb.ctx_status(got['eof']['ctx'])}, "
                                  f"expected {fb.ctx_status(eof_ctx)}")
@@ -247,8 +245,8 @@ class FrameCheck:
         flags = out["flags"]
         if flags["unfitted"] != 0:
             self.failures.append(f"{where}: unfitted set")
-        if flags["crowded"] != int(res.crowded):
-            self.failures.append(f"{where}: crowded {flags['crowded']}, expected {int(res.crowded)}")
+        if flags["reserved"] != 0:
+            self.failures.append(f"{where}: reserved flag bit set")
         if out["x"] > (cfg.win_width - 1) * 256 or out["y"] > (cfg.win_height - 1) * 256:
             self.failures.append(f"{where}: position ({out['x']}, {out['y']}) outside the window")
         if not pivots_decided(res):

@@ -119,8 +119,8 @@ async def test_saturated(dut):
 
 
 @cocotb.test()
-async def test_crowded(dut):
-    """One ion with eight neighbours within three widths, the crowded flag and EOF status."""
+async def test_eight_neighbours(dut):
+    """One ion with eight neighbours within three widths, every one subtracted."""
     rng = np.random.default_rng(5105)
     cx, cy = 24.0, 12.0
     offsets = [(0, 0), (3, 0), (-3, 0), (0, 3), (0, -3), (2, 2), (-2, -2), (2, -2), (-2, 2)]
@@ -128,7 +128,7 @@ async def test_crowded(dut):
     ys = [cy + dy for _, dy in offsets]
     scene = ff.make_scene(rng, 48, 24, xs, ys, [2000] * 9, [0] * 9, (2.0,), 5)
     results = expected_frame(scene, 0)[1]
-    assert results[0].crowded
+    assert results[0].neighbours == list(range(1, 9))
     await run_scenes(dut, 5, [scene], p_ready=0.5)
 
 
@@ -354,7 +354,7 @@ def round3_spread(scene, ion=1):
     but ion 0 moves up or down by one unit in the last place of Q11.14."""
     results = fm.fit_frame(scene.ions, scene.windows, scene.cfg)
     state = [r.history[1][0] for r in results]
-    neighbours, _ = fm.find_neighbours(scene.ions, scene.cfg)
+    neighbours = fm.find_neighbours(scene.ions, scene.cfg)
     size = scene.cfg.tmpl_size[scene.ions[ion].species]
     sigma = scene.cfg.sigma(scene.ions[ion].species)
     grid_x, grid_y = fm.window_grid(scene.ions[ion].x, scene.ions[ion].y, size)
@@ -434,25 +434,26 @@ def placed_scene(rng, placements, sigmas, photons=2000, width=64, height=32, siz
 
 @cocotb.test()
 async def test_neighbour_rule_edges(dut):
-    """Seventh ion exactly three widths from the window box or one pixel beyond, and ties."""
+    """An ion exactly three widths from the window box or one pixel beyond, and eight tied ions."""
     rng = np.random.default_rng(5117)
     inner = [(30, 14, 0), (32, 14, 0), (28, 14, 0), (30, 16, 0), (30, 12, 0), (33, 17, 0),
              (27, 11, 0)]
     scenes = []
     # Width code 16 reaches 3 pixels past the box, code 32 reaches 6
-    for seventh, crowded in (((37, 14, 0), True), ((38, 14, 0), False),
-                             ((40, 14, 1), True), ((41, 14, 1), False),
-                             ((30, 21, 0), True), ((30, 22, 0), False)):
-        scene = placed_scene(rng, inner + [seventh], (1.0, 2.0))
+    for outer, reaches in (((37, 14, 0), True), ((38, 14, 0), False),
+                           ((40, 14, 1), True), ((41, 14, 1), False),
+                           ((30, 21, 0), True), ((30, 22, 0), False)):
+        scene = placed_scene(rng, inner + [outer], (1.0, 2.0))
         results = expected_frame(scene, 0)[1]
-        assert results[0].crowded == crowded, (seventh, results[0].neighbours)
+        assert (7 in results[0].neighbours) == reaches, (outer, results[0].neighbours)
+        assert results[0].neighbours[:6] == [1, 2, 3, 4, 5, 6]
         scenes.append(scene)
 
-    # Eight ions tie at distance 5; the two that arrive last are bright and dropped
+    # Eight ions tie at distance 5, the last two bright: all of them are subtracted
     ring = [(35, 14), (25, 14), (30, 19), (30, 9), (33, 18), (27, 10), (33, 10), (27, 18)]
     tied = placed_scene(rng, [(30, 14, 0)] + [(x, y, 0) for x, y in ring], (1.0,),
                         photons=[800] + [600] * 6 + [9000, 9000])
     results = expected_frame(tied, 0)[1]
-    assert results[0].crowded and results[0].neighbours == [1, 2, 3, 4, 5, 6]
+    assert results[0].neighbours == list(range(1, 9))
     scenes.append(tied)
     await run_scenes(dut, 16, scenes, p_ready=0.8)

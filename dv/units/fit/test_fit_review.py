@@ -41,11 +41,10 @@ async def test_chain_timing_independent(dut):
               for n, sigma, photons, background in ((1, 1.5, 2000, 8), (2, 1.3, 3000, 5),
                                                     (32, 1.6, 2500, 10), (32, 1.2, 1000, 15))]
     for scene in scenes[2:]:
-        lists, crowded = find_neighbours(scene.ions, scene.cfg)
-        counts = [len(n) for n in lists]
+        counts = [len(n) for n in find_neighbours(scene.ions, scene.cfg)]
         dut._log.info("32-ion chain at width %.2f: %d to %d neighbours an ion", scene.sigma_true[0],
                       min(counts[1:-1]), max(counts))
-        assert min(counts[1:-1]) >= 2 and not any(crowded), "chain ions should be coupled both ways"
+        assert min(counts[1:-1]) >= 2, "chain ions should be coupled both ways"
     smooth, check_smooth = await fit_once(dut, 71, scenes, 1.0, 1.0)
     check_smooth.report()
     dut._log.info("no backpressure: done, now with backpressure")
@@ -121,7 +120,7 @@ def round_cycles(queue):
 def frame_formula(scene):
     """Chapter cycles of a frame, and the most that ions shorter than 18 cycles may add."""
     ions = scene.ions[:64]
-    lists = find_neighbours(ions, scene.cfg)[0]
+    lists = find_neighbours(ions, scene.cfg)
     cost = [(1 + len(n)) * scene.cfg.tmpl_size[ion.species] for ion, n in zip(ions, lists)]
     rounds = scene.cfg.rounds
     short = sum(max(0, 18 - p) for p in cost)

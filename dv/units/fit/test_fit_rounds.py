@@ -46,9 +46,10 @@ def paired_excess(later, first):
 
 @cocotb.test()
 async def test_rounds_against_truth(dut):
-    """Chains at 2, 2.5 and 3 widths and a 2D crystal at 3, widths 1.2 and 2.0, rounds 1 to 4"""
+    """Chains at 2, 2.5 and 3 widths and 2D crystals at 2 and 3, widths 1.2 and 2.0, rounds 1 to 4"""
     cases = [(kind, spacing, sigma) for sigma in (1.2, 2.0)
-             for kind, spacing in (("chain", 2.0), ("chain", 2.5), ("chain", 3.0), ("crystal", 3.0))]
+             for kind, spacing in (("chain", 2.0), ("chain", 2.5), ("chain", 3.0), ("crystal", 2.0),
+                                   ("crystal", 3.0))]
     bench = FitBench(dut, 31)
     await bench.start()
     bench.p_valid = 0.9

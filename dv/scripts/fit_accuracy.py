@@ -51,6 +51,10 @@ def main():
           f"{result['rms_model_y']:.4f} pixel")
     print(f"ratio x, y                    {result['rms_ratio_x']:.4f}, "
           f"{result['rms_ratio_y']:.4f}")
+    for kind, part in result.get("kinds", {}).items():
+        print(f"{kind:<14} {part['ions']:5d} ions, {100 * part['within_fraction']:.3f}% within "
+              f"1/64 pixel, largest {max(part['max_dx'], part['max_dy']):.5f} pixel, RMS ratio "
+              f"{part['rms_ratio_x']:.4f}, {part['rms_ratio_y']:.4f}")
     if result["ions"] < 5000 and args.ions >= 5000:
         print("fit accuracy: fewer than 5,000 ions compared")
         return 1

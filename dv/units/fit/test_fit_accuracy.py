@@ -19,17 +19,33 @@ RMS_RATIO = 0.05
 DEFAULT_IONS = 900
 
 
-def grid_cells(ions_wanted, seed):
-    """Cells of the grid in a fixed shuffled order, repeated until enough ions are planned."""
+KINDS = ("grid", "crystal 2 w", "crystal 3 w")
+CRYSTAL_SHAPE = (8, 8)
+
+
+def frame_plan(seed):
+    """Frame kinds in turn, each with the next cell of the grid in a fixed shuffled order."""
     rng = np.random.default_rng(seed)
     cells = [(s, p, b) for s in SIGMAS for p in PHOTONS for b in BACKGROUNDS]
     order = rng.permutation(len(cells))
-    planned = 0
     index = 0
-    while planned < ions_wanted:
-        yield cells[order[index % len(cells)]]
-        planned += 50
+    while True:
+        yield KINDS[index % len(KINDS)], cells[order[index % len(cells)]]
         index += 1
+
+
+def draw_scene(rng, kind, sigma, photons, background):
+    """A grid frame of isolated ions, or a triangular crystal at two or three widths."""
+    if kind == "grid":
+        pitch = float(rng.uniform(6.5, 9.0))
+        scene = ff.grid_scene(rng, WIDTH, HEIGHT, pitch, sigma, photons, background)
+        scene.ions = scene.ions[:64]
+        scene.windows = scene.windows[:64]
+        scene.truth_x = scene.truth_x[:64]
+        scene.truth_y = scene.truth_y[:64]
+        return scene
+    spacing = 2.0 if kind == "crystal 2 w" else 3.0
+    return ff.crystal(rng, *CRYSTAL_SHAPE, spacing, sigma, photons, background)
 
 
 def figures(errors, pixel=256.0):
@@ -66,32 +82,35 @@ async def test_accuracy(dut):
     bench.p_ready = 0.9
     check = FrameCheck(dut._log)
     frame_num = 0
+    planned = 0
     queued = []
-    for sigma, photons, background in grid_cells(ions_wanted, 6101):
-        pitch = float(rng.uniform(6.5, 9.0))
-        scene = ff.grid_scene(rng, WIDTH, HEIGHT, pitch, sigma, photons, background)
-        scene.ions = scene.ions[:64]
-        scene.windows = scene.windows[:64]
-        scene.truth_x = scene.truth_x[:64]
-        scene.truth_y = scene.truth_y[:64]
+    kinds = []
+
+    def judge(got, entry, number):
+        scene, ctx, results, kind, cell = entry
+        before = len(check.errors)
+        check.check(f"frame {number} {kind} {cell}", got, scene, ctx, results)
+        kinds.extend([kind] * (len(check.errors) - before))
+        dut._log.info("frame %d (%s, width %.1f, %d photons, background %d): %d ions checked, "
+                      "%d so far", number, kind, *cell, len(results), check.ions)
+
+    plan = frame_plan(6101)
+    while planned < ions_wanted:
+        kind, (sigma, photons, background) = next(plan)
+        scene = draw_scene(rng, kind, sigma, photons, background)
         ctx, results = expected_frame(scene, frame_num)
         bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg))
-        queued.append((scene, ctx, results, (sigma, photons, background)))
+        queued.append((scene, ctx, results, kind, (sigma, photons, background)))
+        planned += len(scene.ions)
         frame_num += 1
 
         # Keep two frames in flight so the model and the simulator overlap
         if len(queued) >= 2:
             await bench.wait_frames(1)
-            got = bench.take_frames()[0]
-            scene, ctx, results, cell = queued.pop(0)
-            check.check(f"frame {frame_num - 2} {cell}", got, scene, ctx, results)
-            dut._log.info("frame %d (width %.1f, %d photons, background %d): %d ions checked, "
-                          "%d so far", frame_num - 2, *cell, len(results), check.ions)
+            judge(bench.take_frames()[0], queued.pop(0), frame_num - 2)
     while queued:
         await bench.wait_frames(1)
-        got = bench.take_frames()[0]
-        scene, ctx, results, cell = queued.pop(0)
-        check.check(f"frame {frame_num - len(queued) - 1} {cell}", got, scene, ctx, results)
+        judge(bench.take_frames()[0], queued.pop(0), frame_num - len(queued) - 1)
 
     result = figures(check.errors)
     rms_fitter = np.hypot(result["rms_fitter_x"], result["rms_fitter_y"])
@@ -107,6 +126,19 @@ async def test_accuracy(dut):
                   result["rms_fitter_y"], result["rms_model_x"], result["rms_model_y"],
                   result["rms_ratio_x"], result["rms_ratio_y"], rms_fitter / rms_model)
     result["ions_not_compared"] = check.ions_skipped
+
+    # Give the figures of each kind of frame as well
+    result["kinds"] = {}
+    for kind in KINDS:
+        part = figures([e for e, k in zip(check.errors, kinds) if k == kind])
+        part["rms_ratio_x"] = part["rms_fitter_x"] / part["rms_model_x"]
+        part["rms_ratio_y"] = part["rms_fitter_y"] / part["rms_model_y"]
+        result["kinds"][kind] = part
+        dut._log.info("%s: %d ions, %.4f%% within 1/64 pixel (%d outside), largest difference %.5f "
+                      "pixel, RMS fitter %.4f %.4f, model %.4f %.4f pixel", kind, part["ions"],
+                      100 * part["within_fraction"], part["outside"],
+                      max(part["max_dx"], part["max_dy"]), part["rms_fitter_x"],
+                      part["rms_fitter_y"], part["rms_model_x"], part["rms_model_y"])
     build = os.environ.get("PXT_BUILD_DIR")
     if build:
         with open(os.path.join(build, "accuracy.json"), "w", encoding="utf-8") as fh:

@@ -3,7 +3,8 @@
 module pxt_fit_exp
   import pxt_fit_pkg::*;
 #(
-    parameter int unsigned TagW = 8
+    parameter int unsigned TagW = 8,
+    parameter bit          Full = 1'b1
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -30,21 +31,12 @@ module pxt_fit_exp
   logic signed [UW-1:0] u;
   logic sq_valid;
   logic signed [SqW-1:0] sq;
-  logic [UW-1:0] u_d;
   logic far_q;
   logic [29:0] entry_q;
   logic [10:0] frac_q;
   logic [GW-1:0] g_q;
   logic [22:0] drop;
-  logic prod_valid;
-  logic signed [UW-1:0] gu;
-  logic signed [UW-1:0] g2;
-  logic [GW-1:0] g_d;
-  logic [UW-1:0] gu_d;
-  logic [UW-1:0] g2_d;
   logic [GW-1:0] g_dd;
-  logic signed [UW-1:0] g2u;
-  logic signed [UW-1:0] g2u2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,17 +95,6 @@ module pxt_fit_exp
       .p       (sq)
   );
 
-  pxt_fit_delay #(
-      .Width(UW),
-      .Depth(4)
-  ) u_u_delay (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(u_valid),
-      .in_data (u),
-      .out_data(u_d)
-  );
-
   // Look up the table
   always_ff @(posedge clk) begin
     if (sq_valid) begin
@@ -136,85 +117,133 @@ module pxt_fit_exp
     end
   end
 
-  // Products g u and g^2
-  pxt_fit_mul #(
-      .AW   (GW + 1),
-      .BW   (UW),
-      .Shift(UFrac),
-      .OutW (UW)
-  ) u_gu (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(valid_q[6]),
-      .a       ({1'b0, g_q}),
-      .b       (u_d),
-      .p       (gu)
-  );
+  // Products g u and g^2, then g^2 u and g^2 u^2, for the own model only
+  if (Full) begin : g_full
+    logic prod_valid;
+    logic [UW-1:0] u_d;
+    logic signed [UW-1:0] gu;
+    logic signed [UW-1:0] g2;
+    logic [GW-1:0] g_d;
+    logic [UW-1:0] gu_d;
+    logic [UW-1:0] g2_d;
+    logic signed [UW-1:0] g2u;
+    logic signed [UW-1:0] g2u2;
 
-  pxt_fit_mul #(
-      .AW   (GW + 1),
-      .BW   (GW + 1),
-      .Shift(GFrac),
-      .OutW (UW)
-  ) u_g2 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(valid_q[6]),
-      .a       ({1'b0, g_q}),
-      .b       ({1'b0, g_q}),
-      .p       (g2)
-  );
+    assign prod_valid = valid_q[8];
 
-  pxt_fit_delay #(
-      .Width(GW),
-      .Depth(2)
-  ) u_g_delay (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(valid_q[6]),
-      .in_data (g_q),
-      .out_data(g_d)
-  );
+    pxt_fit_delay #(
+        .Width(UW),
+        .Depth(4)
+    ) u_u_delay (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_valid(u_valid),
+        .in_data (u),
+        .out_data(u_d)
+    );
 
-  // Products g^2 u and g^2 u^2
-  pxt_fit_mul #(
-      .AW   (GW + 1),
-      .BW   (UW),
-      .Shift(GFrac),
-      .OutW (UW)
-  ) u_g2u (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(prod_valid),
-      .a       ({1'b0, g_d}),
-      .b       (gu),
-      .p       (g2u)
-  );
+    pxt_fit_mul #(
+        .AW   (GW + 1),
+        .BW   (UW),
+        .Shift(UFrac),
+        .OutW (UW)
+    ) u_gu (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_valid(valid_q[6]),
+        .a       ({1'b0, g_q}),
+        .b       (u_d),
+        .p       (gu)
+    );
 
-  pxt_fit_mul #(
-      .AW   (UW),
-      .BW   (UW),
-      .Shift(GFrac),
-      .OutW (UW)
-  ) u_g2u2 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(prod_valid),
-      .a       (gu),
-      .b       (gu),
-      .p       (g2u2)
-  );
+    pxt_fit_mul #(
+        .AW   (GW + 1),
+        .BW   (GW + 1),
+        .Shift(GFrac),
+        .OutW (UW)
+    ) u_g2 (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_valid(valid_q[6]),
+        .a       ({1'b0, g_q}),
+        .b       ({1'b0, g_q}),
+        .p       (g2)
+    );
 
-  pxt_fit_delay #(
-      .Width(GW + UW + UW),
-      .Depth(2)
-  ) u_prod_delay (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(prod_valid),
-      .in_data ({g_d, gu, g2}),
-      .out_data({g_dd, gu_d, g2_d})
-  );
+    pxt_fit_delay #(
+        .Width(GW),
+        .Depth(2)
+    ) u_g_delay (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_valid(valid_q[6]),
+        .in_data (g_q),
+        .out_data(g_d)
+    );
+
+    pxt_fit_mul #(
+        .AW   (GW + 1),
+        .BW   (UW),
+        .Shift(GFrac),
+        .OutW (UW)
+    ) u_g2u (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_valid(prod_valid),
+        .a       ({1'b0, g_d}),
+        .b       (gu),
+        .p       (g2u)
+    );
+
+    pxt_fit_mul #(
+        .AW   (UW),
+        .BW   (UW),
+        .Shift(GFrac),
+        .OutW (UW)
+    ) u_g2u2 (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_valid(prod_valid),
+        .a       (gu),
+        .b       (gu),
+        .p       (g2u2)
+    );
+
+    pxt_fit_delay #(
+        .Width(GW + UW + UW),
+        .Depth(2)
+    ) u_prod_delay (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_valid(prod_valid),
+        .in_data ({g_d, gu, g2}),
+        .out_data({g_dd, gu_d, g2_d})
+    );
+
+    always_comb begin
+      out_factor.g    = g_dd;
+      out_factor.gu   = gu_d;
+      out_factor.g2   = g2_d;
+      out_factor.g2u  = g2u;
+      out_factor.g2u2 = g2u2;
+    end
+  end else begin : g_plain
+    pxt_fit_delay #(
+        .Width(GW),
+        .Depth(4)
+    ) u_g_delay (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_valid(valid_q[6]),
+        .in_data (g_q),
+        .out_data(g_dd)
+    );
+
+    always_comb begin
+      out_factor   = '0;
+      out_factor.g = g_dd;
+    end
+  end
 
   pxt_fit_delay #(
       .Width(TagW),
@@ -227,17 +256,8 @@ module pxt_fit_exp
       .out_data(out_tag)
   );
 
-  assign u_valid    = valid_q[2];
-  assign sq_valid   = valid_q[4];
-  assign prod_valid = valid_q[8];
-  assign out_valid  = valid_q[Latency-1];
-
-  always_comb begin
-    out_factor.g    = g_dd;
-    out_factor.gu   = gu_d;
-    out_factor.g2   = g2_d;
-    out_factor.g2u  = g2u;
-    out_factor.g2u2 = g2u2;
-  end
+  assign u_valid   = valid_q[2];
+  assign sq_valid  = valid_q[4];
+  assign out_valid = valid_q[Latency-1];
 
 endmodule

@@ -53,6 +53,7 @@ rtl/fit/pxt_fit_sum.sv
 rtl/fit/pxt_fit_mul.sv
 rtl/fit/pxt_fit_exp.sv
 rtl/fit/pxt_fit_nbr.sv
+rtl/fit/pxt_fit_lane.sv
 rtl/fit/pxt_fit_prep.sv
 rtl/fit/pxt_fit_rows.sv
 rtl/fit/pxt_fit_hold.sv

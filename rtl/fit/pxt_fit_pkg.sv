@@ -5,15 +5,22 @@ package pxt_fit_pkg;
   import pxt_pkg::*;
 
   // Windows and tables
-  localparam int unsigned MaxNbrs = 6;
-  localparam int unsigned NbrCntW = 3;
-  localparam int unsigned MaxModels = MaxNbrs + 1;
-  localparam int unsigned ModelW = 3;
   localparam int unsigned WinRowsHalf = MaxIons * MaxTmplSize;
   localparam int unsigned WinAddrW = $clog2(WinRowsHalf);
   localparam int unsigned RowWordW = MaxTmplSize * (PixW + 1);
   localparam int unsigned NumSets = 4;
   localparam int unsigned SetW = 2;
+
+  // Neighbour lanes. Four sets of eight passes fill the 32 words of a
+  // register-file macro exactly.
+  localparam int unsigned Lanes = 8;
+  localparam int unsigned LaneW = 3;
+  localparam int unsigned NbrCntW = IonIdxW;
+  localparam int unsigned MaxPasses = (MaxIons - 1 + Lanes - 1) / Lanes;
+  localparam int unsigned PassW = 3;
+  localparam int unsigned PassCntW = PassW + 1;
+  localparam int unsigned StoreDepth = NumSets * MaxPasses;
+  localparam int unsigned StoreAddrW = SetW + PassW;
 
   // Parameter formats: position signed Q11.14, amplitude unsigned Q13.6,
   // background signed Q12.6
@@ -71,15 +78,6 @@ package pxt_fit_pkg;
     return m;
   endfunction
 
-  // Model indices stop at the own model, so that no table read passes its end
-  function automatic logic [ModelW-1:0] model_index(input logic [ModelW-1:0] model);
-    return (model > ModelW'(MaxModels - 1)) ? ModelW'(MaxModels - 1) : model;
-  endfunction
-
-  function automatic logic [ModelW-1:0] nbr_index(input logic [ModelW-1:0] model);
-    return (model > ModelW'(MaxNbrs - 1)) ? ModelW'(MaxNbrs - 1) : model;
-  endfunction
-
   typedef struct packed {
     logic signed [FitPosW-1:0] x;
     logic signed [FitPosW-1:0] y;
@@ -95,18 +93,25 @@ package pxt_fit_pkg;
     logic signed [GW:0] g2u2;
   } pxt_fit_factor_t;
 
+  // Neighbour store: amplitude times column factor, unsigned Q13.10, and the
+  // row position, unsigned Q7.14 (positions are clamped to the window)
+  localparam int unsigned AgxW = 23;
+  localparam int unsigned AgxFrac = 10;
+  localparam int unsigned StoreYW = YW + FitPosFrac;
+
+  typedef logic [AgxW-1:0] pxt_fit_agx_t;
+
+  typedef struct packed {
+    logic [SpeciesW-1:0] species;
+    logic [StoreYW-1:0]  y;
+  } pxt_fit_lane_par_t;
+
   typedef struct packed {
     logic [SpeciesW-1:0]      species;
     pxt_scores_t              scores;
     logic signed [ScoreW-1:0] best_score;
     logic [ScoreW-1:0]        margin;
   } pxt_fit_info_t;
-
-  typedef struct packed {
-    logic [NbrCntW-1:0]              count;
-    logic                            crowded;
-    logic [MaxNbrs-1:0][IonIdxW-1:0] ion;
-  } pxt_fit_nbrs_t;
 
   // Normal equations of one ion, in the order x, y, amplitude, background
   typedef struct packed {

@@ -4,57 +4,76 @@ module pxt_fit_rows
   import pxt_pkg::*;
   import pxt_fit_pkg::*;
 (
-    input  logic                                                                     clk,
-    input  logic                                                                     rst_n,
-    input  logic                                                                     round_start,
-    input  logic            [ IonCntW-1:0]                                           ion_count,
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  logic                                                 round_start,
+    input  logic              [    IonCntW-1:0]                  ion_count,
+    input  logic              [ MaxSpecies-1:0][    InvSigW-1:0] inv_sigma,
     // Sets from the column factor unit
-    input  logic            [ NumSets-1:0]                                           set_ready,
-    input  logic            [ NumSets-1:0][    IonIdxW-1:0]                          set_ion,
-    input  logic            [ NumSets-1:0][     ModelW-1:0]                          set_nbrs,
-    input  logic            [ NumSets-1:0][  TmplSizeW-1:0]                          set_size,
-    input  logic            [ NumSets-1:0][           11:0]                          set_row0,
-    input  logic            [ NumSets-1:0][  MaxModels-1:0][    FitPosW-1:0]         set_model_y,
-    input  logic            [ NumSets-1:0][  MaxModels-1:0][       AmpW-1:0]         set_model_amp,
-    input  logic            [ NumSets-1:0][  MaxModels-1:0][    InvSigW-1:0]         set_model_inv,
-    input  pxt_fit_param_t  [ NumSets-1:0]                                           set_own,
-    input  logic            [ NumSets-1:0][  MaxModels-1:0][MaxTmplSize-1:0][GW-1:0] set_gx,
-    input  pxt_fit_factor_t [ NumSets-1:0][MaxTmplSize-1:0]                          set_own_fx,
-    output logic                                                                     take_valid,
-    output logic            [    SetW-1:0]                                           take_set,
-    output logic                                                                     release_valid,
-    output logic            [    SetW-1:0]                                           release_set,
+    input  logic              [    NumSets-1:0]                  set_ready,
+    input  logic              [    NumSets-1:0][    IonIdxW-1:0] set_ion,
+    input  logic              [    NumSets-1:0][  TmplSizeW-1:0] set_size,
+    input  logic              [    NumSets-1:0][           11:0] set_row0,
+    input  logic              [    NumSets-1:0][    NbrCntW-1:0] set_count,
+    input  logic              [    NumSets-1:0][   PassCntW-1:0] set_passes,
+    input  pxt_fit_param_t    [    NumSets-1:0]                  set_own,
+    input  logic              [    NumSets-1:0][    InvSigW-1:0] set_own_inv,
+    input  pxt_fit_factor_t   [    NumSets-1:0][MaxTmplSize-1:0] set_own_fx,
+    input  pxt_fit_agx_t      [    NumSets-1:0][MaxTmplSize-1:0] set_own_agx,
+    output logic                                                 take_valid,
+    output logic              [       SetW-1:0]                  take_set,
+    output logic                                                 release_valid,
+    output logic              [       SetW-1:0]                  release_set,
+    // Neighbour store
+    output logic                                                 par_rd_en,
+    output logic              [ StoreAddrW-1:0]                  par_rd_addr,
+    input  pxt_fit_lane_par_t [      Lanes-1:0]                  par_rd_data,
+    output logic                                                 col_rd_en,
+    output logic              [ StoreAddrW-1:0]                  col_rd_addr,
+    input  pxt_fit_agx_t      [MaxTmplSize-1:0][      Lanes-1:0] col_rd_data,
     // Window rows of the frame being fitted
-    output logic                                                                     win_rd_en,
-    output logic            [WinAddrW-1:0]                                           win_rd_addr,
-    input  logic            [RowWordW-1:0]                                           win_rd_data,
+    output logic                                                 win_rd_en,
+    output logic              [   WinAddrW-1:0]                  win_rd_addr,
+    input  logic              [   RowWordW-1:0]                  win_rd_data,
     // One system per ion
-    output logic                                                                     sys_valid,
-    output pxt_fit_sys_t                                                             sys,
-    output pxt_fit_own_t                                                             sys_own
+    output logic                                                 sys_valid,
+    output pxt_fit_sys_t                                         sys,
+    output pxt_fit_own_t                                         sys_own
 );
 
   localparam int unsigned Stages = 12;
+  localparam int unsigned Front = 11;
   localparam int unsigned SumW = 23;
   localparam int unsigned ProdW = 28;
-  localparam int unsigned AgW = 27;
-  // The neighbour sum holds six saturated models, and the difference also the
-  // pixel, the own model and the background, so neither can wrap.
-  localparam int unsigned NaccW = ValW + 3;
+  // A lane sum holds eight models and the neighbour sum 63, and the
+  // difference also the pixel, the own model and the background, so none of
+  // them can wrap
+  localparam int unsigned HalfW = ValW + 2;
+  localparam int unsigned LaneSumW = ValW + 3;
+  localparam int unsigned NaccW = ValW + 6;
   localparam int unsigned DiffW = NaccW + 2;
   localparam logic signed [DiffW-1:0] ResidMax = DiffW'((1 << (ValW - 1)) - 1);
   localparam logic signed [DiffW-1:0] ResidMin = -DiffW'(1 << (ValW - 1));
 
   typedef struct packed {
     logic [SetW-1:0]     set;
-    logic [ModelW-1:0]   model;
+    logic [PassW-1:0]    pass;
     logic [TmplRowW-1:0] row;
     logic                own;
     logic                first_row;
     logic                last_row;
+    logic [Lanes-1:0]    lane_on;
   } slot_t;
 
+  typedef struct packed {
+    logic [SetW-1:0]  set;
+    logic [PassW-1:0] pass;
+    logic             own;
+  } col_tag_t;
+
   typedef logic signed [ValW-1:0] val_t;
+  typedef logic signed [HalfW-1:0] half_t;
+  typedef logic signed [LaneSumW-1:0] lane_sum_t;
   typedef logic signed [NaccW-1:0] nacc_t;
   typedef logic signed [ProdW-1:0] prod_t;
   typedef logic signed [SumW-1:0] sum_t;
@@ -65,24 +84,26 @@ module pxt_fit_rows
   logic [IonCntW-1:0] issue_ion_q;
   logic [IonCntW-1:0] count_q;
   logic [SetW-1:0] cur_set_q;
-  logic [ModelW-1:0] model_q;
+  logic [PassCntW-1:0] pass_q;
   logic [TmplRowW-1:0] row_q;
   logic last_slot;
   logic next_ok;
+  logic signed [NbrCntW+1:0] lanes_left;
   slot_t slot;
 
   // Pipeline state
+  logic [Front-1:0] front_valid_q;
+  slot_t front_q;
+  logic signed [11:0] coord_q;
+  col_tag_t col_tag;
   logic [Stages-1:0] valid_q;
   slot_t tag_q[Stages];
   logic y_valid;
   pxt_fit_factor_t gy;
   slot_t y_tag;
-  logic signed [AgW-1:0] ag;
-  logic ag_valid;
-  logic [MaxTmplSize-1:0][GW-1:0] gx_q1;
-  logic [MaxTmplSize-1:0][GW-1:0] gx_q2;
-  val_t [MaxTmplSize-1:0] model;
   logic [RowWordW-1:0] win_q3;
+  half_t [1:0][MaxTmplSize-1:0] half_q;
+  lane_sum_t [MaxTmplSize-1:0] lane_sum_q;
   nacc_t [MaxTmplSize-1:0] nacc_q;
   val_t [MaxTmplSize-1:0] resid_q;
   logic [MaxTmplSize-1:0] weight_q;
@@ -105,26 +126,36 @@ module pxt_fit_rows
   logic signed [AccW-1:0] row_term[14];
   logic signed [AccW-1:0] acc_q[14];
 
-  assign slot.set       = cur_set_q;
-  assign slot.model     = model_q;
-  assign slot.row       = row_q;
-  assign slot.own       = (model_q == set_nbrs[cur_set_q]);
-  assign slot.first_row = (row_q == '0);
-  assign slot.last_row  = (row_q == set_size[cur_set_q] - 1'b1);
-  assign last_slot      = issuing_q && slot.own && slot.last_row;
-  assign next_ok        = (issue_ion_q < count_q) && set_ready[SetW'(issue_ion_q)];
+  // Lanes of a neighbour pass: lane l of pass p holds neighbour 8p + l
+  assign lanes_left = (NbrCntW + 2)'(set_count[cur_set_q]) - (NbrCntW + 2)'({pass_q, LaneW'(0)});
 
-  assign take_valid     = !round_start && (!issuing_q || last_slot) && next_ok;
-  assign take_set       = SetW'(issue_ion_q);
+  always_comb begin
+    slot.set       = cur_set_q;
+    slot.pass      = PassW'(pass_q);
+    slot.row       = row_q;
+    slot.own       = (pass_q == set_passes[cur_set_q]);
+    slot.first_row = (row_q == '0);
+    slot.last_row  = (row_q == set_size[cur_set_q] - 1'b1);
+    for (int l = 0; l < Lanes; l++) begin
+      slot.lane_on[l] = slot.own ? (l == 0) : (lanes_left > (NbrCntW + 2)'(l));
+    end
+  end
 
-  // Issue the slots: each window row, neighbours first, own model last
+  assign last_slot  = issuing_q && slot.own && slot.last_row;
+  assign next_ok    = (issue_ion_q < count_q) && set_ready[SetW'(issue_ion_q)];
+
+  assign take_valid = !round_start && (!issuing_q || last_slot) && next_ok;
+  assign take_set   = SetW'(issue_ion_q);
+
+  // Issue the slots: each window row, its neighbour passes first and the own
+  // model last
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issuing_q   <= 1'b0;
       issue_ion_q <= '0;
       count_q     <= '0;
       cur_set_q   <= '0;
-      model_q     <= '0;
+      pass_q      <= '0;
       row_q       <= '0;
     end else begin
       if (round_start) begin
@@ -135,36 +166,126 @@ module pxt_fit_rows
         issuing_q   <= 1'b1;
         cur_set_q   <= SetW'(issue_ion_q);
         issue_ion_q <= issue_ion_q + 1'b1;
-        model_q     <= '0;
+        pass_q      <= '0;
         row_q       <= '0;
       end else if (last_slot) begin
         issuing_q <= 1'b0;
       end else if (issuing_q) begin
         if (slot.own) begin
-          model_q <= '0;
-          row_q   <= row_q + 1'b1;
+          pass_q <= '0;
+          row_q  <= row_q + 1'b1;
         end else begin
-          model_q <= model_q + 1'b1;
+          pass_q <= pass_q + 1'b1;
         end
       end
     end
   end
 
-  // Row factors of each slot
-  pxt_fit_exp #(
-      .TagW($bits(slot_t))
-  ) u_exp (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (issuing_q),
-      .in_coord    (set_row0[cur_set_q] + 12'(row_q)),
-      .in_pos      (set_model_y[cur_set_q][model_index(model_q)]),
-      .in_inv_sigma(set_model_inv[cur_set_q][model_index(model_q)]),
-      .in_tag      (slot),
-      .out_valid   (y_valid),
-      .out_factor  (gy),
-      .out_tag     (y_tag)
+  // Read the neighbours' row positions, then start the lanes
+  assign par_rd_en   = issuing_q && !slot.own;
+  assign par_rd_addr = {cur_set_q, PassW'(pass_q)};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_valid_q <= '0;
+    end else begin
+      front_valid_q <= {front_valid_q[Front-2:0], issuing_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issuing_q) begin
+      front_q <= slot;
+      coord_q <= set_row0[cur_set_q] + 12'(row_q);
+    end
+  end
+
+  // Read the column factors of the pass as its row factors leave the table
+  pxt_fit_delay #(
+      .Width($bits(col_tag_t)),
+      .Depth(Front - 1)
+  ) u_col_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(front_valid_q[0]),
+      .in_data ({front_q.set, front_q.pass, front_q.own}),
+      .out_data(col_tag)
   );
+
+  assign col_rd_en   = front_valid_q[Front-1] && !col_tag.own;
+  assign col_rd_addr = {col_tag.set, col_tag.pass};
+
+  // Neighbour lanes beside the own model, which takes lane 0
+  logic signed [Lanes-1:0][FitPosW-1:0] lane_pos;
+  logic [Lanes-1:0][InvSigW-1:0] lane_inv;
+  pxt_fit_agx_t [Lanes-1:0][MaxTmplSize-1:0] lane_agx;
+  val_t [Lanes-1:0][MaxTmplSize-1:0] lane_model;
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      if (front_q.own) begin
+        lane_pos[l] = (l == 0) ? set_own[front_q.set].y : '0;
+        lane_inv[l] = (l == 0) ? set_own_inv[front_q.set] : '0;
+      end else begin
+        lane_pos[l] = FitPosW'(par_rd_data[l].y);
+        lane_inv[l] = inv_sigma[par_rd_data[l].species];
+      end
+      for (int c = 0; c < MaxTmplSize; c++) begin
+        if (y_tag.own) begin
+          lane_agx[l][c] = (l == 0) ? set_own_agx[y_tag.set][c] : '0;
+        end else begin
+          lane_agx[l][c] = col_rd_data[c][l];
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    if (l == 0) begin : g_own
+      pxt_fit_lane #(
+          .TagW($bits(slot_t)),
+          .Full(1'b1)
+      ) u_lane (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .in_valid    (front_valid_q[0]),
+          .in_coord    (coord_q),
+          .in_pos      (lane_pos[l]),
+          .in_inv_sigma(lane_inv[l]),
+          .in_tag      (front_q),
+          .row_valid   (y_valid),
+          .row_factor  (gy),
+          .row_tag     (y_tag),
+          .col_agx     (lane_agx[l]),
+          .model       (lane_model[l])
+      );
+    end else begin : g_nbr
+      // Lane 0 gives the valid and tag of every lane
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_valid;
+      logic unused_tag;
+      pxt_fit_factor_t row_factor;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      pxt_fit_lane #(
+          .TagW(1),
+          .Full(1'b0)
+      ) u_lane (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .in_valid    (front_valid_q[0]),
+          .in_coord    (coord_q),
+          .in_pos      (lane_pos[l]),
+          .in_inv_sigma(lane_inv[l]),
+          .in_tag      (1'b0),
+          .row_valid   (unused_valid),
+          .row_factor  (row_factor),
+          .row_tag     (unused_tag),
+          .col_agx     (lane_agx[l]),
+          .model       (lane_model[l])
+      );
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,49 +306,6 @@ module pxt_fit_rows
     end
   end
 
-  // Amplitude times the row factor
-  pxt_fit_mul #(
-      .AW   (AmpW + 1),
-      .BW   (GW + 1),
-      .Shift(11),
-      .OutW (AgW)
-  ) u_ag (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(y_valid),
-      .a       ({1'b0, set_model_amp[y_tag.set][model_index(y_tag.model)]}),
-      .b       ({1'b0, gy.g}),
-      .p       (ag)
-  );
-
-  assign ag_valid = valid_q[1];
-
-  always_ff @(posedge clk) begin
-    if (y_valid) begin
-      gx_q1 <= set_gx[y_tag.set][model_index(y_tag.model)];
-    end
-    if (valid_q[0]) begin
-      gx_q2 <= gx_q1;
-    end
-  end
-
-  // Model row
-  for (genvar c = 0; c < MaxTmplSize; c++) begin : g_model
-    pxt_fit_mul #(
-        .AW   (AgW),
-        .BW   (GW + 1),
-        .Shift(21),
-        .OutW (ValW)
-    ) u_model (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(ag_valid),
-        .a       (ag),
-        .b       ({1'b0, gx_q2[c]}),
-        .p       (model[c])
-    );
-  end
-
   // Window row of the own slot, read two stages ahead of the residual
   assign win_rd_en = valid_q[1] && tag_q[1].own;
   assign win_rd_addr = WinAddrW'(set_ion[tag_q[1].set]) * WinAddrW'(MaxTmplSize) +
@@ -236,6 +314,29 @@ module pxt_fit_rows
   always_ff @(posedge clk) begin
     if (valid_q[2] && tag_q[2].own) begin
       win_q3 <= win_rd_data;
+    end
+  end
+
+  // Add up the lanes of the slot in two steps, lanes past the count left out
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      for (int c = 0; c < MaxTmplSize; c++) begin
+        for (int h = 0; h < 2; h++) begin
+          half_t sum;
+          sum = '0;
+          for (int l = h * Lanes / 2; l < (h + 1) * Lanes / 2; l++) begin
+            if (tag_q[1].lane_on[l]) begin
+              sum = sum + HalfW'(lane_model[l][c]);
+            end
+          end
+          half_q[h][c] <= sum;
+        end
+      end
+    end
+    if (valid_q[2]) begin
+      for (int c = 0; c < MaxTmplSize; c++) begin
+        lane_sum_q[c] <= LaneSumW'(half_q[0][c]) + LaneSumW'(half_q[1][c]);
+      end
     end
   end
 
@@ -250,7 +351,7 @@ module pxt_fit_rows
         if (tag_q[3].own) begin
           nacc_q[c] <= '0;
         end else begin
-          nacc_q[c] <= nacc_q[c] + NaccW'(model[c]);
+          nacc_q[c] <= nacc_q[c] + NaccW'(lane_sum_q[c]);
         end
       end
     end
@@ -262,7 +363,7 @@ module pxt_fit_rows
         logic signed [DiffW-1:0] diff;
         logic signed [ PixW-1:0] pix;
         pix = win_q3[c*PixW+:PixW];
-        diff = (DiffW'(pix) <<< 4) - DiffW'(nacc_q[c]) - DiffW'(model[c]) -
+        diff = (DiffW'(pix) <<< 4) - DiffW'(nacc_q[c]) - DiffW'(lane_sum_q[c]) -
             (DiffW'(set_own[tag_q[3].set].bg) <<< 2);
         if (diff > ResidMax) begin
           resid_q[c] <= ValW'(ResidMax);
@@ -521,7 +622,7 @@ module pxt_fit_rows
     if (valid_q[10] && tag_q[10].own && tag_q[10].last_row) begin
       sys_own.ion       <= set_ion[tag_q[10].set];
       sys_own.param     <= set_own[tag_q[10].set];
-      sys_own.inv_sigma <= set_model_inv[tag_q[10].set][model_index(set_nbrs[tag_q[10].set])];
+      sys_own.inv_sigma <= set_own_inv[tag_q[10].set];
     end
   end
 

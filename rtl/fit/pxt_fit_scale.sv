@@ -9,7 +9,6 @@ module pxt_fit_scale
     input  pxt_fit_sys_t                   sys,
     input  pxt_fit_own_t                   own,
     input  logic           [  MaxIons-1:0] damp_ion,
-    input  logic           [  MaxIons-1:0] hold_ion,
     output logic                           zero0,
     output logic           [   AProdW-1:0] a_prod,
     output logic signed    [SolveMatW-1:0] hs      [10],
@@ -55,13 +54,12 @@ module pxt_fit_scale
   assign rhs  = {sys.bb, sys.ba, sys.by, sys.bx};
 
   // Treat a window whose own shape energy (haa) is below 1/16 as singular.
-  // Its shape sums in Q8.24 are then too coarse for the pivot test. A held
-  // (crowded) ion goes the same way, so that it keeps its parameters.
+  // Its shape sums in Q8.24 are then too coarse for the pivot test.
   localparam logic signed [AccW-1:0] ShapeMin = AccW'(1) <<< (ShapeFrac - 4);
 
   always_ff @(posedge clk) begin
     if (at[0]) begin
-      zero0  <= (diag[0] <= 0) || (sys.haa < ShapeMin) || hold_ion[own.ion];
+      zero0  <= (diag[0] <= 0) || (sys.haa < ShapeMin);
       damp_q <= damp_ion[own.ion];
       a_prod <= AProdW'(own.param.amp) * AProdW'(own.inv_sigma);
       for (int k = 0; k < 4; k++) begin

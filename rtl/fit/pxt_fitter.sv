@@ -221,7 +221,6 @@ module pxt_fitter
   logic [15:0] converge_q;
   logic [MaxSpecies-1:0][InvSigW-1:0] inv_sigma_q;
   logic round_start;
-  logic nbr_start;
   logic skip_fit;
   logic [FitIterW-1:0] iters;
 
@@ -229,56 +228,6 @@ module pxt_fitter
   assign skip_fit = ctx_eof_q[fit_half_q].status.aborted || half_count_q[fit_half_q] == '0;
   assign iters = (ctx_fit.cfg.fit_iters == '0) ? FitIterW'(1) :
       (ctx_fit.cfg.fit_iters > FitIterW'(4)) ? FitIterW'(4) : ctx_fit.cfg.fit_iters;
-
-  // Neighbour lists
-  logic list_valid;
-  logic [IonIdxW-1:0] list_ion;
-  pxt_fit_nbrs_t list;
-  logic [IonCntW-1:0] nbrs_done;
-  pxt_fit_nbrs_t [MaxIons-1:0] nbrs_q;
-  logic [MaxIons-1:0] crowded_q;
-
-  pxt_fit_nbr u_nbr (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (nbr_start),
-      .ion_count (count_q),
-      .tmpl_size (ctx_fit.cfg.tmpl_size),
-      .psf_width (ctx_fit.cfg.psf_width),
-      .cx        (cx_q[fit_half_q]),
-      .cy        (cy_q[fit_half_q]),
-      .species   (species_q[fit_half_q]),
-      .list_valid(list_valid),
-      .list_ion  (list_ion),
-      .list      (list)
-  );
-
-  always_ff @(posedge clk) begin
-    if (list_valid) begin
-      nbrs_q[list_ion] <= list;
-    end
-  end
-
-  // Count a list once it can be read
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nbrs_done <= '0;
-    end else if (nbr_start) begin
-      nbrs_done <= '0;
-    end else if (list_valid) begin
-      nbrs_done <= nbrs_done + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      crowded_q <= '0;
-    end else if (state_q == EngIdle) begin
-      crowded_q <= '0;
-    end else if (list_valid) begin
-      crowded_q[list_ion] <= list.crowded;
-    end
-  end
 
   // Parameter tables: initial estimates for round 1, then by round parity
   logic prep_rd_en;
@@ -339,15 +288,23 @@ module pxt_fitter
   logic [SetW-1:0] release_set;
   logic [NumSets-1:0] set_ready;
   logic [NumSets-1:0][IonIdxW-1:0] set_ion;
-  logic [NumSets-1:0][ModelW-1:0] set_nbrs;
   logic [NumSets-1:0][TmplSizeW-1:0] set_size;
   logic [NumSets-1:0][11:0] set_row0;
-  logic [NumSets-1:0][MaxModels-1:0][FitPosW-1:0] set_model_y;
-  logic [NumSets-1:0][MaxModels-1:0][AmpW-1:0] set_model_amp;
-  logic [NumSets-1:0][MaxModels-1:0][InvSigW-1:0] set_model_inv;
+  logic [NumSets-1:0][NbrCntW-1:0] set_count;
+  logic [NumSets-1:0][PassCntW-1:0] set_passes;
   pxt_fit_param_t [NumSets-1:0] set_own;
-  logic [NumSets-1:0][MaxModels-1:0][MaxTmplSize-1:0][GW-1:0] set_gx;
+  logic [NumSets-1:0][InvSigW-1:0] set_own_inv;
   pxt_fit_factor_t [NumSets-1:0][MaxTmplSize-1:0] set_own_fx;
+  pxt_fit_agx_t [NumSets-1:0][MaxTmplSize-1:0] set_own_agx;
+  logic par_rd_en;
+  logic [StoreAddrW-1:0] par_rd_addr;
+  pxt_fit_lane_par_t [Lanes-1:0] par_rd_data;
+  logic col_rd_en;
+  logic [StoreAddrW-1:0] col_rd_addr;
+  pxt_fit_agx_t [MaxTmplSize-1:0][Lanes-1:0] col_rd_data;
+  logic nbr_valid;
+  logic [IonIdxW-1:0] nbr_ion;
+  logic nbr_any;
   logic sys_valid;
   pxt_fit_sys_t sys;
   pxt_fit_own_t sys_own;
@@ -358,30 +315,37 @@ module pxt_fitter
       .round_start  (round_start),
       .ion_count    (count_q),
       .tmpl_size    (ctx_fit.cfg.tmpl_size),
+      .psf_width    (ctx_fit.cfg.psf_width),
       .inv_sigma    (inv_sigma_q),
       .cx           (cx_q[fit_half_q]),
       .cy           (cy_q[fit_half_q]),
       .species      (species_q[fit_half_q]),
-      .nbrs         (nbrs_q),
-      .nbrs_done    (nbrs_done),
       .param_rd_en  (prep_rd_en),
       .param_rd_ion (prep_rd_ion),
       .param_rd_data(prep_rd_data),
+      .nbr_valid    (nbr_valid),
+      .nbr_ion      (nbr_ion),
+      .nbr_any      (nbr_any),
       .take_valid   (take_valid),
       .take_set     (take_set),
       .release_valid(release_valid),
       .release_set  (release_set),
       .set_ready    (set_ready),
       .set_ion      (set_ion),
-      .set_nbrs     (set_nbrs),
       .set_size     (set_size),
       .set_row0     (set_row0),
-      .set_model_y  (set_model_y),
-      .set_model_amp(set_model_amp),
-      .set_model_inv(set_model_inv),
+      .set_count    (set_count),
+      .set_passes   (set_passes),
       .set_own      (set_own),
-      .set_gx       (set_gx),
-      .set_own_fx   (set_own_fx)
+      .set_own_inv  (set_own_inv),
+      .set_own_fx   (set_own_fx),
+      .set_own_agx  (set_own_agx),
+      .par_rd_en    (par_rd_en),
+      .par_rd_addr  (par_rd_addr),
+      .par_rd_data  (par_rd_data),
+      .col_rd_en    (col_rd_en),
+      .col_rd_addr  (col_rd_addr),
+      .col_rd_data  (col_rd_data)
   );
 
   pxt_fit_rows u_rows (
@@ -389,21 +353,27 @@ module pxt_fitter
       .rst_n        (rst_n),
       .round_start  (round_start),
       .ion_count    (count_q),
+      .inv_sigma    (inv_sigma_q),
       .set_ready    (set_ready),
       .set_ion      (set_ion),
-      .set_nbrs     (set_nbrs),
       .set_size     (set_size),
       .set_row0     (set_row0),
-      .set_model_y  (set_model_y),
-      .set_model_amp(set_model_amp),
-      .set_model_inv(set_model_inv),
+      .set_count    (set_count),
+      .set_passes   (set_passes),
       .set_own      (set_own),
-      .set_gx       (set_gx),
+      .set_own_inv  (set_own_inv),
       .set_own_fx   (set_own_fx),
+      .set_own_agx  (set_own_agx),
       .take_valid   (take_valid),
       .take_set     (take_set),
       .release_valid(release_valid),
       .release_set  (release_set),
+      .par_rd_en    (par_rd_en),
+      .par_rd_addr  (par_rd_addr),
+      .par_rd_data  (par_rd_data),
+      .col_rd_en    (col_rd_en),
+      .col_rd_addr  (col_rd_addr),
+      .col_rd_data  (col_rd_data),
       .win_rd_en    (rows_rd_en),
       .win_rd_addr  (rows_rd_addr),
       .win_rd_data  (win_rdata[fit_half_q]),
@@ -412,15 +382,20 @@ module pxt_fitter
       .sys_own      (sys_own)
   );
 
-  // Damp the steps of ions with neighbours from round 2 on, and hold crowded
-  // ions at their round-1 parameters
+  // Damp the steps of ions with neighbours from round 2 on. Round 1 writes
+  // the flag of every ion before any of them is damped.
+  logic [MaxIons-1:0] has_nbr_q;
   logic [MaxIons-1:0] damp_ion;
-  logic [MaxIons-1:0] hold_ion;
+
+  always_ff @(posedge clk) begin
+    if (nbr_valid) begin
+      has_nbr_q[nbr_ion] <= nbr_any;
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < MaxIons; i++) begin
-      damp_ion[i] = (round_q != FitIterW'(1)) && (nbrs_q[i].count != '0);
-      hold_ion[i] = (round_q != FitIterW'(1)) && nbrs_q[i].crowded;
+      damp_ion[i] = (round_q != FitIterW'(1)) && has_nbr_q[i];
     end
   end
 
@@ -432,7 +407,6 @@ module pxt_fitter
       .sys               (sys),
       .sys_own           (sys_own),
       .damp_ion          (damp_ion),
-      .hold_ion          (hold_ion),
       .converge_threshold(converge_q),
       .win_width         (ctx_fit.cfg.win_width),
       .win_height        (ctx_fit.cfg.win_height),
@@ -520,7 +494,7 @@ module pxt_fitter
       out_entry.ion.flags.unfitted  = 1'b0;
       out_entry.ion.flags.converged = converged_q[out_rd_ion_q];
       out_entry.ion.flags.clipped   = clipped_q[out_rd_ion_q];
-      out_entry.ion.flags.crowded   = crowded_q[out_rd_ion_q];
+      out_entry.ion.flags.crowded   = 1'b0;
     end
   end
 
@@ -539,9 +513,6 @@ module pxt_fitter
       .count    (out_count)
   );
 
-  logic frame_crowded;
-  assign frame_crowded = |crowded_q;
-
   always_comb begin
     fit_track_valid = out_fifo_valid;
     fit_track_beat.kind = out_head.kind;
@@ -549,8 +520,6 @@ module pxt_fitter
     fit_track_beat.ctx = ctx_sof_q[fit_half_q];
     if (out_head.kind == BeatEof) begin
       fit_track_beat.ctx = ctx_eof_q[fit_half_q];
-      fit_track_beat.ctx.status.crowded = ctx_eof_q[fit_half_q].status.crowded ||
-          (!ctx_eof_q[fit_half_q].status.aborted && frame_crowded);
     end
   end
 
@@ -568,10 +537,8 @@ module pxt_fitter
       updates_q   <= '0;
       converge_q  <= '0;
       round_start <= 1'b0;
-      nbr_start   <= 1'b0;
     end else begin
       round_start <= 1'b0;
-      nbr_start   <= 1'b0;
       if (upd_valid) begin
         updates_q <= updates_q + 1'b1;
       end
@@ -585,7 +552,6 @@ module pxt_fitter
           end
         end
         EngStart: begin
-          nbr_start   <= 1'b1;
           round_start <= 1'b1;
           round_q     <= FitIterW'(1);
           updates_q   <= '0;

@@ -41,7 +41,22 @@ module pxt_fitter_chk
     input logic          [          6:0] solve_stages_busy,
     input logic                          rows_issuing,
     input logic          [TmplSizeW-1:0] rows_size,
-    input logic                          solve_busy
+    input logic                          solve_busy,
+    // Neighbour store and its sets
+    input logic          [          3:0] set_busy,
+    input logic          [          3:0] set_taken,
+    input logic                          par_rd_en,
+    input logic          [          1:0] par_rd_set,
+    input logic                          col_rd_en,
+    input logic          [          1:0] col_rd_set,
+    input logic                          par_wr_en,
+    input logic          [          1:0] par_wr_set,
+    input logic                          col_wr_en,
+    input logic          [          1:0] col_wr_set,
+    input logic                          own_fx_wr_en,
+    input logic          [          1:0] own_fx_wr_set,
+    input logic                          own_agx_wr_en,
+    input logic          [          1:0] own_agx_wr_set
 );
 
   logic             beat_accept;
@@ -133,6 +148,23 @@ module pxt_fitter_chk
   a_solve_queue_level :
   assert property (@(posedge clk) disable iff (!rst_n) solve_queue_count <= 2'd1)
   else $error("pxt_fitter_chk: %0d systems in the solver queue", solve_queue_count);
+
+  // The row pipeline reads only a set that it has taken, and the column
+  // factor unit writes only a set that it holds and the pipeline has not
+  // taken, so no word of the store is read and written in one cycle
+  a_store_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!par_rd_en || (set_busy[par_rd_set] && set_taken[par_rd_set])) &&
+      (!col_rd_en || (set_busy[col_rd_set] && set_taken[col_rd_set])))
+  else $error("pxt_fitter_chk: neighbour store read from a set not taken");
+
+  a_store_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!par_wr_en || (set_busy[par_wr_set] && !set_taken[par_wr_set])) &&
+      (!col_wr_en || (set_busy[col_wr_set] && !set_taken[col_wr_set])) &&
+      (!own_fx_wr_en || (set_busy[own_fx_wr_set] && !set_taken[own_fx_wr_set])) &&
+      (!own_agx_wr_en || (set_busy[own_agx_wr_set] && !set_taken[own_agx_wr_set])))
+  else $error("pxt_fitter_chk: neighbour store written into a set in use");
 
   // Each frame: one SOF, at most 64 ions (none when aborted), one EOF
   always @(posedge clk or negedge rst_n) begin

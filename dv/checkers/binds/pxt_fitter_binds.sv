@@ -36,5 +36,19 @@ bind pxt_fitter pxt_fitter_chk u_pxt_fitter_chk (
     .solve_queue_pop  (u_solve.queue_pop),
     .solve_entry_early(|u_solve.at[3:0]),
     .solve_stages_busy(7'($countones(u_solve.at))),
-    .solve_busy       ((|u_solve.at) || u_solve.queue_out_valid)
+    .solve_busy       ((|u_solve.at) || u_solve.queue_out_valid),
+    .set_busy         (u_prep.set_busy_q),
+    .set_taken        (u_prep.set_taken_q),
+    .par_rd_en        (par_rd_en),
+    .par_rd_set       (par_rd_addr[StoreAddrW-1-:SetW]),
+    .col_rd_en        (col_rd_en),
+    .col_rd_set       (col_rd_addr[StoreAddrW-1-:SetW]),
+    .par_wr_en        (u_prep.launch),
+    .par_wr_set       (u_prep.stage_set_q),
+    .col_wr_en        (u_prep.lane_agx_valid_q),
+    .col_wr_set       (u_prep.lane_agx_tag.set),
+    .own_fx_wr_en     (u_prep.own_out_valid),
+    .own_fx_wr_set    (u_prep.own_out_tag.set),
+    .own_agx_wr_en    (u_prep.own_agx_valid_q),
+    .own_agx_wr_set   (u_prep.own_agx_tag.set)
 );

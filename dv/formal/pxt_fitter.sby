@@ -1,5 +1,5 @@
 # pxt_fitter window buffer halves and round tables at full size, with the
-# neighbour search, row pipeline and solver cut and the RAMs free
+# column factors, row pipeline and solver cut and the RAMs free
 [tasks]
 prove
 cover
@@ -15,7 +15,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang pxt_pkg.sv pxt_fit_pkg.sv pxt_fit_tables_pkg.sv pxt_ram_sp_free.sv pxt_ram_1r1w_free.sv pxt_fifo.sv pxt_recip.sv pxt_fit_delay.sv pxt_fit_sum.sv pxt_fit_mul.sv pxt_fit_exp.sv pxt_fit_nbr.sv pxt_fit_prep.sv pxt_fit_rows.sv pxt_fit_hold.sv pxt_fit_mac.sv pxt_fit_scale.sv pxt_fit_ldl.sv pxt_fit_update.sv pxt_fit_solve.sv pxt_fitter.sv pxt_formal_reset.sv pxt_fitter_prop.sv --top pxt_fitter --blackboxed-module pxt_fit_nbr --blackboxed-module pxt_fit_prep --blackboxed-module pxt_fit_rows --blackboxed-module pxt_fit_solve
+read_slang pxt_pkg.sv pxt_fit_pkg.sv pxt_fit_tables_pkg.sv pxt_ram_sp_free.sv pxt_ram_1r1w_free.sv pxt_fifo.sv pxt_recip.sv pxt_fit_delay.sv pxt_fit_sum.sv pxt_fit_mul.sv pxt_fit_exp.sv pxt_fit_nbr.sv pxt_fit_lane.sv pxt_fit_prep.sv pxt_fit_rows.sv pxt_fit_hold.sv pxt_fit_mac.sv pxt_fit_scale.sv pxt_fit_ldl.sv pxt_fit_update.sv pxt_fit_solve.sv pxt_fitter.sv pxt_formal_reset.sv pxt_fitter_prop.sv --top pxt_fitter --blackboxed-module pxt_fit_prep --blackboxed-module pxt_fit_rows --blackboxed-module pxt_fit_solve
 # Let the units that compute the fit start, read, write and finish at any time
 cutpoint -blackbox
 hierarchy -top pxt_fitter
@@ -37,6 +37,7 @@ pxt_ram_1r1w_free.sv
 ../../rtl/fit/pxt_fit_mul.sv
 ../../rtl/fit/pxt_fit_exp.sv
 ../../rtl/fit/pxt_fit_nbr.sv
+../../rtl/fit/pxt_fit_lane.sv
 ../../rtl/fit/pxt_fit_prep.sv
 ../../rtl/fit/pxt_fit_rows.sv
 ../../rtl/fit/pxt_fit_hold.sv

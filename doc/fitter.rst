@@ -7,8 +7,9 @@ background, by Gauss-Newton steps. Before each step it subtracts the models
 of the ion's neighbours, so close pairs and chains are fitted together. A
 frame is fitted in 1 to 4 rounds over all of its ions, and each round uses
 only the results of the round before, so the result does not depend on
-pipeline timing. Positions leave the fitter as unsigned Q10.8 frame-window
-coordinates with converged, clipped and crowded flags.
+pipeline timing. Every ion whose light reaches the window is subtracted,
+however many there are. Positions leave the fitter as unsigned Q10.8
+frame-window coordinates with converged and clipped flags.
 
 The fitter holds two frames. While one frame is fitted, the windows of the
 next one fill the other half of the window buffer, so the matcher is not
@@ -69,15 +70,14 @@ The fit engine takes the full halves in frame order. For a frame of ``N``
 ions it
 
 1. samples ``converge_threshold``,
-2. finds the neighbours of every ion,
-3. runs ``R = ctx.cfg.fit_iters`` rounds (``fit_iters`` of 0 is used as 1
+2. runs ``R = ctx.cfg.fit_iters`` rounds (``fit_iters`` of 0 is used as 1
    and values above 4 as 4),
-4. sends the SOF beat, one beat per ion in arrival order and the EOF beat.
+3. sends the SOF beat, one beat per ion in arrival order and the EOF beat.
 
 A frame without ions gives the SOF and EOF beats at once. The SOF beat and
 the ion beats carry the context of the frame's SOF beat. The EOF beat carries
-the context received on the frame's EOF beat, with ``status.crowded`` set
-when any ion of the frame is crowded.
+the context received on the frame's EOF beat unchanged. The fitter never sets
+``status.crowded`` or the ``crowded`` flag of an ion, and both are reserved.
 
 Window geometry
 ~~~~~~~~~~~~~~~
@@ -140,13 +140,11 @@ inside the window. On a chain at three-width spacing of width 1.2 with 9x9
 windows, ions 4 pixels away then stay unsubtracted and the position error is
 about ten times that of an isolated ion.
 
-The test is exact integer arithmetic on the initial positions and is made
-once per frame, so the neighbour lists do not change between rounds. The
-qualifying ions are sorted by their squared distance from ``i``'s centre,
-``(cx_i - cx_j)^2 + (cy_i - cy_j)^2``, with ties in arrival order, and the
-nearest six are kept. An ion with more than six qualifying ions is crowded.
-The relation need not be symmetric when species widths or window sizes
-differ.
+The test is exact integer arithmetic on the initial positions, so the
+neighbours of an ion are the same in every round. Every qualifying ion is a
+neighbour, up to all 63 other ions of a frame, and they are taken in
+arrival order. The relation need not be symmetric when species widths or
+window sizes differ.
 
 Rounds
 ~~~~~~
@@ -201,9 +199,8 @@ the pipeline takes the ions.
    half the step, ``s = d / 2``, in all four parameters. The halving is
    exact (a shift of the solver's result).
 
-6. Update. When the system is singular, and from round 2 on for a crowded
-   ion, ``theta_i(r) = theta_i(r-1)``. Otherwise, with ``W`` and ``H`` the
-   frame window size:
+6. Update. When the system is singular, ``theta_i(r) = theta_i(r-1)``.
+   Otherwise, with ``W`` and ``H`` the frame window size:
 
    .. code-block:: text
 
@@ -220,15 +217,7 @@ after one. Halving the step of coupled ions from round 2 on damps that
 oscillation, while an isolated ion, which has nothing to oscillate against,
 keeps its full Gauss-Newton step.
 
-A crowded ion has qualifying neighbours that are not subtracted. In a 2D
-crystal below about 3.5 widths, a 9x9 window qualifies 12 to 18 ions, so the
-light of the unsubtracted ones pulls every further round deeper into the
-wrong place, and the error of such crystals grew three-fold over four
-rounds. A crowded ion therefore takes its round-1 step only and then keeps
-its parameters, which its neighbours use in their own later rounds. Its
-``converged`` and ``clipped`` flags are clear when ``R`` is 2 or more, as
-after a singular round. The choice rests on the float64 study of
-`Round scheme study`_.
+The choice rests on the float64 study of `Round scheme study`_.
 
 Flags and output
 ~~~~~~~~~~~~~~~~
@@ -253,7 +242,7 @@ The flags describe the last round ``R`` of the ion. ``T`` is
        or ``x + sx`` or ``y + sy`` lay outside the frame window and was
        clamped
    * - ``crowded``
-     - More than six ions qualified as neighbours
+     - Never (reserved)
    * - ``unfitted``
      - Never
 
@@ -268,8 +257,7 @@ Aborts, backpressure and reset
 
 An EOF beat with ``status.aborted`` set ends the frame at once. Its ions are
 dropped without a fit, and the fit engine sends only the SOF beat and the EOF
-beat, whose context is the one received (``crowded`` is not added). The next
-frame starts normally.
+beat, whose context is the one received. The next frame starts normally.
 
 ``fit_track_ready`` can be held low for any time. The fit engine then waits
 with the beat on offer, the other half keeps filling, and once both halves
@@ -312,9 +300,13 @@ The fit runs in fixed point. The formats below are those of the hardware.
      - unsigned Q1.17
      - Table of ``exp(-t)`` at ``t = n/32``, ``n = 0..575``, linearly
        interpolated in ``t = u^2 / 2``
+   * - Amplitude times column factor
+     - unsigned Q13.10
+     - Neighbour store, one value per neighbour and window column
    * - Model, residual
      - signed Q15.8
-     - Photoelectrons, saturated
+     - Photoelectrons, saturated. The models of a row are summed exactly
+       before the residual is formed
    * - Normal equations
      - 32-bit accumulators
      - Shape sums Q8.24, residual sums Q20.11
@@ -364,15 +356,21 @@ fit in float64, on the specification's frames (width 1.2 to 2.0, 500 to
    * - Total, against the 1/64 (0.0156) limit
      - 0.005
 
-On 1,001 ions over the grid of widths, photon counts and backgrounds,
-``make test-fit.accuracy_ci`` measured a largest difference from the float64
-model of 0.0020 pixel in either coordinate, and an RMS error against the
-true positions 0.9997 (x) and 1.0002 (y) times the model's.
+On 961 ions, a third in grids of isolated ions over the widths, photon
+counts and backgrounds and the rest in 64-ion crystals at two and three
+widths, ``make test-fit.accuracy_ci`` measured every coordinate within 1/64
+pixel of the float64 model, and an RMS error against the true positions
+0.9999 (x) and 0.9998 (y) times the model's. The largest difference was
+0.0020 pixel in the grids and 0.0021 pixel in the crystals at three widths.
+In the crystals at two widths it was 0.0152 pixel, on an ion with 24
+neighbours whose amplitude fell to its minimum in round 1. Such an ion's
+position step is divided by its amplitude, so the rounding of its sums
+weighs far more than the estimate below allows for.
 
 The singular test, ``converged`` and ``clipped`` compare fixed-point values
 with their limits. They can differ from a float64 model only where the
 model's compared quantity lies within 2^-10 of its limit (a factor of 2 for
-the pivot ratio). ``crowded`` and the neighbour lists are exact.
+the pivot ratio). The neighbour lists are exact.
 
 Round scheme study
 ------------------
@@ -633,9 +631,16 @@ equations and the parameters of an ion through a queue of two places.
 The solver takes a system from the queue on the first cycle of every period
 of five cycles, counted from the start of the round. Every system then
 follows the same schedule, in which no unit is needed twice at the same
-point of the period, so the systems in flight never meet on a unit. An ion
-costs the row pipeline at least five cycles, so at most one system arrives
-in a period and the queue never fills.
+point of the period, so the systems in flight never meet on a unit.
+
+The row pipeline must therefore send at most one system every five cycles.
+It sends one system per ion, after the ion's last slot, and an ion takes
+``P_i = k_i * (m_i + 1)`` slots (see `Timing`_), at least ``k_i``, which is
+5, 7 or 9. Two systems are therefore at least five cycles apart, at most one
+arrives in a period, and the queue of two places never holds more than one.
+The fitter's checker asserts the spacing and the queue level in every
+simulation, and ``pxt_cover_fit_rows`` and ``pxt_cover_fit_queue`` in
+``dv/formal`` prove them for any window of five rows or more.
 
 .. list-table::
    :header-rows: 1
@@ -666,61 +671,136 @@ after the queue hands the system over, so 92 to 96 cycles after it arrives.
 Timing
 ------
 
-Each round streams its ions through one pipeline that evaluates one window
-row of one model per cycle. For row ``r`` of ion ``i`` it takes the ion's
-neighbours first and its own model last, so an ion costs
-``P_i = (1 + n_i) * k_i`` cycles, with ``n_i`` neighbours and window size
-``k_i``. Two table units compute the exponentials: one the column factors
-of the ions ahead (up to three), the other the row factors as the rows go
-by. The solver takes a system every five cycles. A barrier follows every
-round.
-
-Round ``r`` of a frame of ``N`` ions takes
+Each round streams its ions through the row pipeline in arrival order. The
+pipeline has eight model lanes beside the residual and the sums. For window
+row ``r`` of ion ``i`` it issues ``m_i = ceil(n_i / 8)`` neighbour passes,
+in which lane ``l`` of pass ``p`` evaluates neighbour ``8p + l`` of the
+ion's list, and then the own pass, in which lane 0 evaluates the ion's own
+model and the residual of the row is formed. A lane looks up the row factor
+of its model and multiplies it by the model's nine column factors, which
+already carry the amplitude. An ion therefore takes
 
 .. code-block:: text
 
-   T_r = 5 * ceil((Q_r + 3) / 5) + 130
+   P_i = k_i * (m_i + 1)
 
-   Q_1 = P_0 + sum over i of P_i + 3 * n_0
-   Q_r = P_0 + sum over i of P_i                 (r >= 2)
+cycles of the pipeline, with ``n_i`` neighbours and window size ``k_i``.
 
-cycles when every ``P_i`` is at least 18. The term ``P_0`` is the column
-factors of the first ion, ``3 * n_0`` is the neighbour search of the first
-ion, which round 1 waits for, and the rounding up is the wait for the
-solver's next period. The 130 cycles are the row pipeline, the solver and
-the barrier. An ion with ``P_i`` below 18 can add up to ``18 - P_i`` cycles
-to ``Q_r``, because the column factors of the ions ahead then cannot be
-refilled in time. A frame takes
+The column factors come from a column-factor unit that works ahead of the
+pipeline. For each ion it computes the neighbour mask (all 64 ions against
+the window box at once), reads the ion's own parameters and then those of
+its neighbours, one a cycle in index order, and feeds the neighbours in
+groups of eight to eight table units. A group takes nine cycles, one window
+column a cycle in every lane, so the unit makes eight lookups a cycle. A
+ninth table unit makes the own model's factors of the ion's ``k_i``
+columns. The factors go into one of four sets of the neighbour store,
+chosen by the ion's index modulo 4, and the pipeline takes the set once it
+is complete. A set is free again once the pipeline has sent the ion's
+system.
+
+The round's start pulse is cycle 0. For ion ``i`` (0 to ``N - 1``) the
+cycles below follow one another; ``max`` of a term of a missing ion is
+left out.
+
+1. The column-factor unit takes the ion at
+   ``A_0 = 6`` and ``A_i = max(A_{i-1} + k_{i-1}, B_{i-1} + 1, F_{i-4} + 1)``.
+2. It reads the neighbours one a cycle from ``A_i + 1``, in groups of
+   eight (the last group of an ion holds the rest). The reads of a group
+   start no earlier than the cycle in which the group before it, of this or
+   an earlier ion, is launched. A group is launched at
+   ``max(its last read + 2, the launch before it + 9)``. ``B_i`` is the
+   cycle of the ion's last read, or ``A_i`` without neighbours.
+3. The set is complete at ``Y_i = max(A_i + k_i + 15, G_i + 23)``, where
+   ``G_i`` is the launch of the ion's last group; the second term is left
+   out without neighbours.
+4. The pipeline starts the ion at ``S_0 = Y_0 + 1`` and
+   ``S_i = max(S_{i-1} + P_{i-1}, Y_i + 1)``.
+5. The set is free from ``F_i + 1``, with ``F_i = S_i + P_i + 23``.
+
+With ``E = S_{N-1} + P_{N-1}``, round ``r`` takes
 
 .. code-block:: text
 
-   T_frame = T_1 + T_2 + ... + T_R + N + 11
+   T_r = 5 * ceil((E + 23) / 5) + 95
+
+cycles, and a frame takes
+
+.. code-block:: text
+
+   T_frame = T_1 + T_2 + ... + T_R + N + 6
 
 cycles from the cycle its EOF beat is taken, with the fit engine idle, to
-the cycle its own EOF beat leaves, with ``fit_track_ready`` held high. The
-term ``N`` is the output. A frame without ions, or an aborted one, gives its
+the cycle its own EOF beat leaves, with ``fit_track_ready`` held high. All
+rounds of a frame take the same time. The rounding up is the wait for the
+solver's next period, and the 95 cycles are the solver, the barrier and the
+start of the next round. A frame without ions, or an aborted one, gives its
 two beats within 4 cycles of being taken.
+
+When the pipeline never waits for a set, ``E = Y_0 + 1 + P_0 + ... +
+P_{N-1}``. In a frame whose ions all have 9x9 windows and the same
+neighbour count, that holds for 1 to 4 neighbours and for 9 or more. Ions
+without neighbours, with 5 to 8, or with 5x5 and 7x7 windows can make the
+pipeline wait, because the column-factor unit then cannot refill the sets
+in time, and step 4 gives the wait.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 14 14 26
+   :widths: 56 22 22
 
-   * - Frame (9x9 windows, 4 rounds)
-     - Formula
-     - Measured
-     - Measured by
+   * - Frame (9x9 windows, 4 rounds, every ion with the same count)
+     - Cycles a round
+     - Cycles a frame
+   * - 64 ions, 63 neighbours each
+     - 5,405
+     - 21,690
    * - 64 ions, 6 neighbours each
-     - 17,015
-     - 17,015
-     - ``make test-fit.review``
-   * - 32 ions in a chain, 2 neighbours each
-     - 4,148
-     - 4,148
-     - ``make test-fit.review``
+     - 1,340
+     - 5,430
+   * - 32 ions, 2 neighbours each
+     - 730
+     - 2,958
 
-Against the specification's rates, the 64-ion frame needs 16,128 cycles of
-streaming and 887 cycles of barriers, search and solver, and the 32-ion
-frame, budgeted at about 3,700 cycles, takes 4,148.
+The figures are those of the formula. The first row is the worst case of
+the specification's 2D throughput target, whose frames come every 32,768
+cycles. The 64-ion row of the release before this one, with six neighbours
+each, took 17,015 cycles.
+
+Number of lanes
+~~~~~~~~~~~~~~~
+
+Eight lanes were chosen from that worst case, a compact 64-ion crystal at
+two widths with width 1.2 and 9x9 windows, in which every ion has 63
+neighbours. An ion then takes ``9 * (ceil(63 / K) + 1)`` cycles with ``K``
+lanes, and a frame of four rounds about 1,000 cycles more than
+``4 * 64`` such ions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Lanes
+     - Cycles an ion
+     - Cycles a frame, about
+   * - 4
+     - 153
+     - 40,200, above the frame time
+   * - 5
+     - 126
+     - 33,300, above the frame time
+   * - 6
+     - 108
+     - 28,700
+   * - 8
+     - 81
+     - 21,700
+
+Six lanes would meet the frame time with a margin of 12 %. Eight were
+chosen because the neighbour store then fits its macros exactly: 63
+neighbours fill eight passes of eight, so four sets take 32 words, the depth
+of the register-file macro. Six lanes would need 11 passes a set and 44
+words, which is two macros deep, or two sets, which cannot hide the column
+factor unit's latency. Eight lanes also leave a margin of 34 % for the
+frame, and ``ceil(n / 8)`` is a shift.
 
 Storage
 -------
@@ -745,23 +825,32 @@ Storage
    * - Position table (flops)
      - 2 x 64 x 18 bits
      - Window centres and species, compared in parallel by the neighbour
-       search
-   * - Neighbour lists (flops)
-     - 64 x 40 bits
-     - Six ion indices, a count and the crowded flag per ion
-   * - Neighbour search (flops)
-     - about 3,500 bits
-     - Box and centre distances and sort keys of the 64 candidates of one
-       ion, and the minimum tree
+       mask
    * - Round tables (``pxt_ram_1r1w``)
      - 2 x 64 x 87 bits
      - Parameters of the odd and even rounds
    * - Flags (flops)
-     - 64 x 2 bits
-     - ``converged`` and ``clipped`` of the last round
-   * - Column-factor sets (flops)
-     - 4 x about 2,500 bits
-     - Model parameters and column factors of the ions about to stream
+     - 64 x 3 bits
+     - ``converged`` and ``clipped`` of the last round, and whether the
+       ion has a neighbour
+   * - Neighbour mask (flops)
+     - about 1,200 bits
+     - Box distances of the 64 ions to one window, the qualified mask and
+       the mask of the next ion
+   * - Neighbour store (ten ``pxt_ram_1r1w``)
+     - 10 x 32 x 184 bits
+     - Four sets of eight passes: the row positions and species of eight
+       neighbours, and for each window column their amplitudes times
+       column factors (unsigned Q13.10), in 40 ``fakeregfile_32x46``
+       macros
+   * - Own factors (flops)
+     - 4 x about 1,300 bits
+     - Parameters, column factors and amplitude times column factors of
+       the own model of each set
+   * - Column-factor lanes (flops)
+     - about 1,900 bits
+     - A group of eight neighbours being read, the eight being looked up,
+       and the amplitudes of up to four groups in the table units
    * - Solver queue (flops)
      - 2 x 559 bits
      - Normal equations and parameters of up to two ions
@@ -770,11 +859,11 @@ Storage
      - Intermediate values of the up to 18 systems in flight, each moved on
        once a period
 
-The neighbour search measures all 64 ions of the frame against the window
-box and the centre of one ion in one cycle and qualifies them in the next.
-It then takes the nearest remaining candidate every three cycles through a
-minimum tree of three registered levels. Round 1 reads the initial estimates,
-round ``r`` reads the round table of parity ``r-1`` and writes the other one,
+The neighbour store is read by the pipeline only from a set that it has
+taken and written by the column-factor unit only into a set that the
+pipeline has not taken, so no word is read and written in one cycle; the
+fitter's checker asserts both. Round 1 reads the initial estimates, round
+``r`` reads the round table of parity ``r-1`` and writes the other one,
 and the output reads the table of round ``R``.
 
 Verification
@@ -791,8 +880,10 @@ until taken, that no control output or beat is unknown, that each frame
 gives one SOF beat, at most 64 ion beats and one EOF beat in order, that an
 aborted frame gives no ion beat, that every ion lies inside the frame window
 and that solver results arrive only inside a round, one per ion. It also
-checks that the solver's queue never refuses a system and that a round
-starts only when the solver is idle.
+checks that the solver's queue never refuses a system, that two systems are
+at least five cycles apart, that a round starts only when the solver is
+idle, and that the neighbour store is read and written only in sets that
+the row pipeline and the column-factor unit hold.
 
 .. list-table::
    :header-rows: 1
@@ -805,29 +896,20 @@ starts only when the solver is idle.
    * - ``make test-fit.random_start``
      - 17 of 17 testcases pass
    * - ``make test-fit.review``
-     - 3 of 3 testcases pass, including the cycle formula of `Timing`_,
-       exact for both frames of its table
+     - 2 of 3 testcases pass. The cycle formula testcase still checks the
+       formula of the release before this one and fails
+   * - ``make test-fit.review_solver``
+     - 2 of 2 testcases pass
    * - ``make test-fit.rounds``
-     - Fails on the 5x4 crystal at three widths and width 1.2, where the
-       RMS error against the truth rises from 0.2724 pixel after round 1 to
-       0.2750, 0.2777 and 0.2805 after rounds 2 to 4 (0.0082 pixel at round
-       4, 2.05 standard errors), as the `Round scheme study`_ predicts. The
-       chains and the crystal at width 2.0 meet the requirement, and all
-       1,056 positions lie within 1/64 pixel of the model.
+     - Passes: on every chain and crystal of the test the RMS error
+       against the truth after rounds 2 to 4 is not above that after
+       round 1 by more than its allowance
    * - ``make test-fit.accuracy_ci``
      - Passes, with the figures of `Formats and accuracy`_
-   * - ``make accuracy``
-     - 6,734 ions, all within 1/64 pixel of the model, largest difference
-       0.0021 pixel. The fitter's RMS error against the truth is 1.0001
-       (x) and 1.0002 (y) times the model's.
-   * - ``make test-top.measure``
-     - The row of 32 ions in two staggered rows 7 pixels apart fits 26 ions
-       with 1 to 4 neighbours each and publishes its record at most 13,487
-       cycles after the last pixel. The detector resolves too few ions of a
-       denser chain for every ion to reach six neighbours.
-   * - ``make fit-study``
-     - The table of `Round scheme study`_
+   * - ``make accuracy``, ``make test-top.measure``, ``make fit-study``
+     - Not yet run on the design with eight lanes
    * - ``make synth-pxt_fitter``
-     - 255,006 cells, 55,176 um² of which 18,162 um² of macros, layout
-       estimate +16 ps (met), ideal-clock slack -228 ps (marginal) from the
-       operand select of a solver multiply unit into its partial products
+     - 359,309 cells, 72,418 um² of which 21,459 um² of macros, layout
+       estimate +1 ps (met), ideal-clock slack -227 ps (marginal) from the
+       operand select of a solver multiply unit into its partial products.
+       The release before this one had 258,068 cells

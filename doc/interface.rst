@@ -764,7 +764,7 @@ ions is 132 words. Reserved bits are written as 0.
      - 7:0
      - Frame status: [0] aborted (always 0 in a record), [1] calibration
        error, [2] candidate overflow, [3] ion overflow, [4] tracks cleared,
-       [5] crowded
+       [5] reserved, reads 0
    * - 1
      - 15:8
      - Tracks matched to an ion in this frame

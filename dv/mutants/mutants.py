@@ -94,6 +94,9 @@ DRAWS = {
                "control": 1, "data": 2, "skip_reset": True},
     "ring": {"files": ["rtl/regs/pxt_regs_counters.sv"], "control": 1, "data": 0,
              "skip_reset": True},
+    "lanes": {"files": ["rtl/fit/pxt_fit_nbr.sv", "rtl/fit/pxt_fit_prep.sv",
+                        "rtl/fit/pxt_fit_lane.sv"],
+              "control": 2, "data": 2, "skip_reset": True},
 }
 
 # Catching test of each folder or file (a file entry wins over its folder)

@@ -7,6 +7,7 @@ import fit_beats as fb
 import fit_frames as ff
 from fit_bench import FitBench, FrameCheck, expected_frame
 from fit_model import find_neighbours
+from test_fit_neighbours import counted_scene
 
 
 async def fit_once(dut, seed, scenes, p_valid, p_ready):
@@ -112,23 +113,64 @@ def mixed_scene(rng, rounds):
                          fit_iters=rounds, sizes=(5, 7, 9, 9), species_count=3)
 
 
-def round_cycles(queue):
-    """Cycles of one round whose streaming takes queue cycles."""
-    return 5 * -(-(queue + 3) // 5) + 130
+LANES = 8
+
+
+def ion_round_cycles(sizes, counts):
+    """Cycles of one round by the chapter's schedule of the column-factor unit and the pipeline."""
+    count = len(sizes)
+    start_cf = [0] * count
+    last_read = [0] * count
+    slots = [0] * count
+    start = [0] * count
+    free = [0] * count
+    launch = None
+    for i, (size, neighbours) in enumerate(zip(sizes, counts)):
+        slots[i] = size * (-(-neighbours // LANES) + 1)
+
+        # Take the ion once the unit and a set are free
+        if i == 0:
+            start_cf[i] = 6
+        else:
+            start_cf[i] = max([start_cf[i - 1] + sizes[i - 1], last_read[i - 1] + 1]
+                              + ([free[i - 4] + 1] if i >= 4 else []))
+
+        # Read the neighbours in groups of eight and launch each group
+        read = start_cf[i] + 1
+        left = neighbours
+        while left:
+            group = min(LANES, left)
+            first = read if launch is None else max(read, launch)
+            end = first + group - 1
+            launch = end + 2 if launch is None else max(end + 2, launch + 9)
+            read = end + 1
+            left -= group
+        last_read[i] = read - 1 if neighbours else start_cf[i]
+        complete = start_cf[i] + size + 15
+        if neighbours:
+            complete = max(complete, launch + 23)
+
+        # Stream the ion once its set is complete
+        start[i] = complete + 1 if i == 0 else max(start[i - 1] + slots[i - 1], complete + 1)
+        free[i] = start[i] + slots[i] + 23
+    end = start[-1] + slots[-1]
+    return 5 * -(-(end + 23) // 5) + 95
 
 
 def frame_formula(scene):
-    """Chapter cycles of a frame, and the most that ions shorter than 18 cycles may add."""
+    """Chapter cycles of a frame from the EOF beat taken to the EOF beat sent, and the lists."""
     ions = scene.ions[:64]
     lists = find_neighbours(ions, scene.cfg)
-    cost = [(1 + len(n)) * scene.cfg.tmpl_size[ion.species] for ion, n in zip(ions, lists)]
-    rounds = scene.cfg.rounds
-    short = sum(max(0, 18 - p) for p in cost)
-    streaming = cost[0] + sum(cost)
-    queues = [streaming + 3 * len(lists[0])] + [streaming] * (rounds - 1)
-    total = sum(round_cycles(q) for q in queues) + len(ions) + 11
-    most = sum(round_cycles(q + short) for q in queues) + len(ions) + 11
-    return total, most - total, lists
+    sizes = [scene.cfg.tmpl_size[ion.species] for ion in ions]
+    per_round = ion_round_cycles(sizes, [len(n) for n in lists])
+    return scene.cfg.rounds * per_round + len(ions) + 6, lists
+
+
+def block_scene(rng, rounds):
+    """64 ions of width 2.0 on an 8x8 block of one-pixel pitch: 63 neighbours each."""
+    xs = [10.0 + (k % 8) for k in range(64)]
+    ys = [10.0 + (k // 8) for k in range(64)]
+    return ff.make_scene(rng, 32, 32, xs, ys, [2000] * 64, [0] * 64, (2.0,), 5, fit_iters=rounds)
 
 
 async def frame_cycles(dut, scene, seed):
@@ -148,30 +190,29 @@ async def frame_cycles(dut, scene, seed):
 
 @cocotb.test()
 async def test_cycle_formula(dut):
-    """T_frame = T_1 + ... + T_R + N + 11 for 64 ions with six neighbours, 32 with two, and a mix."""
+    """The chapter's frame cycles for 64 ions with 63 neighbours, in clusters, 32 with two, a mix and counts 0 to 63."""
     rng = np.random.default_rng(7103)
     ring8 = [(0, 0), (2, 0), (4, 0), (0, 2), (4, 2), (0, 4), (2, 4), (4, 4)]
     builders = {
-        "64 ions, 6 neighbours": lambda r: cluster_scene(rng, 8, ring8, 2.0, 4, 11, r),
-        "32 ions, 2 neighbours": lambda r: loop_scene(rng, r),
-        "12 ions, sizes 5 to 9": lambda r: mixed_scene(rng, r),
+        "64 ions, 63 neighbours": (lambda r: block_scene(rng, r), {63}, (1, 4)),
+        "64 ions in clusters, 7 to 20 neighbours": (lambda r: cluster_scene(rng, 8, ring8, 2.0, 4, 11, r),
+                                                    None, (1, 4)),
+        "32 ions, 2 neighbours": (lambda r: loop_scene(rng, r), {2}, (1, 2, 3, 4)),
+        "12 ions, sizes 5 to 9": (lambda r: mixed_scene(rng, r), None, (1, 2, 3, 4)),
+        "64 ions, 0 to 63 neighbours": (lambda r: counted_scene(rng, 63, rounds=r), None, (2,)),
     }
-    chapter = {("64 ions, 6 neighbours", 4): 17015, ("32 ions, 2 neighbours", 4): 4148}
+    chapter = {("64 ions, 63 neighbours", 4): 21690, ("32 ions, 2 neighbours", 4): 2958}
     wrong = []
-    for name, build in builders.items():
-        for rounds in ((1, 4) if name.startswith("64") else (1, 2, 3, 4)):
+    for name, (build, counts, round_list) in builders.items():
+        for rounds in round_list:
             scene = build(rounds)
-            formula, slack, lists = frame_formula(scene)
-            if name.startswith("64"):
-                assert {len(n) for n in lists} == {6}
-            if name.startswith("32"):
-                assert {len(n) for n in lists} == {2}
+            formula, lists = frame_formula(scene)
+            if counts is not None:
+                assert {len(n) for n in lists} == counts, (name, {len(n) for n in lists})
             cycles = await frame_cycles(dut, scene, 74 + rounds)
-            dut._log.info("%s, %d rounds: %d cycles, formula %d (up to %d more allowed)", name,
-                          rounds, cycles, formula, slack)
-            if not formula <= cycles <= formula + slack:
-                wrong.append(f"{name}, {rounds} rounds: {cycles} cycles, formula {formula}"
-                             f"{f' to {formula + slack}' if slack else ''}")
+            dut._log.info("%s, %d rounds: %d cycles, formula %d", name, rounds, cycles, formula)
+            if cycles != formula:
+                wrong.append(f"{name}, {rounds} rounds: {cycles} cycles, formula {formula}")
             if (name, rounds) in chapter and cycles != chapter[(name, rounds)]:
                 wrong.append(f"{name}, {rounds} rounds: {cycles} cycles, chapter table "
                              f"{chapter[(name, rounds)]}")

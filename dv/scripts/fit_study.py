@@ -21,7 +21,9 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "units", "fit"))
 import fit_frames as ff  # noqa: E402
 import fit_model as fm  # noqa: E402
 
-SCHEMES = ("jacobi", "damped", "half", "gauss_seidel")
+SCHEMES = ("jacobi", "damped", "half", "gauss_seidel", "quarter", "falling", "held")
+HELD_ABOVE = 8
+JOINT_FIT = True
 SPACINGS = (1.5, 2.0, 2.5, 3.0, 4.0)
 WIDTHS = (1.2, 2.0)
 GEOMETRIES = ("chain", "crystal")
@@ -92,7 +94,8 @@ class Frame:
         self.table = np.full((self.count, widest), self.count, dtype=np.int64)
         for i, found in enumerate(self.neighbours):
             self.table[i, :len(found)] = found
-        self.coupled = np.array([len(found) > 0 for found in self.neighbours])
+        self.counts = np.array([len(found) for found in self.neighbours])
+        self.coupled = self.counts > 0
         self.start = np.array([fm.initial_params(ion) for ion in scene.ions])
         self.colours = colour_graph(self.neighbours)
 
@@ -159,6 +162,13 @@ class Frame:
                     scale = np.ones(self.count)
                 elif scheme == "damped":
                     scale = np.where(self.coupled & (round_index > 0), 0.5, 1.0)
+                elif scheme == "quarter":
+                    scale = np.where(self.coupled & (round_index > 0), 0.25, 1.0)
+                elif scheme == "falling":
+                    scale = np.where(self.coupled, 0.5 ** round_index, 1.0)
+                elif scheme == "held":
+                    scale = np.where(self.counts > HELD_ABOVE, 0.0, 0.5)
+                    scale = np.where(self.coupled & (round_index > 0), scale, 1.0)
                 else:
                     scale = np.full(self.count, 0.5)
                 params = self.update(params, everyone, step, singular, scale)
@@ -292,7 +302,10 @@ def study_scene(job):
         for scheme in SCHEMES:
             for round_index, params in enumerate(frame.run(scheme)):
                 squares[scheme][round_index].append(float(np.sum((params[:, :2] - truth) ** 2)))
-        floor.append(float(np.sum((frame.joint_fit() - truth) ** 2)))
+        if JOINT_FIT:
+            floor.append(float(np.sum((frame.joint_fit() - truth) ** 2)))
+        else:
+            floor.append(np.nan)
 
     result = {"geometry": geometry, "spacing": spacing, "sigma": sigma, "size": size,
               "frames": frames, "ions": ions, "neighbours": links / max(ions, 1),
@@ -330,7 +343,8 @@ def print_table(results):
 
 
 NAMES = {"jacobi": "Full-step Jacobi", "damped": "Damped", "half": "Half step",
-         "gauss_seidel": "Gauss-Seidel"}
+         "gauss_seidel": "Gauss-Seidel", "quarter": "Quarter step", "falling": "Falling step",
+         "held": "Dense held"}
 
 
 def print_rst(results):
@@ -370,9 +384,15 @@ def main():
     parser.add_argument("--crystal", default=f"{CRYSTAL_COLUMNS}x{CRYSTAL_ROWS}",
                         help="columns x rows of the crystals (default "
                         f"{CRYSTAL_COLUMNS}x{CRYSTAL_ROWS})")
+    parser.add_argument("--no-joint-fit", action="store_true",
+                        help="leave out the joint least-squares fit, the slowest part")
     parser.add_argument("--out", default=None, help="JSON of the results (default in the build folder)")
     args = parser.parse_args()
     shape = tuple(int(n) for n in args.crystal.split("x"))
+
+    # The workers inherit the choice when they fork
+    global JOINT_FIT
+    JOINT_FIT = not args.no_joint_fit
 
     jobs = []
     for g, geometry in enumerate(GEOMETRIES):

@@ -745,25 +745,32 @@ in time, and step 4 gives the wait.
 
 .. list-table::
    :header-rows: 1
-   :widths: 56 22 22
+   :widths: 46 18 18 18
 
    * - Frame (9x9 windows, 4 rounds, every ion with the same count)
      - Cycles a round
      - Cycles a frame
+     - Measured
    * - 64 ions, 63 neighbours each
      - 5,405
+     - 21,690
      - 21,690
    * - 64 ions, 6 neighbours each
      - 1,340
      - 5,430
+     - not measured
    * - 32 ions, 2 neighbours each
      - 730
      - 2,958
+     - 2,958
 
-The figures are those of the formula. The first row is the worst case of
+The first three columns are those of the formula, and ``make
+test-fit.review`` measured the last one. It also found the formula exact on
+64 ions in clusters with 7 to 20 neighbours, on 12 ions of window sizes 5 to
+9 and on 64 ions with 0 to 63 neighbours. The first row is the worst case of
 the specification's 2D throughput target, whose frames come every 32,768
-cycles. The 64-ion row of the release before this one, with six neighbours
-each, took 17,015 cycles.
+cycles. The 64-ion frame of the release before this one, with six
+neighbours each, took 17,015 cycles.
 
 Number of lanes
 ~~~~~~~~~~~~~~~
@@ -896,8 +903,12 @@ the row pipeline and the column-factor unit hold.
    * - ``make test-fit.random_start``
      - 17 of 17 testcases pass
    * - ``make test-fit.review``
-     - 2 of 3 testcases pass. The cycle formula testcase still checks the
-       formula of the release before this one and fails
+     - 3 of 3 testcases pass, including the cycle rules of `Timing`_,
+       exact on every frame of the testcase
+   * - ``make test-fit.neighbours``
+     - 6 of 6 testcases pass: neighbour counts 0 to 63 and around the lane
+       boundaries, the reach edge, the frame edge and a saturated pixel in a
+       neighbour's light
    * - ``make test-fit.review_solver``
      - 2 of 2 testcases pass
    * - ``make test-fit.rounds``
@@ -906,8 +917,17 @@ the row pipeline and the column-factor unit hold.
        round 1 by more than its allowance
    * - ``make test-fit.accuracy_ci``
      - Passes, with the figures of `Formats and accuracy`_
-   * - ``make accuracy``, ``make test-top.measure``, ``make fit-study``
-     - Not yet run on the design with eight lanes
+   * - ``make test-top.measure``
+     - 5 of 5 testcases pass. The 32-ion linear record leaves at most
+       14,088 cycles after the last pixel, the dense chain at most 8,580
+       with all 32 ions fitted but one or two neighbours each, and the two
+       staggered rows at most 11,430 with 26 ions of one to four neighbours.
+       Back-to-back 2D frames keep ``tready`` high, but of the compact
+       crystal at two widths only 3 of 64 ions reach the fitter, so that row
+       does not load the lanes. The fitter's worst case is the 21,690-cycle
+       frame of `Timing`_
+   * - ``make accuracy``, ``make fit-study``
+     - Not yet rerun on the design with eight lanes
    * - ``make synth-pxt_fitter``
      - 359,309 cells, 72,418 um² of which 21,459 um² of macros, layout
        estimate +1 ps (met), ideal-clock slack -227 ps (marginal) from the

@@ -933,3 +933,5 @@ the row pipeline and the column-factor unit hold.
        estimate +1 ps (met), ideal-clock slack -227 ps (marginal) from the
        operand select of a solver multiply unit into its partial products.
        The release before this one had 258,068 cells
+   * - ``make equiv-pxt_fitter``
+     - Equivalent (exit 0), the 52 macros compared at their pins

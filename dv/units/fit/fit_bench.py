@@ -264,7 +264,8 @@ class FrameCheck:
         # Compare positions with the unrounded model
         dx = out["x"] - res.x * 256.0
         dy = out["y"] - res.y * 256.0
-        self.errors.append((dx, dy, out["x"], out["y"], res, scene.truth_x[i], scene.truth_y[i]))
+        self.errors.append((dx, dy, out["x"], out["y"], res, scene.truth_x[i], scene.truth_y[i],
+                            where))
         if abs(dx) > POS_TOLERANCE or abs(dy) > POS_TOLERANCE:
             self.position_failures.append(
                 f"{where}: position ({out['x'] / 256:.4f}, {out['y'] / 256:.4f}), model "

@@ -126,6 +126,10 @@ async def test_accuracy(dut):
                   result["rms_fitter_y"], result["rms_model_x"], result["rms_model_y"],
                   result["rms_ratio_x"], result["rms_ratio_y"], rms_fitter / rms_model)
     result["ions_not_compared"] = check.ions_skipped
+    worst = max(check.errors, key=lambda e: max(abs(e[0]), abs(e[1])))
+    dut._log.info("largest difference at %s: fitter (%.4f, %.4f), model (%.4f, %.4f), %d neighbours",
+                  worst[7], worst[2] / 256, worst[3] / 256, worst[4].x, worst[4].y,
+                  len(worst[4].neighbours))
 
     # Give the figures of each kind of frame as well
     result["kinds"] = {}

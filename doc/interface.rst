@@ -264,9 +264,10 @@ testbench.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010001
      - [31:16] ``MAJOR``, [15:0] ``MINOR``, release of the register map
-       (release 1.0 reads 0x00010000)
+       (release 1.0 read 0x00010000; 0x00010001 adds the state
+       discriminator)
    * - 0x008
      - ``CTRL``
      - RW
@@ -373,8 +374,9 @@ testbench.
    * - 0x0A0
      - ``TRACK_COAST``
      - RW
-     - 3
-     - [7:0] ``COAST_LIMIT``, frames a track may coast before it is lost
+     - 0x03030303
+     - Coast limit of species n in bits [8n+7:8n], frames a track of that
+       species may coast before it is lost. 255 means never lost.
    * - 0x0A4
      - ``ASSIGN_SKIP``
      - RW
@@ -449,11 +451,51 @@ testbench.
      - RW
      - 0
      - [15:0] number of list entries, 0 for no list
-   * - 0x100 to 0x144
+   * - 0x100 to 0x148
      - ``CNT_*``
      - RO
      - 0
      - Counters, see `Counters`_
+   * - 0x180
+     - ``STATE_ENABLE``
+     - RW
+     - 0
+     - [3:0] state discrimination enabled for species 0 to 3 (see
+       :doc:`state`)
+   * - 0x184
+     - ``STATE_APERTURE``
+     - RW
+     - 0x00005555
+     - Aperture side of species n in bits [4n+3:4n], odd, 1 to 9. Other
+       values are refused.
+   * - 0x188
+     - ``STATE_WEIGHT``
+     - RW
+     - 0x80808080
+     - Threshold weight of species n in bits [8n+7:8n], unsigned Q0.8
+   * - 0x18C
+     - ``STATE_RATE``
+     - RW
+     - 0x00003333
+     - Level rate k of species n in bits [4n+3:4n], levels move by 2^-k of
+       the difference, 0 holds them
+   * - 0x190 to 0x19C
+     - ``STATE_DARK[0..3]``
+     - RW
+     - 0
+     - [19:0] initial dark level of species n, signed Q15.4 photoelectrons
+   * - 0x1A0 to 0x1AC
+     - ``STATE_BRIGHT[0..3]``
+     - RW
+     - 0x00000640
+     - [19:0] initial bright level of species n, signed Q15.4
+   * - 0x1B0 to 0x1BC
+     - ``STATE_BAND[0..3]``
+     - RW
+     - 0x3E800100
+     - [15:0] ``LO`` and [31:16] ``HI``, least and greatest separation of
+       the bright and dark levels of species n, unsigned Q12.4. Refused
+       when ``LO`` is above ``HI``.
    * - 0x400 to 0x4FC
      - ``GATE[0..63]``
      - RW
@@ -492,7 +534,8 @@ A change of ``MODE`` or ``ION_COUNT`` clears the track table when the first
 frame with the new set reaches it.
 
 Live parameters (``CAL_*``, ``DET_*``, ``MATCH_THRESHOLD``, ``TRACK_*``,
-``ASSIGN_SKIP``, ``ACQUIRE``, ``REORDER``, ``FIT_CONVERGE``, ``GATE``) take no
+``ASSIGN_SKIP``, ``ACQUIRE``, ``REORDER``, ``FIT_CONVERGE``, ``STATE_*``,
+``GATE``) take no
 commit. Each unit samples the ones it uses when it starts a frame, so a write
 takes effect for a given frame at a unit-dependent point. The calibration
 fetch samples the map addresses, stride and list length when it starts to
@@ -669,6 +712,10 @@ Counters are 32 bits, read only, cleared by reset, and wrap.
    * - 0x144
      - ``CNT_TMPL_REFUSED``
      - Template writes refused because their set was in use
+   * - 0x148
+     - ``CNT_STATE_DROPPED``
+     - State report series dropped because the event queue had no room for
+       the whole series or a pending register was occupied
 
 Template table
 ~~~~~~~~~~~~~~
@@ -810,8 +857,15 @@ ions is 132 words. Reserved bits are written as 0.
      - 17:0
      - x position, unsigned Q10.8 pixels in window coordinates
    * - 0
+     - 31:18
+     - State count, signed whole photoelectrons (see :doc:`state`)
+   * - 0
      - 49:32
      - y position, unsigned Q10.8
+   * - 0
+     - 53:50
+     - State flags: [50] bright, [51] discriminated, [52] aperture
+       clipped, [53] aperture saturated
    * - 1
      - 15:0
      - Best template score, Q1.15 (0 while ions are unfitted)
@@ -837,6 +891,8 @@ ions is 132 words. Reserved bits are written as 0.
 
 Entry n describes site n in linear mode and track n in 2D mode. Entries past
 the number of tracks held have only the empty flag and the track index set.
+The entry stays 16 bytes and the slot stride 2 KiB. The state fields are 0
+for a site that was not discriminated in the frame.
 
 Events
 ------
@@ -851,7 +907,7 @@ Every event is one 64-bit beat with ``tlast``.
      - Field
    * - 63:60
      - Kind: 0 frame done, 1 order acquired, 2 reorder, 3 ion lost, 4 error,
-       5 order report
+       5 order report, 6 state report
    * - 59:56
      - Merged count: 0 for an event that went through the queue directly,
        otherwise the number of events that its pending register collected
@@ -882,6 +938,10 @@ Every event is one 64-bit beat with ``tlast``.
    * - Reorder
      - [23:21] hypothesis kind, [20:15], [14:9] and [8:3] its first three
        indexes (see :doc:`permutation`)
+   * - State report
+     - [19:0] bright (bit 2j) and discriminated (bit 2j+1) of track
+       10r + j, [22:20] report number ``r``, [23] last report (see
+       :doc:`state`, State report)
    * - Order report
      - Six sites per report, site ``6r + j`` in bits [3j+2:3j] (confirmed
        flag above a 2-bit species), [21:18] report number ``r``, [22] last
@@ -949,6 +1009,15 @@ Where requests meet
        them, the earlier ones take it. An order report taken by the queue in
        that cycle goes behind the events of earlier cycles and ahead of
        these.
+   * - A state report series and other events in one cycle
+     - The series goes behind every other event of that cycle, and is taken
+       only when all of its events fit and no pending register is
+       occupied. Otherwise it is dropped whole and ``CNT_STATE_DROPPED``
+       rises.
+   * - ``STATE_*`` write while frames are in flight
+     - The discriminator uses the values it sampled when it took the frame's
+       context. The programmed levels of the job that follows the frame
+       come from the same sample.
    * - ``IRQ_STATUS`` clear and the same event in one cycle
      - The bit stays set
    * - Counter read and increment in one cycle

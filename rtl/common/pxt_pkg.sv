@@ -57,6 +57,18 @@ package pxt_pkg;
   localparam int unsigned BoxW = 4;
   localparam int unsigned CoastW = 8;
 
+  // State discriminator
+  localparam int unsigned StateCountW = 20;
+  localparam int unsigned StateBandW = 16;
+  localparam int unsigned StateWeightW = 8;
+  localparam int unsigned StateRateW = 4;
+  localparam int unsigned ApertureW = 4;
+  localparam int unsigned MaxAperture = 9;
+  localparam int unsigned StateRecCountW = 14;
+  localparam int unsigned StateTracksPerEvent = 10;
+  localparam int unsigned StateMaxEvents = 7;
+  localparam int unsigned StateBeatsW = 3;
+
   // Bus widths
   localparam int unsigned AxiAddrW = 32;
   localparam int unsigned AxiDataW = 64;
@@ -97,6 +109,18 @@ package pxt_pkg;
     logic                                tmpl_set;
   } pxt_cfg_t;
 
+  // Live discriminator parameters, one field per species
+  typedef struct packed {
+    logic [MaxSpecies-1:0]                          enable;
+    logic [MaxSpecies-1:0][ApertureW-1:0]           aperture;
+    logic [MaxSpecies-1:0][StateWeightW-1:0]        weight;
+    logic [MaxSpecies-1:0][StateRateW-1:0]          rate;
+    logic [MaxSpecies-1:0][StateCountW-1:0]         dark;
+    logic [MaxSpecies-1:0][StateCountW-1:0]         bright;
+    logic [MaxSpecies-1:0][StateBandW-1:0]          band_low;
+    logic [MaxSpecies-1:0][StateBandW-1:0]          band_high;
+  } pxt_state_live_t;
+
   // Live parameters, sampled by each unit when it starts a frame
   typedef struct packed {
     logic                               cal_enable;
@@ -108,7 +132,7 @@ package pxt_pkg;
     logic [ScoreW-1:0]                  match_threshold;
     logic [GainQW-1:0]                  track_alpha;
     logic [GainQW-1:0]                  track_beta;
-    logic [CoastW-1:0]                  coast_limit;
+    logic [MaxSpecies-1:0][CoastW-1:0]  coast_limit;
     logic [CostW-1:0]                   skip_site_cost;
     logic [CostW-1:0]                   skip_ion_cost;
     logic [ScoreW-1:0]                  acquire_margin;
@@ -116,6 +140,7 @@ package pxt_pkg;
     logic [ScoreW-1:0]                  reorder_margin;
     logic [3:0]                         reorder_frames;
     logic [15:0]                        converge_threshold;
+    pxt_state_live_t                    state;
   } pxt_live_t;
 
   // Frame status bits, also the record header status field
@@ -316,6 +341,39 @@ package pxt_pkg;
     logic [MaxIons-1:0][SpeciesW-1:0]      species;
   } pxt_perm_answer_t;
 
+  // Track table to state discriminator, one job per tracked frame
+  typedef struct packed {
+    logic [FrameNumW-1:0] frame_num;
+    pxt_mode_e            mode;
+    logic [IonCntW-1:0]   ion_count;
+    logic [OriginW-1:0]   win_x0;
+    logic [OriginW-1:0]   win_y0;
+    logic [IonCntW-1:0]   sites;
+    logic                 cleared;
+  } pxt_state_job_t;
+
+  // Track table to state discriminator, one beat per held site
+  typedef struct packed {
+    logic [IonIdxW-1:0]          site;
+    logic [IonIdxW-1:0]          origin;
+    logic                        fresh;
+    logic [SpeciesW-1:0]         species;
+    logic                        confirmed;
+    logic [SpeciesW-1:0]         conf_species;
+    logic signed [TrackPosW-1:0] pred_x;
+    logic signed [TrackPosW-1:0] pred_y;
+    logic                        last;
+  } pxt_state_site_t;
+
+  // State fields of one record entry
+  typedef struct packed {
+    logic signed [StateRecCountW-1:0] count;
+    logic                             bright;
+    logic                             discriminated;
+    logic                             clipped;
+    logic                             saturated;
+  } pxt_state_fields_t;
+
   // Record words, track table to result writer
   typedef struct packed {
     logic [FrameNumW-1:0]       frame_num;
@@ -331,7 +389,8 @@ package pxt_pkg;
     EvReorder       = 4'd2,
     EvIonLost       = 4'd3,
     EvError         = 4'd4,
-    EvOrderReport   = 4'd5
+    EvOrderReport   = 4'd5,
+    EvStateReport   = 4'd6
   } pxt_event_e;
 
   localparam int unsigned EvMergeW = 4;
@@ -343,6 +402,13 @@ package pxt_pkg;
     logic [EvPayloadW-1:0]   payload;
     logic [FrameNumW-1:0]    frame_num;
   } pxt_event_t;
+
+  // State report series, offered to the event queue in one cycle
+  typedef struct packed {
+    logic [FrameNumW-1:0]                        frame_num;
+    logic [StateBeatsW-1:0]                      beats;
+    logic [StateMaxEvents-1:0][EvPayloadW-1:0]   payload;
+  } pxt_state_report_t;
 
   // Error event payload codes
   typedef enum logic [3:0] {
@@ -373,6 +439,7 @@ package pxt_pkg;
     logic                      ion_lost;
     logic                      reorder;
     logic                      order_acquired;
+    logic                      state_dropped;
   } pxt_count_inc_t;
 
   // Interrupt status bit positions

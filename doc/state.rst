@@ -1,0 +1,273 @@
+State discriminator
+===================
+
+The state discriminator (``pxt_state``) reads out the qubit state of every
+tracked ion in every frame. A bright ion scatters light and a dark ion does
+not, so the discriminator sums the photoelectrons in a small square aperture
+at each track's predicted position and calls the ion bright when the sum
+reaches a threshold between two levels that it keeps per track. The levels
+follow the counts, so the threshold adapts to slow drifts of the laser power
+and of the background. You get the result twice: as a state report on the
+result stream within a few hundred cycles of the frame's last pixel, and in
+the frame's record.
+
+Dark ions are not detected, so the discriminator does not work from the
+candidates of the frame. It works from the tracks. For frame N it uses the
+track table as it stands after the last tracked frame before N, which is
+exactly the set of tracks that the record of that frame lists. A dark ion
+keeps its track by coasting (see :doc:`tracking`, where the coast limit is
+set per species and a coasting track stands still).
+
+Everything in this chapter is bit exact. If you model it as written, your
+model gives the same report events, record fields and levels as the block.
+
+Operation
+---------
+
+Discrimination is enabled per species with ``STATE_ENABLE``. The species of
+a track for discrimination is its confirmed species when the permutation
+search has confirmed one for its site (linear) or track (2D), and otherwise
+the species of the track (that of its last ion). A track whose species is
+not enabled is not discriminated: no pixel is read for it and it reports no
+state.
+
+For frame N the discriminator takes the tracks of the last job that the
+track table sent before N (see `Track table interface`_). Let ``T`` be the
+number of sites in that job. ``T`` is 0 when no frame has been tracked since
+reset, and also when frame N's ``MODE`` or ``ION_COUNT`` differs from that
+of the job's frame, because the track table will then clear its tracks on
+frame N. Track ``t`` of frame N (``t < T``) is site ``t`` of the job, which
+is entry ``t`` of the record of the job's frame.
+
+Aperture
+~~~~~~~~
+
+Each species has an aperture side ``A`` (odd, 1 to 9) and ``h = (A - 1) /
+2``. The aperture of track ``t`` is centred on its rounded prediction,
+corrected for a move of the frame window:
+
+.. code-block:: text
+
+   dx0 = X0(frame N) - X0(job frame)      signed, exact
+   dy0 = Y0(frame N) - Y0(job frame)
+   cx  = ((pred_x + 128) >>> 8) - dx0
+   cy  = ((pred_y + 128) >>> 8) - dy0
+
+``pred_x`` and ``pred_y`` are the job's predictions in signed Q11.8 window
+coordinates, and ``>>>`` is an arithmetic shift. The aperture holds pixels
+``(x, y)`` with ``cx - h <= x <= cx + h`` and ``cy - h <= y <= cy + h``.
+
+The count ``C`` is the sum of the pixel codes (signed Q12.4 photoelectrons
+as the frame store holds them) of the aperture pixels inside the frame window
+``0 <= x < WIDTH``, ``0 <= y < HEIGHT``. The sum is formed exactly and then
+saturated to signed 20 bits (Q15.4). The aperture is *clipped* when any of
+its pixels lies outside the window, and *saturated* when any pixel inside
+the window holds 0x7FFF or 0x8000. Saturation codes are summed at their
+value (32,767 and -32,768).
+
+Threshold and levels
+~~~~~~~~~~~~~~~~~~~~
+
+Each track holds a dark level ``D`` and a bright level ``B``, signed 20-bit
+Q15.4. With the species' weight ``w`` (``STATE_WEIGHT``, unsigned Q0.8), rate
+``k`` (``STATE_RATE``, 0 to 15) and band ``LO`` to ``HI`` (``STATE_BAND``,
+unsigned Q12.4), a discriminated track is classified and its levels updated
+as follows. All intermediate values are exact.
+
+.. code-block:: text
+
+   thr    = D + ((w * (B - D)) >>> 8)
+   bright = C >= thr
+
+   if k == 0 or clipped or saturated:
+       D', B' = D, B                      (levels hold)
+   else:
+       if bright: B1 = B + ((C - B) >>> k), D1 = D
+       else:      D1 = D + ((C - D) >>> k), B1 = B
+       if   B1 - D1 > HI: move the other level so that B1 - D1 = HI
+       elif B1 - D1 < LO: move the other level so that B1 - D1 = LO
+       D', B' = sat20(D1), sat20(B1)
+
+"The other level" is ``D1`` when the track was bright and ``B1`` when it was
+dark. A clipped or saturated count is classified and reported but never
+moves a level, because one saturated pixel can carry a level out of reach.
+Both ends of the band matter. When the background rises, every count of a
+track can fall into one class, and the upper end of the band then drags the
+starved level along. Without it the dark level would stay behind and the ion
+would read bright from then on.
+
+Levels across frames
+~~~~~~~~~~~~~~~~~~~~
+
+Levels belong to tracks and move with them when the track table renumbers
+its sites. Each level pair carries the key it was made for: the confirmed
+bit and the species of the track for discrimination. When a job arrives,
+every site ``t`` of the job takes its levels as follows:
+
+* a fresh site (a new track, or every site after the tracks were cleared)
+  takes the programmed levels of its species (``STATE_DARK`` and
+  ``STATE_BRIGHT``)
+* a site whose key differs from the key of the levels of its origin takes
+  the programmed levels of its species. This covers an acquisition (the
+  confirmed bit rises), a declared reorder (the confirmed species changes)
+  and a change of the species of an unconfirmed track.
+* any other site keeps the levels of its origin, whatever ion now sits
+  there, because one species has one brightness
+
+Levels of tracks that are not in the job are dropped. Levels are written,
+and the report sent, only after the frame's end-of-frame marker has passed,
+so an aborted frame leaves every level as it was and sends no report, and
+no level depends on the cycle at which the track table finished the previous
+frame.
+
+Frame steps
+-----------
+
+The discriminator works on one frame at a time, in frame order, and for
+each frame:
+
+1. Takes the frame context when the detector takes it from ingest, and
+   samples the live ``STATE_*`` registers.
+2. Waits until the track table has sent the job of every accepted frame
+   before N. Frame N is then bound to the last of these jobs.
+3. Reads the aperture rows of every discriminated track from frame N's bank,
+   one 32-pixel segment per aperture row, in track order. A row is read only
+   once the bank's watermark has passed it or the bank is complete or
+   aborted. Rows outside the window are not read.
+4. Waits for the end-of-frame or abort marker of the bank, and then releases
+   the bank to the frame store. The frame store releases a bank only when
+   the detector, the template matcher and the state discriminator have all
+   released it.
+5. For an aborted frame, discards the sums and goes on to the next frame.
+   Otherwise it classifies the tracks and updates their levels in track
+   order, one track a cycle, and offers the state report (see `State
+   report`_) when at least one species is enabled.
+6. Takes the job of frame N from the track table when it arrives, moves the
+   levels to the job's sites, and hands the record fields of frame N to the
+   record path (see `Record fields`_).
+
+Because step 2 waits for the track table, a bank is held until the tracker
+has finished the frame before it. On back-to-back frames this must happen
+before the frame after next starts, or ingest holds the camera. The 2D
+throughput measurement (``make test-top.measure``) checks it with 64 ions.
+
+State report
+------------
+
+The state report of frame N is a numbered series of one-beat events of kind
+6 (see :doc:`interface`, Events) with frame N's number in bits [31:0]. It
+has ``max(1, ceil(T / 10))`` events, so it describes the same tracks as
+entries 0 to ``T - 1`` of the record before frame N.
+
+.. list-table:: Payload of report event r
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - 19:0
+     - Tracks ``10r`` to ``10r + 9``: bit ``2j`` is bright and bit
+       ``2j + 1`` is discriminated for track ``10r + j``. Both are 0 for a
+       track that is not discriminated or not held.
+   * - 22:20
+     - Report number ``r``
+   * - 23
+     - Last event of the series
+
+The whole series is offered to the event queue in one cycle, after the
+other events of that cycle. The queue takes it only when all of its events
+fit behind them and no pending register is occupied. Otherwise the whole
+series is dropped and ``CNT_STATE_DROPPED`` rises. A report is never held or
+merged, because the record carries the same bits. The series of frame N
+always leaves ahead of frame N's frame-done event.
+
+Record fields
+-------------
+
+Every record entry carries the state of its site in that frame, in bits of
+word 0 that release 1.0 left reserved (see :doc:`interface`, Record format).
+Site ``n`` of frame N's record takes the result of track ``origin(n)`` of
+frame N. A fresh site, a site beyond the tracks held and a site whose track
+was not discriminated have all fields 0. The count in the record is ``C >>>
+4`` (whole photoelectrons) saturated to signed 14 bits.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 8 54
+
+   * - Signal
+     - Dir
+     - Description
+   * - ``ingest_state_ctx_take``, ``ingest_state_ctx``
+     - in
+     - The frame context (``pxt_frame_ctx_t``), in the cycle in which the
+       detector takes it from ingest
+   * - ``regs_state_live``
+     - in
+     - Live parameters (``pxt_live_t``), of which the discriminator uses
+       the ``state`` fields
+   * - ``store_state_bank_state``
+     - in
+     - Watermark, complete and aborted flags of both banks
+   * - ``state_store_req_valid``, ``_ready``, ``_req``
+     - out/in
+     - Segment reads (``pxt_seg_req_t``), as the matcher's
+   * - ``store_state_resp_valid``, ``_resp``
+     - in
+     - Segment data (``pxt_seg_resp_t``), in request order
+   * - ``state_store_release``, ``_release_bank``
+     - out
+     - One-cycle release of a bank
+   * - ``track_state_job_valid``, ``_ready``, ``_job``
+     - in/out
+     - One job per tracked frame (``pxt_state_job_t``)
+   * - ``track_state_site_valid``, ``_ready``, ``_site``
+     - in/out
+     - One beat per held site (``pxt_state_site_t``)
+   * - ``track_state_rec_valid``, ``_ready``, ``_rec``
+     - in/out
+     - Record words from the track table (``pxt_rec_word_t``)
+   * - ``state_result_rec_valid``, ``_ready``, ``_rec``
+     - out/in
+     - The same words with the state fields filled in
+   * - ``state_result_report_valid``, ``_report``
+     - out
+     - One-cycle offer of a state report series (``pxt_state_report_t``)
+
+Track table interface
+~~~~~~~~~~~~~~~~~~~~~
+
+After it has the search's answer for a frame, and before the first word of
+that frame's record, the track table sends one job (``pxt_state_job_t``)
+and then one site beat (``pxt_state_site_t``) for each of the ``sites``
+sites it holds, in site order, with ``last`` on the final one. A job with
+``sites = 0`` has no site beats. Every tracked frame sends a job, including
+one in which the tracks were cleared. The job carries the tracked frame's
+number, ``MODE``, ``ION_COUNT`` and window origin. A site beat carries the
+site's origin (its index in the previous job) or the fresh mark, the track's
+species, the confirmed bit and confirmed species from the search's answer,
+and the prediction for the next frame, ``sat20(pos + vel)`` per axis after
+the frame's update.
+
+Record path
+~~~~~~~~~~~
+
+The record words of the track table pass through the discriminator on their
+way to the result writer. Word 0 of entry ``n`` (word ``4 + 2n``) leaves
+with the state fields of site ``n`` in the bits that the track table writes
+as 0. The words of frame N's record are held until the fields of frame N are
+ready, which is at most ``sites + 8`` cycles after the job's last site beat.
+Every other word passes unchanged.
+
+Timing
+------
+
+The reads of step 3 compete for the frame store with the writes, the
+detector and the matcher, and have the lowest priority. With 32 ions in
+linear mode and 9x9 apertures, 288 reads remain after the last pixel at
+worst. The report must leave within 1,000 cycles of the frame's last pixel,
+which ``make test-top.measure`` checks. Classification takes one cycle a
+track in a pipeline of a few stages.

@@ -91,6 +91,8 @@ rtl/regs/pxt_regs_tmpl.sv
 rtl/ingest/pxt_cal_pkg.sv
 rtl/ingest/pxt_cal_list.sv
 rtl/ingest/pxt_cal_read.sv
+// state:
+rtl/state/pxt_state_pkg.sv
 
 // Unit tops
 rtl/ingest/pxt_ingest.sv
@@ -104,6 +106,7 @@ rtl/assign/pxt_assign.sv
 rtl/result/pxt_result.sv
 rtl/regs/pxt_regs.sv
 rtl/ingest/pxt_cal_fetch.sv
+rtl/state/pxt_state.sv
 
 // Block top
 rtl/top/pxt_top.sv

@@ -7,7 +7,7 @@
 #define PXT_ID                  0x0000u
 #define PXT_ID_VALUE            0x50585431u
 #define PXT_VERSION             0x0004u
-#define PXT_VERSION_VALUE       0x00010000u
+#define PXT_VERSION_VALUE       0x00010001u
 #define PXT_VERSION_MAJOR_SHIFT 16
 #define PXT_VERSION_MAJOR_MASK  0xFFFF0000u
 #define PXT_VERSION_MINOR_SHIFT 0
@@ -87,6 +87,9 @@
 #define PXT_TRACK_GAIN_ALPHA_SHIFT 0
 #define PXT_TRACK_GAIN_BETA_SHIFT 8
 #define PXT_TRACK_COAST         0x00A0u
+#define PXT_TRACK_COAST_SHIFT(n) (8u * (n))
+#define PXT_TRACK_COAST_MASK    0xFFu
+#define PXT_TRACK_COAST_NEVER   255u
 #define PXT_ASSIGN_SKIP         0x00A4u
 #define PXT_ASSIGN_SKIP_SITE_SHIFT 0
 #define PXT_ASSIGN_SKIP_ION_SHIFT 16
@@ -130,6 +133,34 @@
 #define PXT_CNT_IONS_LOST       0x013Cu
 #define PXT_CNT_REORDERS        0x0140u
 #define PXT_CNT_TMPL_REFUSED    0x0144u
+#define PXT_CNT_STATE_DROPPED   0x0148u
+
+/* State discriminator, live; one field or word per species */
+#define PXT_STATE_ENABLE        0x0180u
+#define PXT_STATE_ENABLE_MASK   0x0000000Fu
+#define PXT_STATE_APERTURE      0x0184u
+#define PXT_STATE_APERTURE_SHIFT(n) (4u * (n))
+#define PXT_STATE_APERTURE_MASK 0xFu
+#define PXT_STATE_APERTURE_MAX  9u
+#define PXT_STATE_WEIGHT        0x0188u
+#define PXT_STATE_WEIGHT_SHIFT(n) (8u * (n))
+#define PXT_STATE_WEIGHT_MASK   0xFFu
+#define PXT_STATE_RATE          0x018Cu
+#define PXT_STATE_RATE_SHIFT(n) (4u * (n))
+#define PXT_STATE_RATE_MASK     0xFu
+#define PXT_STATE_DARK_BASE     0x0190u
+#define PXT_STATE_DARK(n)       (PXT_STATE_DARK_BASE + 4u * (n))
+#define PXT_STATE_BRIGHT_BASE   0x01A0u
+#define PXT_STATE_BRIGHT(n)     (PXT_STATE_BRIGHT_BASE + 4u * (n))
+#define PXT_STATE_LEVEL_MASK    0x000FFFFFu
+#define PXT_STATE_LEVEL_SIGN    (1u << 19)
+#define PXT_STATE_BAND_BASE     0x01B0u
+#define PXT_STATE_BAND(n)       (PXT_STATE_BAND_BASE + 4u * (n))
+#define PXT_STATE_BAND_LO_SHIFT 0
+#define PXT_STATE_BAND_LO_MASK  0x0000FFFFu
+#define PXT_STATE_BAND_HI_SHIFT 16
+#define PXT_STATE_BAND_HI_MASK  0xFFFF0000u
+#define PXT_STATE_SPECIES       4u
 
 /* Gate table, one word per site or track */
 #define PXT_GATE_BASE           0x0400u

@@ -5,7 +5,7 @@ module pxt_regs_chk
 #(
     parameter int unsigned StateW = 1,
     parameter int unsigned ActiveW = 1,
-    parameter int unsigned NumCounters = 18
+    parameter int unsigned NumCounters = 19
 ) (
     input logic                                        clk,
     input logic                                        rst_n,

@@ -90,14 +90,22 @@ module pxt_regs
   localparam logic [ApbAddrW-1:0] AddrRingSlots = 16'h00C4;
   localparam logic [ApbAddrW-1:0] AddrRingHead = 16'h00C8;
   localparam logic [ApbAddrW-1:0] AddrRingTail = 16'h00CC;
+  localparam logic [ApbAddrW-1:0] AddrStateEnable = 16'h0180;
+  localparam logic [ApbAddrW-1:0] AddrStateAperture = 16'h0184;
+  localparam logic [ApbAddrW-1:0] AddrStateWeight = 16'h0188;
+  localparam logic [ApbAddrW-1:0] AddrStateRate = 16'h018C;
+  localparam logic [ApbAddrW-1:0] AddrStateDarkFirst = 16'h0190;
+  localparam logic [ApbAddrW-1:0] AddrStateBrightFirst = 16'h01A0;
+  localparam logic [ApbAddrW-1:0] AddrStateBandFirst = 16'h01B0;
+  localparam logic [ApbAddrW-1:0] AddrStateLast = 16'h01BC;
   localparam logic [ApbAddrW-1:0] AddrCountFirst = 16'h0100;
   localparam logic [ApbAddrW-1:0] AddrGateFirst = 16'h0400;
 
   localparam logic [ApbDataW-1:0] IdValue = 32'h5058_5431;
   localparam logic [15:0] VersionMajor = 16'd1;
-  localparam logic [15:0] VersionMinor = 16'd0;
+  localparam logic [15:0] VersionMinor = 16'd1;
   localparam logic [ApbDataW-1:0] VersionValue = {VersionMajor, VersionMinor};
-  localparam int unsigned NumCounters = 18;
+  localparam int unsigned NumCounters = 19;
   localparam int unsigned CountIdxW = $clog2(NumCounters);
   localparam int unsigned GateIdxW = $clog2(MaxIons);
   localparam int unsigned SlotBytesW = $clog2(SlotStrideBytes);
@@ -142,6 +150,17 @@ module pxt_regs
       win_height: HeightW'(64)
   };
 
+  localparam pxt_state_live_t StateReset = '{
+      enable: '0,
+      aperture: 16'h5555,
+      weight: 32'h8080_8080,
+      rate: 16'h3333,
+      dark: '0,
+      bright: {MaxSpecies{StateCountW'(20'h0_0640)}},
+      band_low: {MaxSpecies{StateBandW'(16'h0100)}},
+      band_high: {MaxSpecies{StateBandW'(16'h3E80)}}
+  };
+
   localparam pxt_live_t LiveReset = '{
       cal_enable: 1'b0,
       cal_offset: '0,
@@ -152,14 +171,15 @@ module pxt_regs
       match_threshold: 16'h4000,
       track_alpha: 8'h80,
       track_beta: 8'h40,
-      coast_limit: 8'd3,
+      coast_limit: 32'h0303_0303,
       skip_site_cost: 16'h0100,
       skip_ion_cost: 16'h0100,
       acquire_margin: 16'h0800,
       acquire_frames: 4'd3,
       reorder_margin: 16'h0800,
       reorder_frames: 4'd2,
-      converge_threshold: 16'h0010
+      converge_threshold: 16'h0010,
+      state: StateReset
   };
 
   // Transfer state, decoded in the setup phase
@@ -242,6 +262,15 @@ module pxt_regs
     return (size == 4'd5) || (size == 4'd7) || (size == 4'd9);
   endfunction
 
+  function automatic logic aperture_ok(logic [ApertureW-1:0] side);
+    return side[0] && (side <= ApertureW'(MaxAperture));
+  endfunction
+
+  // One of the four per-species words that start at first
+  function automatic logic species_word(logic [ApbAddrW-1:0] addr, logic [ApbAddrW-1:0] first);
+    return (addr[1:0] == 2'b00) && (addr >= first) && (addr < first + ApbAddrW'(4 * MaxSpecies));
+  endfunction
+
   // Take an access phase whose setup fell in reset as a late setup, so the
   // transfer ends one wait state later instead of hanging the bus
   assign setup  = psel && !setup_q;
@@ -262,10 +291,13 @@ module pxt_regs
       AddrDetThreshold, AddrMatchThreshold, AddrTrackGain, AddrTrackCoast, AddrAssignSkip,
       AddrAcquire, AddrReorder, AddrFitConverge, AddrCalOffsetBase, AddrCalGainBase,
       AddrCalStride, AddrCalBadBase, AddrCalBadCount, AddrRingBase, AddrRingSlots,
-      AddrRingTail: begin
+      AddrRingTail, AddrStateEnable, AddrStateAperture, AddrStateWeight, AddrStateRate: begin
         addr_mapped = 1'b1;
       end
       default: begin
+        if (paddr[1:0] == 2'b00 && paddr >= AddrStateDarkFirst && paddr <= AddrStateLast) begin
+          addr_mapped = 1'b1;
+        end
         if (paddr[1:0] == 2'b00 && paddr >= AddrCountFirst &&
             paddr < AddrCountFirst + ApbAddrW'(4 * NumCounters)) begin
           addr_mapped    = 1'b1;
@@ -320,8 +352,16 @@ module pxt_regs
       AddrCalOffsetBase, AddrCalGainBase, AddrCalStride, AddrCalBadBase: begin
         value_refused = pwdata[CalAlignW-1:0] != '0;
       end
+      AddrStateAperture: begin
+        for (int unsigned s = 0; s < MaxSpecies; s++) begin
+          if (!aperture_ok(pwdata[ApertureW*s+:ApertureW])) begin
+            value_refused = 1'b1;
+          end
+        end
+      end
       default: begin
-        value_refused = 1'b0;
+        value_refused = species_word(paddr, AddrStateBandFirst) &&
+            (pwdata[StateBandW-1:0] > pwdata[2*StateBandW-1:StateBandW]);
       end
     endcase
   end
@@ -454,7 +494,7 @@ module pxt_regs
           live_q.track_alpha <= pwdata[7:0];
           live_q.track_beta  <= pwdata[15:8];
         end
-        AddrTrackCoast:     live_q.coast_limit <= pwdata[7:0];
+        AddrTrackCoast:     live_q.coast_limit <= pwdata;
         AddrAssignSkip: begin
           live_q.skip_site_cost <= pwdata[15:0];
           live_q.skip_ion_cost  <= pwdata[31:16];
@@ -468,7 +508,23 @@ module pxt_regs
           live_q.reorder_frames <= pwdata[19:16];
         end
         AddrFitConverge:    live_q.converge_threshold <= pwdata[15:0];
+        AddrStateEnable:    live_q.state.enable <= pwdata[MaxSpecies-1:0];
+        AddrStateAperture:  live_q.state.aperture <= pwdata[ApertureW*MaxSpecies-1:0];
+        AddrStateWeight:    live_q.state.weight <= pwdata;
+        AddrStateRate:      live_q.state.rate <= pwdata[StateRateW*MaxSpecies-1:0];
         default: begin
+          for (int unsigned s = 0; s < MaxSpecies; s++) begin
+            if (addr_q == AddrStateDarkFirst + ApbAddrW'(4 * s)) begin
+              live_q.state.dark[s] <= pwdata[StateCountW-1:0];
+            end
+            if (addr_q == AddrStateBrightFirst + ApbAddrW'(4 * s)) begin
+              live_q.state.bright[s] <= pwdata[StateCountW-1:0];
+            end
+            if (addr_q == AddrStateBandFirst + ApbAddrW'(4 * s)) begin
+              live_q.state.band_low[s]  <= pwdata[StateBandW-1:0];
+              live_q.state.band_high[s] <= pwdata[2*StateBandW-1:StateBandW];
+            end
+          end
         end
       endcase
     end
@@ -587,7 +643,7 @@ module pxt_regs
       AddrDetThreshold: rd_data = ApbDataW'(unsigned'(live_q.det_threshold));
       AddrMatchThreshold: rd_data = ApbDataW'(live_q.match_threshold);
       AddrTrackGain: rd_data = {16'b0, live_q.track_beta, live_q.track_alpha};
-      AddrTrackCoast: rd_data = ApbDataW'(live_q.coast_limit);
+      AddrTrackCoast: rd_data = live_q.coast_limit;
       AddrAssignSkip: rd_data = {live_q.skip_ion_cost, live_q.skip_site_cost};
       AddrAcquire: rd_data = {12'b0, live_q.acquire_frames, live_q.acquire_margin};
       AddrReorder: rd_data = {12'b0, live_q.reorder_frames, live_q.reorder_margin};
@@ -601,9 +657,25 @@ module pxt_regs
       AddrRingSlots: rd_data = ApbDataW'(ring_slots_q);
       AddrRingHead: rd_data = ApbDataW'(result_regs_ring_head);
       AddrRingTail: rd_data = ApbDataW'(ring_tail_q);
+      AddrStateEnable: rd_data = ApbDataW'(live_q.state.enable);
+      AddrStateAperture: rd_data = ApbDataW'(live_q.state.aperture);
+      AddrStateWeight: rd_data = live_q.state.weight;
+      AddrStateRate: rd_data = ApbDataW'(live_q.state.rate);
       default: begin
         if (tmpl_q) begin
           rd_data = tmpl_rdata;
+        end else if (addr_q >= AddrStateDarkFirst && addr_q <= AddrStateLast) begin
+          for (int unsigned s = 0; s < MaxSpecies; s++) begin
+            if (addr_q == AddrStateDarkFirst + ApbAddrW'(4 * s)) begin
+              rd_data = ApbDataW'(live_q.state.dark[s]);
+            end
+            if (addr_q == AddrStateBrightFirst + ApbAddrW'(4 * s)) begin
+              rd_data = ApbDataW'(live_q.state.bright[s]);
+            end
+            if (addr_q == AddrStateBandFirst + ApbAddrW'(4 * s)) begin
+              rd_data = {live_q.state.band_high[s], live_q.state.band_low[s]};
+            end
+          end
         end else if (addr_q < AddrGateFirst) begin
           for (int unsigned c = 0; c < NumCounters; c++) begin
             if (32'(count_idx) == c) begin

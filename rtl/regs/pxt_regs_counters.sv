@@ -3,7 +3,7 @@
 module pxt_regs_counters
   import pxt_pkg::*;
 #(
-    parameter int unsigned NumCounters = 18
+    parameter int unsigned NumCounters = 19
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -55,6 +55,7 @@ module pxt_regs_counters
     count_inc[15] = all_regs_count.ion_lost;
     count_inc[16] = all_regs_count.reorder;
     count_inc[17] = tmpl_refused;
+    count_inc[18] = all_regs_count.state_dropped;
   end
 
   for (genvar c = 0; c < NumCounters; c++) begin : g_count

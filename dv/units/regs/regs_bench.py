@@ -28,11 +28,21 @@ def parse_header(path=HEADER):
 
 R = parse_header()
 NUM_GATES = R["GATE_COUNT"]
+NUM_SPECIES = R["STATE_SPECIES"]
+
+# Name the per-species state words, whose header macros take the species
+for _n in range(NUM_SPECIES):
+    for _group in ("DARK", "BRIGHT", "BAND"):
+        R[f"STATE_{_group}{_n}"] = R[f"STATE_{_group}_BASE"] + 4 * _n
+STATE_LEVELS = [f"STATE_{g}{n}" for g in ("DARK", "BRIGHT") for n in range(NUM_SPECIES)]
+STATE_BANDS = [f"STATE_BAND{n}" for n in range(NUM_SPECIES)]
+
 COUNTERS = ["CNT_FRAMES_SEEN", "CNT_FRAMES_ACCEPTED", "CNT_ABORT_SHORT_LINE",
             "CNT_ABORT_LONG_LINE", "CNT_ABORT_MISSING_START", "CNT_ABORT_SOF_MID_LINE",
             "CNT_ABORT_LINE_COUNT", "CNT_FLAGGED_PIXELS", "CNT_CAL_ERRORS", "CNT_CAND_OVERFLOW",
             "CNT_ION_OVERFLOW", "CNT_RECORDS", "CNT_RECORD_OVERFLOW", "CNT_WRITE_ERRORS",
-            "CNT_EVENTS_DROPPED", "CNT_IONS_LOST", "CNT_REORDERS", "CNT_TMPL_REFUSED"]
+            "CNT_EVENTS_DROPPED", "CNT_IONS_LOST", "CNT_REORDERS", "CNT_TMPL_REFUSED",
+            "CNT_STATE_DROPPED"]
 
 # Increment inputs: counter they step and interrupt bit they set
 INCREMENTS = {
@@ -49,6 +59,7 @@ INCREMENTS = {
     "ion_lost": ("CNT_IONS_LOST", "IRQ_ION_LOST"),
     "reorder": ("CNT_REORDERS", "IRQ_REORDER"),
     "order_acquired": (None, "IRQ_ORDER_ACQUIRED"),
+    "state_dropped": ("CNT_STATE_DROPPED", None),
 }
 ABORT_COUNTERS = ["CNT_ABORT_SHORT_LINE", "CNT_ABORT_LONG_LINE", "CNT_ABORT_MISSING_START",
                   "CNT_ABORT_SOF_MID_LINE", "CNT_ABORT_LINE_COUNT"]
@@ -88,6 +99,14 @@ def refuse_tail(v, m):
     return field(v, 0, 16) >= m.values["RING_SLOTS"]
 
 
+def refuse_aperture(v, m):
+    return any(field(v, 4 * n, 4) not in (1, 3, 5, 7, 9) for n in range(NUM_SPECIES))
+
+
+def refuse_band(v, m):
+    return field(v, 0, 16) > field(v, 16, 16)
+
+
 # Writable registers: reset value, implemented bits, refusal rule
 WRITABLE = {
     "IRQ_ENABLE": (0, 0x7FF, None),
@@ -104,7 +123,7 @@ WRITABLE = {
     "DET_THRESHOLD": (0x000400, 0xFFFFFF, None),
     "MATCH_THRESHOLD": (0x4000, 0xFFFF, None),
     "TRACK_GAIN": (0x4080, 0xFFFF, None),
-    "TRACK_COAST": (3, 0xFF, None),
+    "TRACK_COAST": (0x03030303, 0xFFFFFFFF, None),
     "ASSIGN_SKIP": (0x01000100, 0xFFFFFFFF, None),
     "ACQUIRE": (0x00030800, 0xFFFFF, None),
     "REORDER": (0x00020800, 0xFFFFF, None),
@@ -112,7 +131,15 @@ WRITABLE = {
     "RING_BASE": (0, 0xFFFFF800, refuse_base),
     "RING_SLOTS": (2, 0xFFFF, refuse_slots),
     "RING_TAIL": (0, 0xFFFF, refuse_tail),
+    "STATE_ENABLE": (0, 0xF, None),
+    "STATE_APERTURE": (0x00005555, 0xFFFF, refuse_aperture),
+    "STATE_WEIGHT": (0x80808080, 0xFFFFFFFF, None),
+    "STATE_RATE": (0x00003333, 0xFFFF, None),
 }
+for _name in STATE_LEVELS:
+    WRITABLE[_name] = (0x00000640 if "BRIGHT" in _name else 0, 0x000FFFFF, None)
+for _name in STATE_BANDS:
+    WRITABLE[_name] = (0x3E800100, 0xFFFFFFFF, refuse_band)
 SHADOW = ["SH_MODE", "SH_TMPL", "SH_PSF", "SH_WIN_ORIGIN", "SH_WIN_SIZE"]
 READ_ONLY = ["ID", "VERSION", "STATUS", "RING_HEAD"] + ["ACT_" + n[3:] for n in SHADOW] + COUNTERS
 
@@ -135,6 +162,12 @@ def legal_value(rng, name, m):
         v = (v & 0xFFFF0000) | rng.randint(2, 65535)
     elif name == "RING_TAIL":
         v = (v & 0xFFFF0000) | rng.randrange(m.values["RING_SLOTS"])
+    elif name == "STATE_APERTURE":
+        v = (v & 0xFFFF0000) | sum(rng.choice((1, 3, 5, 7, 9)) << (4 * n)
+                                   for n in range(NUM_SPECIES))
+    elif name in STATE_BANDS:
+        low, high = sorted((rng.getrandbits(16), rng.getrandbits(16)))
+        v = low | (high << 16)
     return v
 
 
@@ -268,7 +301,7 @@ class RegsBench:
         self.inc_fields = ["frame_seen", "frame_accepted", "abort_cause", "flagged_pixel",
                            "cal_error", "cand_overflow", "ion_overflow", "record_written",
                            "record_overflow", "write_error", "event_dropped", "ion_lost",
-                           "reorder", "order_acquired"]
+                           "reorder", "order_acquired", "state_dropped"]
 
     async def start(self):
         dut = self.dut
@@ -400,6 +433,17 @@ class RegsBench:
             "ring_base": v["RING_BASE"],
             "ring_slots": v["RING_SLOTS"],
             "ring_tail": v["RING_TAIL"],
+            "live_state_enable": v["STATE_ENABLE"],
+            "live_state_aperture": v["STATE_APERTURE"],
+            "live_state_weight": v["STATE_WEIGHT"],
+            "live_state_rate": v["STATE_RATE"],
+            "live_state_dark": sum(v[f"STATE_DARK{n}"] << (20 * n) for n in range(NUM_SPECIES)),
+            "live_state_bright": sum(v[f"STATE_BRIGHT{n}"] << (20 * n)
+                                     for n in range(NUM_SPECIES)),
+            "live_state_band_low": sum(field(v[f"STATE_BAND{n}"], 0, 16) << (16 * n)
+                                       for n in range(NUM_SPECIES)),
+            "live_state_band_high": sum(field(v[f"STATE_BAND{n}"], 16, 16) << (16 * n)
+                                        for n in range(NUM_SPECIES)),
         }
         for name, exp in cfg.items():
             got = int(getattr(dut, name).value)

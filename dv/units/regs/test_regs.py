@@ -53,8 +53,9 @@ async def test_refusals(dut):
     bench = RegsBench(dut, 23)
     await bench.start()
     rng = bench.rng
-    unmapped = [0x0018, 0x003C, 0x0054, 0x005C, 0x0074, 0x00B4, 0x00BC, 0x00D0, 0x0148,
-                0x03FC, 0x0500, 0x0FFC, 0x2000, 0xFFFC, 0x0041, 0x0402, 0x0103]
+    unmapped = [0x0018, 0x003C, 0x0054, 0x005C, 0x0074, 0x00B4, 0x00BC, 0x00D0, 0x014C,
+                0x017C, 0x01C0, 0x03FC, 0x0500, 0x0FFC, 0x2000, 0xFFFC, 0x0041, 0x0402, 0x0103,
+                0x0182, 0x0191, 0x01BD]
     for addr in unmapped:
         assert (await bench.read(addr))[0] == 1, f"read {addr:#x}"
         assert await bench.write(addr, rng.getrandbits(32)) == 1, f"write {addr:#x}"
@@ -84,6 +85,10 @@ async def test_refusals(dut):
         "RING_BASE": [0x00000400, 0x12345001, 0x80000004],
         "RING_SLOTS": [0, 1, 0x00010001],
         "RING_TAIL": [2, 3, 0xFFFF],
+        "STATE_APERTURE": [0x00005550, 0x0000B555, 0x00005545, 0x00000000, 0x00002555,
+                           0x0000F999],
+        "STATE_BAND0": [0x00000001, 0x3E803E81, 0x0000FFFF],
+        "STATE_BAND3": [0x7FFF8000, 0xFFFEFFFF],
     }
     for name, values in bad.items():
         for value in values:
@@ -93,6 +98,12 @@ async def test_refusals(dut):
         assert await bench.write("SH_MODE", value) == 0, f"SH_MODE {value:#x} refused"
     assert await bench.write("SH_WIN_SIZE", 0x00800200) == 0
     assert await bench.write("SH_WIN_SIZE", 0x00080010) == 0
+    for value in (0xFFFF1111, 0x00009999, 0x00001379):
+        assert await bench.write("STATE_APERTURE", value) == 0, f"STATE_APERTURE {value:#x} refused"
+    for value in (0x00000000, 0x12341234, 0xFFFFFFFF, 0x00010000):
+        assert await bench.write("STATE_BAND1", value) == 0, f"STATE_BAND1 {value:#x} refused"
+    for name in ("STATE_APERTURE", "STATE_BAND1"):
+        await bench.read(name)
 
     dut._log.info("ring registers while enabled")
     assert await bench.write("RING_BASE", 0x80001800) == 0
@@ -148,7 +159,7 @@ async def test_irq(dut):
                ("record_overflow", 1), ("write_error", 1), ("ion_lost", 1), ("reorder", 1),
                ("order_acquired", 1), ("cal_error", 1), ("cand_overflow", 1),
                ("event_dropped", 1), ("frame_seen", 1), ("frame_accepted", 1),
-               ("flagged_pixel", 1), ("ion_overflow", 1)]
+               ("flagged_pixel", 1), ("ion_overflow", 1), ("state_dropped", 1)]
     for name, value in sources:
         await bench.cycle({name: value})
         await bench.read("IRQ_STATUS")
@@ -162,6 +173,7 @@ async def test_irq(dut):
         await bench.read("IRQ_STATUS")
         await bench.write("IRQ_STATUS", rng.getrandbits(11))
     dut._log.info("set and clear in one cycle")
+    await bench.write("IRQ_STATUS", 0x7FF)
     await bench.write("IRQ_ENABLE", 0x7FF)
     await bench.cycle({"ion_lost": 1, "write_error": 1})
     await bench.write("IRQ_STATUS", R["IRQ_ION_LOST"] | R["IRQ_WRITE_ERROR"],

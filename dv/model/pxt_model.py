@@ -424,16 +424,57 @@ class TrackConfig:
     ion_count: int = 1
     width: int = 128
     height: int = 64
+    x0: int = 0
+    y0: int = 0
+
+
+def coast_limits(value):
+    """Per-species coast limits of a TRACK_COAST word."""
+    return tuple(value >> (8 * species) & 0xFF for species in range(MAX_SPECIES))
 
 
 @dataclass
 class TrackParams:
     alpha: int = 0x80
     beta: int = 0x40
-    coast_limit: int = 3
+    coast_limit: object = 3
     skip_site: int = 0x100
     skip_ion: int = 0x100
     gates: tuple = (0xFFFF,) * GATE_COUNT
+
+    def limit_of(self, species):
+        """Coast limit of a species; an int coast_limit holds for every species."""
+        if isinstance(self.coast_limit, int):
+            return self.coast_limit
+        return self.coast_limit[species]
+
+
+@dataclass
+class StateSite:
+    site: int
+    origin: int
+    fresh: bool
+    species: int
+    confirmed: bool
+    conf_species: int
+    pred_x: int
+    pred_y: int
+
+
+
+@dataclass
+class StateJob:
+    frame_num: int
+    mode: int
+    ion_count: int
+    x0: int
+    y0: int
+    cleared: bool
+    sites: list
+
+    @property
+    def sites_held(self):
+        return len(self.sites)
 
 
 @dataclass
@@ -447,6 +488,7 @@ class TrackResult:
     ions: list
     costs: list
     answer: object = None
+    job: StateJob = None
 
 
 def ions_from_candidates(candidates):
@@ -480,6 +522,8 @@ class Tracker:
 
         self.tracks = []
         self.previous_key = None
+        self.previous_origin = None
+        self.job = None
         self.search = perm_model.PermSearch()
 
     def search_frame(self, frame_num, config, search, cleared):
@@ -517,6 +561,16 @@ class Tracker:
             self.tracks = []
             status |= STATUS_TRACKS_CLEARED
         self.previous_key = key
+
+        # Shift every track by a move of the window origin
+        origin = (config.x0, config.y0)
+        if self.previous_origin is not None and origin != self.previous_origin:
+            shift_x = (config.x0 - self.previous_origin[0]) * 256
+            shift_y = (config.y0 - self.previous_origin[1]) * 256
+            for track in self.tracks:
+                track.x = _saturate(track.x - shift_x, 20)
+                track.y = _saturate(track.y - shift_y, 20)
+        self.previous_origin = origin
 
         # Predict
         predictions = [
@@ -561,9 +615,11 @@ class Tracker:
                 continue
             track.x = px
             track.y = py
+            track.vx = 0
+            track.vy = 0
             track.coast = min(track.coast + 1, 255)
             track.ion = None
-            if track.coast > params.coast_limit:
+            if track.coast > params.limit_of(track.species):
                 lost_sites.append(i)
             else:
                 survivors.append(track)
@@ -593,9 +649,28 @@ class Tracker:
         answer = self.search_frame(frame_num, config, search or SearchParams(),
                                    bool(status & STATUS_TRACKS_CLEARED))
         words = self.record_words(frame_num, config, status, len(ions), matched, total_cost, answer)
+        self.job = self.state_job(frame_num, config, bool(status & STATUS_TRACKS_CLEARED), answer)
         return TrackResult(words=words, lost_sites=lost_sites, match=match,
                            total_cost=total_cost, matched=matched, status=status,
-                           ions=ions, costs=costs, answer=answer)
+                           ions=ions, costs=costs, answer=answer, job=self.job)
+
+    def state_job(self, frame_num, config, cleared, answer=None):
+        """Job and site beats that the track table sends the state discriminator."""
+        sites = []
+        for site, track in enumerate(self.tracks):
+            confirmed, conf_species = answer.site_flags(site) if answer else (0, 0)
+            sites.append(StateSite(
+                site=site,
+                origin=0 if track.origin is None else track.origin,
+                fresh=track.origin is None,
+                species=track.species,
+                confirmed=bool(confirmed),
+                conf_species=conf_species if confirmed else 0,
+                pred_x=_saturate(track.x + track.vx, 20),
+                pred_y=_saturate(track.y + track.vy, 20),
+            ))
+        return StateJob(frame_num=frame_num, mode=config.mode, ion_count=config.ion_count,
+                        x0=config.x0, y0=config.y0, cleared=cleared, sites=sites)
 
     def record_words(self, frame_num, config, status, ion_total, matched, total_cost, answer=None):
         """Record words; answer is the permutation search's answer for the frame."""
@@ -1070,7 +1145,7 @@ LIVE_REGISTERS = {
     DET_THRESHOLD: (0x000400, 0xFFFFFF, None),
     MATCH_THRESHOLD: (0x4000, 0xFFFF, None),
     TRACK_GAIN: (0x4080, 0xFFFF, None),
-    TRACK_COAST: (3, 0xFF, None),
+    TRACK_COAST: (0x03030303, MASK32, None),
     ASSIGN_SKIP: (0x01000100, MASK32, None),
     ACQUIRE: (0x00030800, 0xFFFFF, None),
     REORDER: (0x00020800, 0xFFFFF, None),
@@ -1116,6 +1191,8 @@ class FrameContext:
     reorder_frames: int = 2
     accept_key: tuple = (0, 0, 0)
     cal: object = None
+    x0: int = 0
+    y0: int = 0
 
 
 def template_location(addr):
@@ -1411,7 +1488,7 @@ class PxtModel:
         params = TrackParams(
             alpha=live[TRACK_GAIN] & 0xFF,
             beta=live[TRACK_GAIN] >> 8 & 0xFF,
-            coast_limit=live[TRACK_COAST] & 0xFF,
+            coast_limit=coast_limits(live[TRACK_COAST]),
             skip_site=skip & 0xFFFF,
             skip_ion=skip >> 16 & 0xFFFF,
             gates=tuple(self.gates),
@@ -1443,6 +1520,8 @@ class PxtModel:
             reorder_margin=live[REORDER] & 0xFFFF,
             reorder_frames=live[REORDER] >> 16 & 0xF,
             cal=cal_model.prepare(live, self.active, self.cal_memory),
+            x0=self.active[SH_WIN_ORIGIN] & 0xFFFF,
+            y0=self.active[SH_WIN_ORIGIN] >> 16 & 0xFFFF,
         )
         self.next_frame_num = (self.next_frame_num + 1) & MASK32
         self._bump("CNT_FRAMES_SEEN")
@@ -1580,7 +1659,8 @@ class PxtModel:
         if ion_overflow or len(ions) > MAX_IONS:
             self._bump("CNT_ION_OVERFLOW")
         config = TrackConfig(mode=context.mode, ion_count=context.ion_count,
-                             width=context.width, height=context.height)
+                             width=context.width, height=context.height,
+                             x0=context.x0, y0=context.y0)
         search = SearchParams(acquire_margin=context.acquire_margin,
                               acquire_frames=context.acquire_frames,
                               reorder_margin=context.reorder_margin,

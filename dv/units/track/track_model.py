@@ -10,6 +10,7 @@ from assign_model import dp_reference
 
 FORBIDDEN = 0xFFFF
 MAX_IONS = 64
+MAX_SPECIES = 4
 
 
 def sat(value, bits):
@@ -37,16 +38,25 @@ class Track:
     species: int = 0
     kind: str = "new"
     ion: Ion = None
+    origin: int = None
 
 
 @dataclass
 class Live:
     alpha: int = 0x80
     beta: int = 0x40
-    coast_limit: int = 3
+    coast_limit: object = 3  # one limit for every species, or one per species
     skip_site: int = 0x100
     skip_ion: int = 0x100
     gate: list = field(default_factory=lambda: [0xFFFF] * MAX_IONS)
+
+    def limits(self):
+        if isinstance(self.coast_limit, int):
+            return (self.coast_limit,) * MAX_SPECIES
+        return tuple(self.coast_limit)
+
+    def coast_word(self):
+        return sum(limit << (8 * species) for species, limit in enumerate(self.limits()))
 
 
 @dataclass
@@ -58,6 +68,31 @@ class Frame:
     width: int = 128
     height: int = 64
     status: int = 0  # [0] aborted, [1] cal error, [2] cand overflow, [3] ion overflow, [5] crowded
+    x0: int = 0
+    y0: int = 0
+
+
+@dataclass
+class Site:
+    site: int
+    origin: int
+    fresh: bool
+    species: int
+    confirmed: bool
+    conf_species: int
+    pred_x: int
+    pred_y: int
+
+
+@dataclass
+class Job:
+    frame_num: int
+    mode: int
+    ion_count: int
+    x0: int
+    y0: int
+    cleared: bool
+    sites: list
 
 
 def cost_of(track_pred, ion, gate):
@@ -72,9 +107,13 @@ class TrackModel:
         self.tracks = []
         self.first = True
         self.prev = None
+        self.prev_origin = None
+        self.job = None
 
     def frame(self, frame, live):
-        """Process one frame; return (record words, lost sites) or None if discarded."""
+        """Process one frame; return (record words, lost sites) or None if discarded.
+
+        The job sent to the state discriminator is left in self.job."""
         if frame.status & 1:
             return None
         kept = frame.ions[:MAX_IONS]
@@ -86,6 +125,15 @@ class TrackModel:
         if cleared:
             self.tracks = []
 
+        # Shift tracks by a move of the window origin
+        if self.prev_origin is not None and (frame.x0, frame.y0) != self.prev_origin:
+            dx = (frame.x0 - self.prev_origin[0]) << 8
+            dy = (frame.y0 - self.prev_origin[1]) << 8
+            for t in self.tracks:
+                t.x = sat(t.x - dx, 20)
+                t.y = sat(t.y - dy, 20)
+        self.prev_origin = (frame.x0, frame.y0)
+
         preds = [(sat(t.x + t.vx, 20), sat(t.y + t.vy, 20)) for t in self.tracks]
         ions = sorted(kept, key=lambda ion: ion.x)  # stable
         sites, count = len(self.tracks), len(ions)
@@ -96,7 +144,9 @@ class TrackModel:
         lost = []
         used = set()
         matched = 0
+        limits = live.limits()
         for i, t in enumerate(self.tracks):
+            t.origin = i
             px, py = preds[i]
             j = match[i] if sites else None
             if j is not None:
@@ -115,10 +165,11 @@ class TrackModel:
                 survivors.append(t)
             else:
                 t.x, t.y = px, py
+                t.vx, t.vy = 0, 0
                 t.coast = min(t.coast + 1, 255)
                 t.kind = "coast"
                 t.ion = None
-                if t.coast > live.coast_limit:
+                if t.coast > limits[t.species]:
                     lost.append(i)
                 else:
                     survivors.append(t)
@@ -138,6 +189,13 @@ class TrackModel:
                 merged.append(survivors[a])
                 a += 1
         self.tracks = merged
+        self.job = Job(
+            frame_num=frame.frame_num, mode=frame.mode, ion_count=frame.ion_count, x0=frame.x0,
+            y0=frame.y0, cleared=cleared,
+            sites=[Site(site=n, origin=t.origin or 0, fresh=t.origin is None, species=t.species,
+                        confirmed=False, conf_species=0, pred_x=sat(t.x + t.vx, 20),
+                        pred_y=sat(t.y + t.vy, 20))
+                   for n, t in enumerate(merged)])
 
         status = (frame.status & 0x26) | (0x8 if overflow else 0) | (0x10 if cleared else 0)
         words = [

@@ -17,6 +17,12 @@ module pxt_track_chk
     input logic            assign_track_match_valid,
     input logic            assign_track_match_ready,
     input pxt_match_t      assign_track_match,
+    input logic            track_state_job_valid,
+    input logic            track_state_job_ready,
+    input pxt_state_job_t  track_state_job,
+    input logic            track_state_site_valid,
+    input logic            track_state_site_ready,
+    input pxt_state_site_t track_state_site,
     input logic            track_result_rec_valid,
     input logic            track_result_rec_ready,
     input pxt_rec_word_t   track_result_rec,
@@ -26,7 +32,11 @@ module pxt_track_chk
 );
 
   logic rec_fire;
+  logic state_job_fire;
+  logic state_site_fire;
   assign rec_fire = track_result_rec_valid && track_result_rec_ready;
+  assign state_job_fire = track_state_job_valid && track_state_job_ready;
+  assign state_site_fire = track_state_site_valid && track_state_site_ready;
 
   // Hold every offer until it is taken
   a_beat_hold :
@@ -60,6 +70,34 @@ module pxt_track_chk
   ))
   else $error("pxt_track_chk %m: record word offer changed before ready");
 
+  a_state_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_state_job_valid && !track_state_job_ready |=>
+      track_state_job_valid && $stable(
+      track_state_job
+  ))
+  else $error("pxt_track_chk %m: state job offer changed before ready");
+
+  a_state_site_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_state_site_valid && !track_state_site_ready |=>
+      track_state_site_valid && $stable(
+      track_state_site
+  ))
+  else $error("pxt_track_chk %m: state site offer changed before ready");
+
+  a_state_job_known :
+  assert property (@(posedge clk) disable iff (!rst_n) track_state_job_valid |-> !$isunknown(
+      track_state_job
+  ))
+  else $error("pxt_track_chk %m: X on a state job");
+
+  a_state_site_known :
+  assert property (@(posedge clk) disable iff (!rst_n) track_state_site_valid |-> !$isunknown(
+      track_state_site
+  ))
+  else $error("pxt_track_chk %m: X on a state site beat");
+
   a_ctrl_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
@@ -67,6 +105,8 @@ module pxt_track_chk
         track_assign_job_valid,
         track_assign_cost_valid,
         assign_track_match_ready,
+        track_state_job_valid,
+        track_state_site_valid,
         track_result_rec_valid,
         track_result_event_valid,
         track_count_ion_lost
@@ -92,10 +132,63 @@ module pxt_track_chk
       track_count_ion_lost == track_result_event_valid)
   else $error("pxt_track_chk %m: lost counter pulse without its event");
 
-  // Record framing: four header words, two words a site, last on the final one
   int unsigned                 words_seen;
   int unsigned                 words_due;
   logic        [FrameNumW-1:0] rec_frame;
+
+  // State job framing: the job, then its sites in order, all before the record
+  int unsigned                 sites_left;
+  int unsigned                 site_next;
+  logic                        job_seen;
+  logic        [FrameNumW-1:0] job_frame;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sites_left <= 0;
+      site_next  <= 0;
+      job_seen   <= 1'b0;
+      job_frame  <= '0;
+    end else begin
+      if (state_job_fire) begin
+        if (sites_left != 0) begin
+          $error("pxt_track_chk %m: state job with %0d site beats of the last one due", sites_left);
+        end
+        if (int'(track_state_job.sites) > MaxIons) begin
+          $error("pxt_track_chk %m: state job of %0d sites", track_state_job.sites);
+        end
+        sites_left <= int'(track_state_job.sites);
+        site_next  <= 0;
+        job_seen   <= 1'b1;
+        job_frame  <= track_state_job.frame_num;
+      end
+      if (state_site_fire) begin
+        if (sites_left == 0 || state_job_fire) begin
+          $error("pxt_track_chk %m: state site beat without its job");
+        end else begin
+          if (int'(track_state_site.site) != site_next) begin
+            $error("pxt_track_chk %m: state site beat %0d where %0d is due", track_state_site.site,
+                   site_next);
+          end
+          if (track_state_site.last != (sites_left == 1)) begin
+            $error("pxt_track_chk %m: last %0b on state site beat %0d", track_state_site.last,
+                   track_state_site.site);
+          end
+          sites_left <= sites_left - 1;
+          site_next  <= site_next + 1;
+        end
+      end
+      if (rec_fire && words_seen == 0) begin
+        if (!job_seen || job_frame != track_result_rec.frame_num || sites_left != 0 ||
+            state_job_fire || state_site_fire) begin
+          $error("pxt_track_chk %m: record of frame %0d before its state job and site beats",
+                 track_result_rec.frame_num);
+        end
+        job_seen <= 1'b0;
+      end
+    end
+  end
+
+  // Record framing: four header words, two words a site, last on the final one
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

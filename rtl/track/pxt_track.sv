@@ -4,52 +4,60 @@ module pxt_track
   import pxt_pkg::*;
   import pxt_track_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     fit_track_valid,
-    output logic                                     fit_track_ready,
-    input  pxt_ion_beat_t                            fit_track_beat,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      fit_track_valid,
+    output logic                                      fit_track_ready,
+    input  pxt_ion_beat_t                             fit_track_beat,
     // Only the tracking fields of the live set are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pxt_live_t                                regs_track_live,
+    input  pxt_live_t                                 regs_track_live,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic            [MaxIons-1:0][CostW-1:0] regs_track_gate,
-    output logic                                     track_assign_job_valid,
-    input  logic                                     track_assign_job_ready,
-    output pxt_assign_job_t                          track_assign_job,
-    output logic                                     track_assign_cost_valid,
-    input  logic                                     track_assign_cost_ready,
-    output pxt_cost_row_t                            track_assign_cost,
-    input  logic                                     assign_track_match_valid,
-    output logic                                     assign_track_match_ready,
-    input  pxt_match_t                               assign_track_match,
-    output logic                                     track_result_rec_valid,
-    input  logic                                     track_result_rec_ready,
-    output pxt_rec_word_t                            track_result_rec,
-    output logic                                     track_result_event_valid,
-    output pxt_event_t                               track_result_event,
-    output logic                                     track_count_ion_lost,
-    output logic                                     track_count_ion_overflow,
-    output logic                                     track_perm_job_valid,
-    input  logic                                     track_perm_job_ready,
-    output pxt_perm_job_t                            track_perm_job,
-    output logic                                     track_perm_site_valid,
-    input  logic                                     track_perm_site_ready,
-    output pxt_perm_site_t                           track_perm_site,
-    input  logic                                     perm_track_answer_valid,
-    output logic                                     perm_track_answer_ready,
-    input  pxt_perm_answer_t                         perm_track_answer
+    input  logic             [MaxIons-1:0][CostW-1:0] regs_track_gate,
+    output logic                                      track_assign_job_valid,
+    input  logic                                      track_assign_job_ready,
+    output pxt_assign_job_t                           track_assign_job,
+    output logic                                      track_assign_cost_valid,
+    input  logic                                      track_assign_cost_ready,
+    output pxt_cost_row_t                             track_assign_cost,
+    input  logic                                      assign_track_match_valid,
+    output logic                                      assign_track_match_ready,
+    input  pxt_match_t                                assign_track_match,
+    output logic                                      track_state_job_valid,
+    input  logic                                      track_state_job_ready,
+    output pxt_state_job_t                            track_state_job,
+    output logic                                      track_state_site_valid,
+    input  logic                                      track_state_site_ready,
+    output pxt_state_site_t                           track_state_site,
+    output logic                                      track_result_rec_valid,
+    input  logic                                      track_result_rec_ready,
+    output pxt_rec_word_t                             track_result_rec,
+    output logic                                      track_result_event_valid,
+    output pxt_event_t                                track_result_event,
+    output logic                                      track_count_ion_lost,
+    output logic                                      track_count_ion_overflow,
+    output logic                                      track_perm_job_valid,
+    input  logic                                      track_perm_job_ready,
+    output pxt_perm_job_t                             track_perm_job,
+    output logic                                      track_perm_site_valid,
+    input  logic                                      track_perm_site_ready,
+    output pxt_perm_site_t                            track_perm_site,
+    input  logic                                      perm_track_answer_valid,
+    output logic                                      perm_track_answer_ready,
+    input  pxt_perm_answer_t                          perm_track_answer
 );
 
   typedef enum logic [3:0] {
     StIdle,
     StCollect,
     StStart,
+    StShift,
     StJob,
     StAssign,
     StTotal,
     StMerge,
     StSearch,
+    StState,
     StRecord
   } pxt_track_state_e;
 
@@ -57,20 +65,22 @@ module pxt_track
     logic [FrameNumW-1:0] frame_num;
     pxt_mode_e            mode;
     logic [IonCntW-1:0]   ion_count;
+    logic [OriginW-1:0]   win_x0;
+    logic [OriginW-1:0]   win_y0;
     logic [WidthW-1:0]    win_width;
     logic [HeightW-1:0]   win_height;
   } pxt_track_frame_t;
 
   typedef struct packed {
-    logic [GainQW-1:0] alpha;
-    logic [GainQW-1:0] beta;
-    logic [CoastW-1:0] coast_limit;
-    logic [CostW-1:0]  skip_site;
-    logic [CostW-1:0]  skip_ion;
-    logic [ScoreW-1:0] acquire_margin;
-    logic [3:0]        acquire_frames;
-    logic [ScoreW-1:0] reorder_margin;
-    logic [3:0]        reorder_frames;
+    logic [GainQW-1:0]                 alpha;
+    logic [GainQW-1:0]                 beta;
+    logic [MaxSpecies-1:0][CoastW-1:0] coast_limit;
+    logic [CostW-1:0]                  skip_site;
+    logic [CostW-1:0]                  skip_ion;
+    logic [ScoreW-1:0]                 acquire_margin;
+    logic [3:0]                        acquire_frames;
+    logic [ScoreW-1:0]                 reorder_margin;
+    logic [3:0]                        reorder_frames;
   } pxt_track_live_t;
 
   pxt_track_state_e                          state_q;
@@ -95,6 +105,11 @@ module pxt_track
   logic                                      first_q;
   pxt_mode_e                                 prev_mode_q;
   logic             [IonCntW-1:0]            prev_count_q;
+  logic             [OriginW-1:0]            prev_x0_q;
+  logic             [OriginW-1:0]            prev_y0_q;
+  logic signed      [  OriginW:0]            shift_dx_q;
+  logic signed      [  OriginW:0]            shift_dy_q;
+  logic                                      moved;
   logic                                      cleared_q;
   logic             [IonCntW-1:0]            held_q;
   logic                                      bank_q;
@@ -142,10 +157,19 @@ module pxt_track
   logic                                      merge_done;
   logic             [IonCntW-1:0]            merge_held;
 
+  logic                                      shift_start_q;
+  logic                                      shift_write;
+  logic             [IonIdxW-1:0]            shift_write_idx;
+  pxt_track_pos_t                            shift_write_pos;
+  logic                                      shift_done;
+
   logic                                      search_start_q;
   logic                                      search_done;
   pxt_perm_job_t                             search_job;
   pxt_perm_answer_t                          search_answer;
+  logic                                      state_start_q;
+  logic                                      state_done;
+  pxt_state_job_t                            state_job;
   logic                                      record_start_q;
   logic                                      record_done;
   pxt_track_head_t                           head;
@@ -159,6 +183,7 @@ module pxt_track
   assign assign_start = job_fire;
 
   assign clear = first_q || (frame_q.mode != prev_mode_q) || (frame_q.ion_count != prev_count_q);
+  assign moved = (frame_q.win_x0 != prev_x0_q) || (frame_q.win_y0 != prev_y0_q);
 
   assign cur_pos = bank_q ? pos1_q : pos0_q;
   assign cur_state = bank_q ? state1_q : state0_q;
@@ -179,6 +204,12 @@ module pxt_track
       first_q         <= 1'b1;
       prev_mode_q     <= ModeLinear;
       prev_count_q    <= '0;
+      prev_x0_q       <= '0;
+      prev_y0_q       <= '0;
+      shift_dx_q      <= '0;
+      shift_dy_q      <= '0;
+      shift_start_q   <= 1'b0;
+      state_start_q   <= 1'b0;
       cleared_q       <= 1'b0;
       held_q          <= '0;
       bank_q          <= 1'b0;
@@ -194,27 +225,31 @@ module pxt_track
     end else begin
       insert_valid_q <= item_fire && (kept_q < IonCntW'(MaxIons));
       merge_start    <= 1'b0;
+      shift_start_q  <= 1'b0;
       search_start_q <= 1'b0;
+      state_start_q  <= 1'b0;
       record_start_q <= 1'b0;
 
       if (sof_fire) begin
-        frame_q.frame_num  <= fit_track_beat.ctx.frame_num;
-        frame_q.mode       <= fit_track_beat.ctx.cfg.mode;
-        frame_q.ion_count  <= fit_track_beat.ctx.cfg.ion_count;
-        frame_q.win_width  <= fit_track_beat.ctx.cfg.win_width;
-        frame_q.win_height <= fit_track_beat.ctx.cfg.win_height;
-        live_q.alpha       <= regs_track_live.track_alpha;
-        live_q.beta        <= regs_track_live.track_beta;
-        live_q.coast_limit <= regs_track_live.coast_limit;
-        live_q.skip_site   <= regs_track_live.skip_site_cost;
-        live_q.skip_ion    <= regs_track_live.skip_ion_cost;
+        frame_q.frame_num     <= fit_track_beat.ctx.frame_num;
+        frame_q.mode          <= fit_track_beat.ctx.cfg.mode;
+        frame_q.ion_count     <= fit_track_beat.ctx.cfg.ion_count;
+        frame_q.win_x0        <= fit_track_beat.ctx.cfg.win_x0;
+        frame_q.win_y0        <= fit_track_beat.ctx.cfg.win_y0;
+        frame_q.win_width     <= fit_track_beat.ctx.cfg.win_width;
+        frame_q.win_height    <= fit_track_beat.ctx.cfg.win_height;
+        live_q.alpha          <= regs_track_live.track_alpha;
+        live_q.beta           <= regs_track_live.track_beta;
+        live_q.coast_limit    <= regs_track_live.coast_limit;
+        live_q.skip_site      <= regs_track_live.skip_site_cost;
+        live_q.skip_ion       <= regs_track_live.skip_ion_cost;
         live_q.acquire_margin <= regs_track_live.acquire_margin;
         live_q.acquire_frames <= regs_track_live.acquire_frames;
         live_q.reorder_margin <= regs_track_live.reorder_margin;
         live_q.reorder_frames <= regs_track_live.reorder_frames;
-        kept_q             <= '0;
-        overflow_q         <= 1'b0;
-        state_q            <= StCollect;
+        kept_q                <= '0;
+        overflow_q            <= 1'b0;
+        state_q               <= StCollect;
       end
 
       if (item_fire) begin
@@ -241,10 +276,26 @@ module pxt_track
           first_q      <= 1'b0;
           prev_mode_q  <= frame_q.mode;
           prev_count_q <= frame_q.ion_count;
+          prev_x0_q    <= frame_q.win_x0;
+          prev_y0_q    <= frame_q.win_y0;
+          shift_dx_q   <= signed'({1'b0, frame_q.win_x0}) - signed'({1'b0, prev_x0_q});
+          shift_dy_q   <= signed'({1'b0, frame_q.win_y0}) - signed'({1'b0, prev_y0_q});
           if (clear) begin
             held_q <= '0;
           end
-          state_q <= StJob;
+          // Shift the tracks only when some are kept across the move
+          if (!clear && moved && held_q != '0) begin
+            shift_start_q <= 1'b1;
+            state_q       <= StShift;
+          end else begin
+            state_q <= StJob;
+          end
+        end
+
+        StShift: begin
+          if (shift_done) begin
+            state_q <= StJob;
+          end
         end
 
         StJob: begin
@@ -285,6 +336,13 @@ module pxt_track
 
         StSearch: begin
           if (search_done) begin
+            state_start_q <= 1'b1;
+            state_q       <= StState;
+          end
+        end
+
+        StState: begin
+          if (state_done) begin
             record_start_q <= 1'b1;
             state_q        <= StRecord;
           end
@@ -408,8 +466,29 @@ module pxt_track
       .merge_held       (merge_held)
   );
 
-  // Update writes its own bank, the merge writes the other
+  pxt_track_shift u_shift (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .shift_start    (shift_start_q),
+      .shift_sites    (held_q),
+      .shift_dx       (shift_dx_q),
+      .shift_dy       (shift_dy_q),
+      .shift_track_pos(cur_pos),
+      .shift_write    (shift_write),
+      .shift_write_idx(shift_write_idx),
+      .shift_write_pos(shift_write_pos),
+      .shift_done     (shift_done)
+  );
+
+  // Shift and update write their own bank, the merge writes the other
   always_ff @(posedge clk) begin
+    if (shift_write) begin
+      if (bank_q) begin
+        pos1_q[shift_write_idx] <= shift_write_pos;
+      end else begin
+        pos0_q[shift_write_idx] <= shift_write_pos;
+      end
+    end
     if (update_write) begin
       if (bank_q) begin
         pos1_q[update_write_idx]   <= update_write_pos;
@@ -481,6 +560,36 @@ module pxt_track
       .perm_track_answer_valid(perm_track_answer_valid),
       .perm_track_answer_ready(perm_track_answer_ready),
       .perm_track_answer      (perm_track_answer)
+  );
+
+  // State job of the frame
+  always_comb begin
+    state_job           = '0;
+    state_job.frame_num = frame_q.frame_num;
+    state_job.mode      = frame_q.mode;
+    state_job.ion_count = frame_q.ion_count;
+    state_job.win_x0    = frame_q.win_x0;
+    state_job.win_y0    = frame_q.win_y0;
+    state_job.sites     = held_q;
+    state_job.cleared   = cleared_q;
+  end
+
+  pxt_track_state_job u_state_job (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .job_start             (state_start_q),
+      .job_fields            (state_job),
+      .job_track_pos         (cur_pos),
+      .job_track_state       (cur_state),
+      .job_conf              (search_answer.conf),
+      .job_conf_species      (search_answer.species),
+      .job_done              (state_done),
+      .track_state_job_valid (track_state_job_valid),
+      .track_state_job_ready (track_state_job_ready),
+      .track_state_job       (track_state_job),
+      .track_state_site_valid(track_state_site_valid),
+      .track_state_site_ready(track_state_site_ready),
+      .track_state_site      (track_state_site)
   );
 
   pxt_track_record u_record (

@@ -4,34 +4,34 @@ module pxt_track_update
   import pxt_pkg::*;
   import pxt_track_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             update_start,
-    input  logic             [  IonCntW-1:0] update_sites,
-    input  logic             [   GainQW-1:0] update_alpha,
-    input  logic             [   GainQW-1:0] update_beta,
-    input  logic             [   CoastW-1:0] update_coast_limit,
-    input  logic             [    CostW-1:0] update_skip_site,
-    input  logic             [FrameNumW-1:0] update_frame_num,
-    input  pxt_track_pos_t   [  MaxIons-1:0] update_track_pos,
-    input  pxt_track_state_t [  MaxIons-1:0] update_track_state,
-    input  pxt_track_ion_t   [  MaxIons-1:0] update_ion,
-    input  pxt_track_attr_t  [  MaxIons-1:0] update_attr,
-    input  logic                             assign_track_match_valid,
-    output logic                             assign_track_match_ready,
-    input  pxt_match_t                       assign_track_match,
-    output logic                             update_write,
-    output logic             [  IonIdxW-1:0] update_write_idx,
-    output pxt_track_pos_t                   update_write_pos,
-    output pxt_track_state_t                 update_write_state,
-    output logic                             update_done,
-    output logic             [  IonCntW-1:0] update_survivors,
-    output logic             [  IonCntW-1:0] update_matched,
-    output logic             [  MaxIons-1:0] update_ion_used,
-    output logic             [  DpCostW-1:0] update_cost,
-    output logic                             track_result_event_valid,
-    output pxt_event_t                       track_result_event,
-    output logic                             track_count_ion_lost
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          update_start,
+    input  logic             [   IonCntW-1:0]             update_sites,
+    input  logic             [    GainQW-1:0]             update_alpha,
+    input  logic             [    GainQW-1:0]             update_beta,
+    input  logic             [MaxSpecies-1:0][CoastW-1:0] update_coast_limit,
+    input  logic             [     CostW-1:0]             update_skip_site,
+    input  logic             [ FrameNumW-1:0]             update_frame_num,
+    input  pxt_track_pos_t   [   MaxIons-1:0]             update_track_pos,
+    input  pxt_track_state_t [   MaxIons-1:0]             update_track_state,
+    input  pxt_track_ion_t   [   MaxIons-1:0]             update_ion,
+    input  pxt_track_attr_t  [   MaxIons-1:0]             update_attr,
+    input  logic                                          assign_track_match_valid,
+    output logic                                          assign_track_match_ready,
+    input  pxt_match_t                                    assign_track_match,
+    output logic                                          update_write,
+    output logic             [   IonIdxW-1:0]             update_write_idx,
+    output pxt_track_pos_t                                update_write_pos,
+    output pxt_track_state_t                              update_write_state,
+    output logic                                          update_done,
+    output logic             [   IonCntW-1:0]             update_survivors,
+    output logic             [   IonCntW-1:0]             update_matched,
+    output logic             [   MaxIons-1:0]             update_ion_used,
+    output logic             [   DpCostW-1:0]             update_cost,
+    output logic                                          track_result_event_valid,
+    output pxt_event_t                                    track_result_event,
+    output logic                                          track_count_ion_lost
 );
 
   localparam int unsigned Stages = 6;
@@ -173,7 +173,7 @@ module pxt_track_update
       pred_y_s1 <= predict(pos_s0.y, state_s0.vel_y);
       meas_x_s1 <= update_ion[tag_q[0].ion].x;
       meas_y_s1 <= update_ion[tag_q[0].ion].y;
-      state_s1  <= state_s0;
+      state_s1 <= state_s0;
       state_s1.origin <= tag_q[0].site;
       // Judge the loss on the saturated count, so a limit of 255 never loses a track
       coast_next = (state_s0.coast == CoastMax) ? CoastMax : state_s0.coast + 1'b1;
@@ -186,7 +186,7 @@ module pxt_track_update
       end else begin
         state_s1.coast <= coast_next;
         state_s1.kind  <= KindCoast;
-        lost_s1        <= coast_next > update_coast_limit;
+        lost_s1        <= coast_next > update_coast_limit[state_s0.species];
       end
     end
   end
@@ -242,8 +242,10 @@ module pxt_track_update
         state_s5.vel_x <= sat_vel(SumW'(state_s4.vel_x) + SumW'(step_vx_s4));
         state_s5.vel_y <= sat_vel(SumW'(state_s4.vel_y) + SumW'(step_vy_s4));
       end else begin
-        pos_s5.x <= pred_x_s4;
-        pos_s5.y <= pred_y_s4;
+        pos_s5.x       <= pred_x_s4;
+        pos_s5.y       <= pred_y_s4;
+        state_s5.vel_x <= '0;
+        state_s5.vel_y <= '0;
       end
     end
   end

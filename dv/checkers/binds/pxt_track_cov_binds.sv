@@ -1,9 +1,13 @@
 // Track table cover binds
 
 bind pxt_track pxt_track_cov u_pxt_track_cov (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .ion_overflow(track_count_ion_overflow),
-    .record_ready(u_record.u_fifo.in_ready),
-    .search_ready(u_search.u_fifo.in_ready)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ion_overflow    (track_count_ion_overflow),
+    .record_ready    (u_record.u_fifo.in_ready),
+    .search_ready    (u_search.u_fifo.in_ready),
+    .state_job_valid (track_state_job_valid),
+    .state_job_ready (track_state_job_ready),
+    .state_site_valid(track_state_site_valid),
+    .state_site_ready(track_state_site_ready)
 );

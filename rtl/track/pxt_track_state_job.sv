@@ -1,0 +1,163 @@
+// Job and site beats to the state discriminator
+
+module pxt_track_state_job
+  import pxt_pkg::*;
+  import pxt_track_pkg::*;
+(
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         job_start,
+    input  pxt_state_job_t                               job_fields,
+    input  pxt_track_pos_t   [MaxIons-1:0]               job_track_pos,
+    input  pxt_track_state_t [MaxIons-1:0]               job_track_state,
+    input  logic             [MaxIons-1:0]               job_conf,
+    input  logic             [MaxIons-1:0][SpeciesW-1:0] job_conf_species,
+    output logic                                         job_done,
+    output logic                                         track_state_job_valid,
+    input  logic                                         track_state_job_ready,
+    output pxt_state_job_t                               track_state_job,
+    output logic                                         track_state_site_valid,
+    input  logic                                         track_state_site_ready,
+    output pxt_state_site_t                              track_state_site
+);
+
+  localparam int unsigned FifoDepth = 4;
+  localparam int unsigned FifoCntW = $clog2(FifoDepth + 1);
+
+  typedef enum logic [1:0] {
+    StIdle,
+    StJob,
+    StSites,
+    StDrain
+  } pxt_track_state_job_e;
+
+  pxt_track_state_job_e                state_q;
+  pxt_state_job_t                      job_q;
+  logic                 [ IonCntW-1:0] next_q;
+  logic                                issue;
+  logic                                site_fire;
+  logic                                done_q;
+
+  logic                                valid_s1;
+  logic                 [ IonIdxW-1:0] site_s1;
+  pxt_track_pos_t                      pos_s1;
+  // Only the velocity, species, kind and origin go into a site beat
+  /* verilator lint_off UNUSEDSIGNAL */
+  pxt_track_state_t                    state_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                conf_s1;
+  logic                 [SpeciesW-1:0] conf_species_s1;
+  logic                                last_s1;
+  logic                                valid_s2;
+  pxt_state_site_t                     beat_s2;
+  logic                 [FifoCntW-1:0] fifo_count;
+
+  // Beats are issued against the FIFO count, so in_ready is high on every push
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                fifo_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign site_fire = track_state_site_valid && track_state_site_ready;
+  assign issue = (state_q == StSites) && (next_q != job_q.sites) &&
+      (FifoCntW'(fifo_count) + FifoCntW'(valid_s1) + FifoCntW'(valid_s2) < FifoCntW'(FifoDepth));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q  <= StIdle;
+      job_q    <= '0;
+      next_q   <= '0;
+      done_q   <= 1'b0;
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+    end else begin
+      done_q   <= 1'b0;
+      valid_s1 <= issue;
+      valid_s2 <= valid_s1;
+      case (state_q)
+        StIdle: begin
+          if (job_start) begin
+            job_q   <= job_fields;
+            next_q  <= '0;
+            state_q <= StJob;
+          end
+        end
+
+        StJob: begin
+          if (track_state_job_ready) begin
+            if (job_q.sites == '0) begin
+              done_q  <= 1'b1;
+              state_q <= StIdle;
+            end else begin
+              state_q <= StSites;
+            end
+          end
+        end
+
+        StSites: begin
+          if (issue) begin
+            next_q <= next_q + 1'b1;
+            if (next_q + 1'b1 == job_q.sites) begin
+              state_q <= StDrain;
+            end
+          end
+        end
+
+        StDrain: begin
+          if (site_fire && track_state_site.last) begin
+            done_q  <= 1'b1;
+            state_q <= StIdle;
+          end
+        end
+
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  // Fetch the site and its answer
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      site_s1         <= IonIdxW'(next_q);
+      pos_s1          <= job_track_pos[IonIdxW'(next_q)];
+      state_s1        <= job_track_state[IonIdxW'(next_q)];
+      conf_s1         <= job_conf[IonIdxW'(next_q)];
+      conf_species_s1 <= job_conf_species[IonIdxW'(next_q)];
+      last_s1         <= (next_q + 1'b1 == job_q.sites);
+    end
+  end
+
+  // Predict the next frame
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      beat_s2.site         <= site_s1;
+      beat_s2.origin       <= (state_s1.kind == KindNew) ? '0 : state_s1.origin;
+      beat_s2.fresh        <= (state_s1.kind == KindNew);
+      beat_s2.species      <= state_s1.species;
+      beat_s2.confirmed    <= conf_s1;
+      beat_s2.conf_species <= conf_s1 ? conf_species_s1 : '0;
+      beat_s2.pred_x       <= predict(pos_s1.x, state_s1.vel_x);
+      beat_s2.pred_y       <= predict(pos_s1.y, state_s1.vel_y);
+      beat_s2.last         <= last_s1;
+    end
+  end
+
+  pxt_fifo #(
+      .Width($bits(pxt_state_site_t)),
+      .Depth(FifoDepth)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid_s2),
+      .in_ready (fifo_in_ready),
+      .in_data  (beat_s2),
+      .out_valid(track_state_site_valid),
+      .out_ready(track_state_site_ready),
+      .out_data (track_state_site),
+      .count    (fifo_count)
+  );
+
+  assign track_state_job_valid = (state_q == StJob);
+  assign track_state_job       = job_q;
+  assign job_done              = done_q;
+
+endmodule

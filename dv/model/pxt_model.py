@@ -5,6 +5,7 @@ from dataclasses import dataclass
 import numpy as np
 
 import cal_model
+import state_model
 
 MASK32 = 0xFFFFFFFF
 
@@ -47,6 +48,13 @@ RING_BASE = 0x0C0
 RING_SLOTS = 0x0C4
 RING_HEAD = 0x0C8
 RING_TAIL = 0x0CC
+STATE_ENABLE = state_model.STATE_ENABLE
+STATE_APERTURE = state_model.STATE_APERTURE
+STATE_WEIGHT = state_model.STATE_WEIGHT
+STATE_RATE = state_model.STATE_RATE
+STATE_DARK_BASE = state_model.STATE_DARK_BASE
+STATE_BRIGHT_BASE = state_model.STATE_BRIGHT_BASE
+STATE_BAND_BASE = state_model.STATE_BAND_BASE
 GATE_BASE = 0x400
 GATE_COUNT = 64
 TMPL_BASE = 0x1000
@@ -58,7 +66,7 @@ MAX_SPECIES = 4
 
 ID_VALUE = 0x50585431
 VERSION_MAJOR = 1
-VERSION_MINOR = 0
+VERSION_MINOR = 1
 VERSION_VALUE = VERSION_MAJOR << 16 | VERSION_MINOR
 CTRL_ENABLE = 1 << 0
 CTRL_COMMIT = 1 << 1
@@ -86,6 +94,7 @@ COUNTER_NAMES = [
     "CNT_IONS_LOST",
     "CNT_REORDERS",
     "CNT_TMPL_REFUSED",
+    "CNT_STATE_DROPPED",
 ]
 COUNTER_BASE = 0x100
 COUNTER_ADDRESSES = {COUNTER_BASE + 4 * k: name for k, name in enumerate(COUNTER_NAMES)}
@@ -111,6 +120,7 @@ EV_REORDER = 2
 EV_ION_LOST = 3
 EV_ERROR = 4
 EV_ORDER_REPORT = 5
+EV_STATE_REPORT = 6
 
 ERR_SHORT_LINE = 0
 ERR_LONG_LINE = 1
@@ -1020,9 +1030,10 @@ def decode_event(event):
 class EventQueue:
     """Event queue with pending registers, for a result stream that is held.
 
-    Call raise_event() for each event in the order the block raises it and
-    pop() for each beat the sequencer takes. The queue is tested for room
-    after pending registers have moved in, before the new event.
+    Call raise_event() for each event in the order the block raises it,
+    raise_series() for a state report series and pop() for each beat the
+    sequencer takes. The queue is tested for room after pending registers
+    have moved in, before the new event.
     """
 
     def __init__(self, depth=EVENT_QUEUE_DEPTH):
@@ -1030,6 +1041,7 @@ class EventQueue:
         self.queue = []
         self.pending = []
         self.dropped = 0
+        self.state_dropped = 0
 
     def _refill(self):
         while self.pending and len(self.queue) < self.depth:
@@ -1056,6 +1068,15 @@ class EventQueue:
         self.pending.append((kind, 1, event))
         return True
 
+    def raise_series(self, events):
+        """Take a state report series whole behind the queue, or drop and count it."""
+        self._refill()
+        if not self.pending and len(self.queue) + len(events) <= self.depth:
+            self.queue.extend(events)
+            return True
+        self.state_dropped += 1
+        return False
+
     def pop(self):
         self._refill()
         if not self.queue:
@@ -1073,33 +1094,71 @@ class EventQueue:
             out.append(event)
 
 
-def scheduled_events(raised, taken_before, depth=EVENT_QUEUE_DEPTH):
-    """Beats seen for a given drain schedule.
+def offers(raised):
+    """Raised events grouped as the queue is offered them: (first index, [events]).
+
+    A state report series is one offer, every other event one of its own."""
+    groups = []
+    open_series = False
+    for index, event in enumerate(raised):
+        series = event >> 60 & 0xF == EV_STATE_REPORT
+        if series and open_series:
+            groups[-1][1].append(event)
+        else:
+            groups.append((index, [event]))
+        open_series = series and not event >> 55 & 1
+    return groups
+
+
+def _offer(queue, events):
+    if events[0] >> 60 & 0xF == EV_STATE_REPORT:
+        queue.raise_series(events)
+    else:
+        queue.raise_event(events[0])
+
+
+def scheduled_outcome(raised, taken_before, depth=EVENT_QUEUE_DEPTH):
+    """Beats seen for a given drain schedule, frame-done and state series drops.
 
     taken_before[k] is the number of beats the sequencer takes just before
-    raised[k] is raised. Whatever is left drains at the end. Returns the
-    beats in order and the number of frame-done events dropped.
+    raised[k] is raised. A series is offered in one cycle, so the beats taken
+    before any of its events are taken before the whole series. Whatever is
+    left drains at the end. Returns the beats in order, the number of
+    frame-done events dropped and the number of state series dropped.
     """
     queue = EventQueue(depth)
     beats = []
-    for event, taken in zip(raised, taken_before):
-        for _ in range(taken):
+    for first, events in offers(raised):
+        for _ in range(sum(taken_before[first:first + len(events)])):
             beat = queue.pop()
             if beat is not None:
                 beats.append(beat)
-        queue.raise_event(event)
-    return beats + queue.drain(), queue.dropped
+        _offer(queue, events)
+    return beats + queue.drain(), queue.dropped, queue.state_dropped
+
+
+def scheduled_events(raised, taken_before, depth=EVENT_QUEUE_DEPTH):
+    """Beats seen for a given drain schedule and the number of frame-done events dropped."""
+    beats, dropped, _ = scheduled_outcome(raised, taken_before, depth)
+    return beats, dropped
+
+
+def held_stream_outcome(raised, depth=EVENT_QUEUE_DEPTH):
+    """Beats seen when every event in raised is raised while the stream is held.
+
+    Returns the beats in order, the number of frame-done events dropped and
+    the number of state report series dropped.
+    """
+    queue = EventQueue(depth)
+    for _, events in offers(raised):
+        _offer(queue, events)
+    return queue.drain(), queue.dropped, queue.state_dropped
 
 
 def held_stream_events(raised, depth=EVENT_QUEUE_DEPTH):
-    """Beats seen when every event in raised is raised while the stream is held.
-
-    Returns the beats in order and the number of frame-done events dropped.
-    """
-    queue = EventQueue(depth)
-    for event in raised:
-        queue.raise_event(event)
-    return queue.drain(), queue.dropped
+    """Beats seen on a stream held throughout and the number of frame-done events dropped."""
+    beats, dropped, _ = held_stream_outcome(raised, depth)
+    return beats, dropped
 
 
 # Registers
@@ -1156,6 +1215,7 @@ LIVE_REGISTERS = {
     CAL_BAD_BASE: (0, MASK32, _aligned8),
     CAL_BAD_COUNT: (0, 0xFFFF, None),
 }
+LIVE_REGISTERS.update(state_model.STATE_REGISTERS)
 ACTIVE_OFFSET = ACT_MODE - SH_MODE
 
 # Framing states
@@ -1193,6 +1253,7 @@ class FrameContext:
     cal: object = None
     x0: int = 0
     y0: int = 0
+    state: object = None
 
 
 def template_location(addr):
@@ -1229,6 +1290,7 @@ class PxtModel:
         self.count = {name: 0 for name in COUNTER_NAMES}
         self.write_errors_to_inject = 0
         self.tracker = Tracker()
+        self.discriminator = state_model.StateDiscriminator()
         self.search = None
         self.frame_log = []
         self._records = []
@@ -1522,6 +1584,7 @@ class PxtModel:
             cal=cal_model.prepare(live, self.active, self.cal_memory),
             x0=self.active[SH_WIN_ORIGIN] & 0xFFFF,
             y0=self.active[SH_WIN_ORIGIN] >> 16 & 0xFFFF,
+            state=state_model.StateParams.from_registers(live),
         )
         self.next_frame_num = (self.next_frame_num + 1) & MASK32
         self._bump("CNT_FRAMES_SEEN")
@@ -1665,9 +1728,20 @@ class PxtModel:
                               acquire_frames=context.acquire_frames,
                               reorder_margin=context.reorder_margin,
                               reorder_frames=context.reorder_frames)
+
+        # Discriminate on the tracks of the last job, before the track table takes the frame
+        state_params = context.state or state_model.StateParams()
+        state = self.discriminator.frame(context.frame_num, context.mode, context.ion_count,
+                                         context.width, context.height, context.x0, context.y0,
+                                         codes, state_params)
         result = self.tracker.process(context.frame_num, config, context.params, ions, status,
                                       search)
+        fields = self.discriminator.take_job(result.job, state_params, state)
         base, sequence, _ = context.accept_key
+
+        # The state report goes ahead of the frame's other events
+        for number, payload in enumerate(state.report or []):
+            self._event(EV_STATE_REPORT, payload, context.frame_num, key=(base, sequence, 0, number))
         for number, site in enumerate(result.lost_sites):
             self._bump("CNT_IONS_LOST")
             self._raise_irq(IRQ_ION_LOST)
@@ -1679,7 +1753,10 @@ class PxtModel:
             elif kind == EV_ORDER_ACQUIRED:
                 self._raise_irq(IRQ_ORDER_ACQUIRED)
             self._event(kind, payload, context.frame_num, key=(base, sequence, 100 + number))
-        holder["words"] = list(result.words)
+        words = list(result.words)
+        for site, bits in enumerate(fields):
+            words[4 + 2 * site] |= bits
+        holder["words"] = words
         self.frame_log.append({
             "frame_num": context.frame_num,
             "codes": codes,
@@ -1688,6 +1765,7 @@ class PxtModel:
             "fitted": fitted,
             "ions": ions,
             "result": result,
+            "state": state,
         })
 
     def _publish(self, context, holder):

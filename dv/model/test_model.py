@@ -349,18 +349,18 @@ def test_scenes_deterministic_and_in_range():
 def test_register_resets():
     model = pm.PxtModel()
     expected = {
-        pm.ID: 0x50585431, pm.VERSION: 0x00010000, pm.CTRL: 0, pm.STATUS: 0,
+        pm.ID: 0x50585431, pm.VERSION: 0x00010001, pm.CTRL: 0, pm.STATUS: 0,
         pm.SH_MODE: 0x01010100, pm.SH_TMPL: 0x9999, pm.SH_PSF: 0x18181818,
         pm.SH_WIN_SIZE: 0x00400080, pm.ACT_MODE: 0x01010100, pm.ACT_WIN_SIZE: 0x00400080,
         pm.CAL_GAIN: 0x1000, pm.DET_BOX: 15, pm.DET_TAPS: 0x060F1B22,
         pm.DET_THRESHOLD: 0x400, pm.MATCH_THRESHOLD: 0x4000, pm.TRACK_GAIN: 0x4080,
         pm.TRACK_COAST: 0x03030303, pm.ASSIGN_SKIP: 0x01000100, pm.ACQUIRE: 0x00030800,
         pm.REORDER: 0x00020800, pm.FIT_CONVERGE: 0x10, pm.RING_SLOTS: 2,
-        pm.GATE_BASE: 0xFFFF, pm.GATE_BASE + 4 * 63: 0xFFFF, 0x100: 0, 0x144: 0,
+        pm.GATE_BASE: 0xFFFF, pm.GATE_BASE + 4 * 63: 0xFFFF, 0x100: 0, 0x144: 0, 0x148: 0,
     }
     for addr, value in expected.items():
         assert model.read(addr) == (value, False), hex(addr)
-    for addr in (0x018, 0x054, 0x074, 0x148, 0x500, 0x1240, 0x1024, 0x1FFC, 0x2000, 0x002):
+    for addr in (0x018, 0x054, 0x074, 0x14C, 0x1C0, 0x500, 0x1240, 0x1024, 0x1FFC, 0x2000, 0x002):
         assert model.read(addr) == (0, True), hex(addr)
     assert model.read(0x1000) == (0, False)
 
@@ -427,7 +427,7 @@ def test_version_and_status_fields_follow_the_header():
     version = pm.PxtModel().read(pm.VERSION)[0]
     major = (version & defined["VERSION_MAJOR_MASK"]) >> defined["VERSION_MAJOR_SHIFT"]
     minor = (version & defined["VERSION_MINOR_MASK"]) >> defined["VERSION_MINOR_SHIFT"]
-    assert (major, minor) == (1, 0)
+    assert (major, minor) == (1, 1)
 
 
 def test_ring_busy_while_a_frame_is_received():

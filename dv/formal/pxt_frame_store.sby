@@ -16,7 +16,7 @@ cover: smtbmc yices
 read_slang pxt_pkg.sv pxt_ram_sp_free.sv pxt_frame_store_writer.sv pxt_frame_store_port.sv pxt_frame_store.sv pxt_formal_reset.sv pxt_frame_store_prop.sv --top pxt_frame_store
 prep -top pxt_frame_store
 # Drop the pixel outputs, so that only the control is left to prove
-delete -port pxt_frame_store/store_det_resp pxt_frame_store/store_match_resp
+delete -port pxt_frame_store/store_det_resp pxt_frame_store/store_match_resp pxt_frame_store/store_state_resp
 opt_clean
 
 [files]

@@ -30,13 +30,23 @@ module pxt_frame_store_prop
     input logic                           store_match_resp_valid,
     input logic                           match_store_release,
     input logic            [   BankW-1:0] match_store_release_bank,
+    input logic                           state_store_req_valid,
+    input logic                           state_store_req_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pxt_seg_req_t                   state_store_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                           store_state_resp_valid,
+    input logic                           state_store_release,
+    input logic            [   BankW-1:0] state_store_release_bank,
     input pxt_bank_state_t [NumBanks-1:0] store_all_bank_state,
     input logic                           write_valid,
     input logic            [   BankW-1:0] write_bank,
     input logic                           det_read_valid_s1,
     input logic            [   BankW-1:0] det_read_bank_s1,
     input logic                           match_read_valid_s1,
-    input logic            [   BankW-1:0] match_read_bank_s1
+    input logic            [   BankW-1:0] match_read_bank_s1,
+    input logic                           state_read_valid_s1,
+    input logic            [   BankW-1:0] state_read_bank_s1
 );
 
   localparam int unsigned RespLatency = 4;
@@ -44,6 +54,7 @@ module pxt_frame_store_prop
   logic                                           frame_alloc;
   logic                                           det_fire;
   logic                                           match_fire;
+  logic                                           state_fire;
   logic            [   NumBanks-1:0]              busy;
   logic            [   NumBanks-1:0]              busy_q;
   logic            [   NumBanks-1:0][HeightW-1:0] rows_q;
@@ -52,16 +63,23 @@ module pxt_frame_store_prop
   logic            [   NumBanks-1:0][HeightW-1:0] height_q;
   logic            [   NumBanks-1:0]              det_released_q;
   logic            [   NumBanks-1:0]              match_released_q;
+  logic            [   NumBanks-1:0]              state_released_q;
+  logic            [   NumBanks-1:0]              det_holds_q;
+  logic            [   NumBanks-1:0]              match_holds_q;
+  logic            [   NumBanks-1:0]              state_holds_q;
   logic            [RespLatency-1:0]              det_fire_q;
   logic            [RespLatency-1:0]              match_fire_q;
+  logic            [RespLatency-1:0]              state_fire_q;
   logic            [         YW-1:0]              last_y_q;
   // The calibration flag is not checked
   /* verilator lint_off UNUSEDSIGNAL */
   pxt_bank_state_t                                det_state;
   pxt_bank_state_t                                match_state;
+  pxt_bank_state_t                                state_state;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                           det_inside;
   logic                                           match_inside;
+  logic                                           state_inside;
 
   // Reset in the first cycle only
   pxt_formal_reset u_reset (
@@ -72,8 +90,10 @@ module pxt_frame_store_prop
   assign frame_alloc = ingest_store_wr_valid && ingest_store_wr.sof && store_ingest_bank_free;
   assign det_fire    = det_store_req_valid && det_store_req_ready;
   assign match_fire  = match_store_req_valid && match_store_req_ready;
+  assign state_fire  = state_store_req_valid && state_store_req_ready;
   assign det_state   = store_all_bank_state[det_store_req.bank];
   assign match_state = store_all_bank_state[match_store_req.bank];
+  assign state_state = store_all_bank_state[state_store_req.bank];
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_busy
     assign busy[bank] = store_all_bank_state[bank].busy;
@@ -84,6 +104,8 @@ module pxt_frame_store_prop
       det_store_req.row[HeightW-1:0] < height_q[det_store_req.bank];
   assign match_inside = !match_store_req.row[ReadYW-1] &&
       match_store_req.row[HeightW-1:0] < height_q[match_store_req.bank];
+  assign state_inside = !state_store_req.row[ReadYW-1] &&
+      state_store_req.row[HeightW-1:0] < height_q[state_store_req.bank];
 
   // Keep the previous cycle, the heights and the releases of each frame
   always_ff @(posedge clk or negedge rst_n) begin
@@ -95,12 +117,18 @@ module pxt_frame_store_prop
       height_q         <= '0;
       det_released_q   <= '0;
       match_released_q <= '0;
+      state_released_q <= '0;
+      det_holds_q      <= '0;
+      match_holds_q    <= '0;
+      state_holds_q    <= '0;
       det_fire_q       <= '0;
       match_fire_q     <= '0;
+      state_fire_q     <= '0;
       last_y_q         <= '0;
     end else begin
       det_fire_q   <= {det_fire_q[RespLatency-2:0], det_fire};
       match_fire_q <= {match_fire_q[RespLatency-2:0], match_fire};
+      state_fire_q <= {state_fire_q[RespLatency-2:0], state_fire};
       if (ingest_store_wr_valid) begin
         last_y_q <= ingest_store_wr.y;
       end
@@ -115,6 +143,7 @@ module pxt_frame_store_prop
         if (!busy[bank]) begin
           det_released_q[bank]   <= 1'b0;
           match_released_q[bank] <= 1'b0;
+          state_released_q[bank] <= 1'b0;
         end else begin
           if (det_store_release && det_store_release_bank == BankW'(bank)) begin
             det_released_q[bank] <= 1'b1;
@@ -122,6 +151,25 @@ module pxt_frame_store_prop
           if (match_store_release && match_store_release_bank == BankW'(bank)) begin
             match_released_q[bank] <= 1'b1;
           end
+          if (state_store_release && state_store_release_bank == BankW'(bank)) begin
+            state_released_q[bank] <= 1'b1;
+          end
+        end
+        // Hold from the first accepted request to the release
+        if (det_store_release && det_store_release_bank == BankW'(bank)) begin
+          det_holds_q[bank] <= 1'b0;
+        end else if (det_fire && det_store_req.bank == BankW'(bank)) begin
+          det_holds_q[bank] <= 1'b1;
+        end
+        if (match_store_release && match_store_release_bank == BankW'(bank)) begin
+          match_holds_q[bank] <= 1'b0;
+        end else if (match_fire && match_store_req.bank == BankW'(bank)) begin
+          match_holds_q[bank] <= 1'b1;
+        end
+        if (state_store_release && state_store_release_bank == BankW'(bank)) begin
+          state_holds_q[bank] <= 1'b0;
+        end else if (state_fire && state_store_req.bank == BankW'(bank)) begin
+          state_holds_q[bank] <= 1'b1;
         end
       end
     end
@@ -140,6 +188,17 @@ module pxt_frame_store_prop
               (store_all_bank_state[match_store_release_bank].busy &&
                store_all_bank_state[match_store_release_bank].complete &&
                !match_released_q[match_store_release_bank]));
+      assume (!state_store_release ||
+              (store_all_bank_state[state_store_release_bank].busy &&
+               store_all_bank_state[state_store_release_bank].complete &&
+               !state_released_q[state_store_release_bank]));
+      // A reader requests no bank that it has released or releases in the cycle
+      assume (!det_store_req_valid || !(det_released_q[det_store_req.bank] ||
+              (det_store_release && det_store_release_bank == det_store_req.bank)));
+      assume (!match_store_req_valid || !(match_released_q[match_store_req.bank] ||
+              (match_store_release && match_store_release_bank == match_store_req.bank)));
+      assume (!state_store_req_valid || !(state_released_q[state_store_req.bank] ||
+              (state_store_release && state_store_release_bank == state_store_req.bank)));
     end
   end
 
@@ -155,6 +214,11 @@ module pxt_frame_store_prop
               match_state.complete || match_state.aborted);
       assert (!det_fire || det_state.busy);
       assert (!match_fire || match_state.busy);
+      assert (!(state_fire && state_inside) ||
+              state_state.rows > state_store_req.row[HeightW-1:0] ||
+              state_state.complete || state_state.aborted);
+      assert (!state_fire || state_state.busy);
+      assert (store_state_resp_valid == state_fire_q[RespLatency-1]);
       assert (store_det_resp_valid == det_fire_q[RespLatency-1]);
       assert (store_match_resp_valid == match_fire_q[RespLatency-1]);
       assert (!write_valid || (busy[write_bank] &&
@@ -171,6 +235,8 @@ module pxt_frame_store_prop
       cover (det_store_req_valid && !det_store_req_ready && det_state.busy);
       cover (det_fire && det_inside && !det_state.complete);
       cover (match_fire && match_inside && !match_state.complete);
+      cover (state_fire && state_inside && !state_state.complete);
+      cover (busy_q[0] && !busy[0] && state_released_q[0] && !det_released_q[0]);
     end
   end
 
@@ -182,20 +248,26 @@ module pxt_frame_store_prop
     logic            write_here;
     logic            det_here;
     logic            match_here;
+    logic            state_here;
+    logic            alloc_here;
 
     assign state      = store_all_bank_state[bank];
     assign write_here = write_valid && write_bank == BankW'(bank);
     assign det_here   = det_read_valid_s1 && det_read_bank_s1 == BankW'(bank);
     assign match_here = match_read_valid_s1 && match_read_bank_s1 == BankW'(bank);
+    assign state_here = state_read_valid_s1 && state_read_bank_s1 == BankW'(bank);
+    assign alloc_here = frame_alloc && store_ingest_bank == BankW'(bank);
 
     always_comb begin
       if (rst_n) begin
-        assert (!(busy_q[bank] && !state.busy) || (det_released_q[bank] && match_released_q[bank]));
+        assert (!(busy_q[bank] && !state.busy) ||
+                (det_released_q[bank] && match_released_q[bank] && state_released_q[bank]));
+        assert (!alloc_here || !(det_holds_q[bank] || match_holds_q[bank] || state_holds_q[bank]));
         assert (!(busy_q[bank] && state.busy) || state.rows >= rows_q[bank]);
         assert (!(busy_q[bank] && state.busy) || state.complete || !complete_q[bank]);
         assert (!(busy_q[bank] && state.busy) || state.aborted || !aborted_q[bank]);
         assert (state.busy || (!state.complete && !state.aborted && state.rows == '0));
-        assert (2'(write_here) + 2'(det_here) + 2'(match_here) <= 2'd1);
+        assert (3'(write_here) + 3'(det_here) + 3'(match_here) + 3'(state_here) <= 3'd1);
       end
     end
   end
@@ -222,11 +294,19 @@ bind pxt_frame_store pxt_frame_store_prop u_pxt_frame_store_prop (
     .store_match_resp_valid  (store_match_resp_valid),
     .match_store_release     (match_store_release),
     .match_store_release_bank(match_store_release_bank),
+    .state_store_req_valid   (state_store_req_valid),
+    .state_store_req_ready   (state_store_req_ready),
+    .state_store_req         (state_store_req),
+    .store_state_resp_valid  (store_state_resp_valid),
+    .state_store_release     (state_store_release),
+    .state_store_release_bank(state_store_release_bank),
     .store_all_bank_state    (store_all_bank_state),
     .write_valid             (write_valid),
     .write_bank              (write_bank),
     .det_read_valid_s1       (det_read_valid_s1),
     .det_read_bank_s1        (det_read_bank_s1),
     .match_read_valid_s1     (match_read_valid_s1),
-    .match_read_bank_s1      (match_read_bank_s1)
+    .match_read_bank_s1      (match_read_bank_s1),
+    .state_read_valid_s1     (state_read_valid_s1),
+    .state_read_bank_s1      (state_read_bank_s1)
 );

@@ -27,6 +27,13 @@ module pxt_frame_store
     output pxt_seg_resp_t                  store_match_resp,
     input  logic                           match_store_release,
     input  logic            [   BankW-1:0] match_store_release_bank,
+    input  logic                           state_store_req_valid,
+    output logic                           state_store_req_ready,
+    input  pxt_seg_req_t                   state_store_req,
+    output logic                           store_state_resp_valid,
+    output pxt_seg_resp_t                  store_state_resp,
+    input  logic                           state_store_release,
+    input  logic            [   BankW-1:0] state_store_release_bank,
     output pxt_bank_state_t [NumBanks-1:0] store_all_bank_state
 );
 
@@ -47,6 +54,7 @@ module pxt_frame_store
   logic            [NumBanks-1:0][ HeightW-1:0]            height_q;
   logic            [NumBanks-1:0]                          det_released_q;
   logic            [NumBanks-1:0]                          match_released_q;
+  logic            [NumBanks-1:0]                          state_released_q;
   logic            [   BankW-1:0]                          next_bank_q;
   pxt_bank_state_t [NumBanks-1:0]                          bank_state;
 
@@ -72,21 +80,32 @@ module pxt_frame_store
   logic            [ ColumnW-1:0]                          det_read_column_s1;
   logic            [ ColumnW-1:0]                          det_read_column_next_s1;
   logic            [  ShiftW-1:0]                          det_read_shift_s1;
-  // The matcher claim has no lower-priority reader to block
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                    match_claim_valid;
   logic            [   BankW-1:0]                          match_claim_bank;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                    match_read_valid_s1;
   logic            [   BankW-1:0]                          match_read_bank_s1;
   logic            [      YW-1:0]                          match_read_row_s1;
   logic            [ ColumnW-1:0]                          match_read_column_s1;
   logic            [ ColumnW-1:0]                          match_read_column_next_s1;
   logic            [  ShiftW-1:0]                          match_read_shift_s1;
+  // The state claim has no lower-priority reader to block
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                    state_claim_valid;
+  logic            [   BankW-1:0]                          state_claim_bank;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                    state_read_valid_s1;
+  logic            [   BankW-1:0]                          state_read_bank_s1;
+  logic            [      YW-1:0]                          state_read_row_s1;
+  logic            [ ColumnW-1:0]                          state_read_column_s1;
+  logic            [ ColumnW-1:0]                          state_read_column_next_s1;
+  logic            [  ShiftW-1:0]                          state_read_shift_s1;
+  logic            [NumBanks-1:0]                          det_claim;
+  logic            [NumBanks-1:0]                          match_claim;
 
   // Macros
   logic            [SegWords-1:0]                          det_wrap;
   logic            [SegWords-1:0]                          match_wrap;
+  logic            [SegWords-1:0]                          state_wrap;
   logic            [NumBanks-1:0]                          bank_read_s1;
   logic            [NumBanks-1:0]                          bank_read_s2;
   logic            [NumBanks-1:0][SegWords-1:0][WordW-1:0] bank_rdata;
@@ -139,8 +158,10 @@ module pxt_frame_store
     logic written;
     logic det_release;
     logic match_release;
+    logic state_release;
     logic det_done;
     logic match_done;
+    logic state_done;
     logic free;
     logic cal_error;
 
@@ -149,9 +170,11 @@ module pxt_frame_store
     assign written       = write_valid && write_bank == BankW'(bank);
     assign det_release   = det_store_release && det_store_release_bank == BankW'(bank);
     assign match_release = match_store_release && match_store_release_bank == BankW'(bank);
+    assign state_release = state_store_release && state_store_release_bank == BankW'(bank);
     assign det_done      = det_released_q[bank] || det_release;
     assign match_done    = match_released_q[bank] || match_release;
-    assign free          = busy_q[bank] && det_done && match_done;
+    assign state_done    = state_released_q[bank] || state_release;
+    assign free          = busy_q[bank] && det_done && match_done && state_done;
     assign cal_error     = ingest_store_cal_error && cal_error_bank == BankW'(bank);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -163,6 +186,7 @@ module pxt_frame_store
         rows_q[bank]           <= '0;
         det_released_q[bank]   <= 1'b0;
         match_released_q[bank] <= 1'b0;
+        state_released_q[bank] <= 1'b0;
       end else if (free) begin
         busy_q[bank]           <= 1'b0;
         complete_q[bank]       <= 1'b0;
@@ -171,6 +195,7 @@ module pxt_frame_store
         rows_q[bank]           <= '0;
         det_released_q[bank]   <= 1'b0;
         match_released_q[bank] <= 1'b0;
+        state_released_q[bank] <= 1'b0;
       end else begin
         if (alloc) begin
           busy_q[bank] <= 1'b1;
@@ -192,6 +217,9 @@ module pxt_frame_store
         end
         if (busy_q[bank] && match_release) begin
           match_released_q[bank] <= 1'b1;
+        end
+        if (busy_q[bank] && state_release) begin
+          state_released_q[bank] <= 1'b1;
         end
       end
     end
@@ -232,8 +260,7 @@ module pxt_frame_store
       .bank_height        (height_q),
       .write_next_valid   (write_next_valid),
       .write_next_bank    (frame_bank),
-      .other_claim_valid  (1'b0),
-      .other_claim_bank   ('0),
+      .other_claim        ('0),
       .claim_valid        (det_claim_valid),
       .claim_bank         (det_claim_bank),
       .read_valid_s1      (det_read_valid_s1),
@@ -259,8 +286,7 @@ module pxt_frame_store
       .bank_height        (height_q),
       .write_next_valid   (write_next_valid),
       .write_next_bank    (frame_bank),
-      .other_claim_valid  (det_claim_valid),
-      .other_claim_bank   (det_claim_bank),
+      .other_claim        (det_claim),
       .claim_valid        (match_claim_valid),
       .claim_bank         (match_claim_bank),
       .read_valid_s1      (match_read_valid_s1),
@@ -272,26 +298,61 @@ module pxt_frame_store
       .bank_words         (bank_words_s3)
   );
 
+  // Banks taken by the readers ahead of the state port
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_claim
+    assign det_claim[bank]   = det_claim_valid && det_claim_bank == BankW'(bank);
+    assign match_claim[bank] = match_claim_valid && match_claim_bank == BankW'(bank);
+  end
+
+  // State port, behind the detector and the matcher
+  pxt_frame_store_port u_state_port (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .req_valid          (state_store_req_valid),
+      .req_ready          (state_store_req_ready),
+      .req                (state_store_req),
+      .resp_valid         (store_state_resp_valid),
+      .resp               (store_state_resp),
+      .bank_state         (bank_state),
+      .bank_width         (width_q),
+      .bank_height        (height_q),
+      .write_next_valid   (write_next_valid),
+      .write_next_bank    (frame_bank),
+      .other_claim        (det_claim | match_claim),
+      .claim_valid        (state_claim_valid),
+      .claim_bank         (state_claim_bank),
+      .read_valid_s1      (state_read_valid_s1),
+      .read_bank_s1       (state_read_bank_s1),
+      .read_row_s1        (state_read_row_s1),
+      .read_column_s1     (state_read_column_s1),
+      .read_column_next_s1(state_read_column_next_s1),
+      .read_shift_s1      (state_read_shift_s1),
+      .bank_words         (bank_words_s3)
+  );
+
   // Macros left of the start word read the next segment column
   assign det_wrap   = ~({SegWords{1'b1}} << det_read_shift_s1);
   assign match_wrap = ~({SegWords{1'b1}} << match_read_shift_s1);
+  assign state_wrap = ~({SegWords{1'b1}} << state_read_shift_s1);
 
   // Macros, one write or one read per bank and cycle
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     logic write_here;
     logic det_here;
     logic match_here;
+    logic state_here;
 
     assign write_here = write_valid && write_bank == BankW'(bank);
     assign det_here = det_read_valid_s1 && det_read_bank_s1 == BankW'(bank);
     assign match_here = match_read_valid_s1 && match_read_bank_s1 == BankW'(bank);
-    assign bank_read_s1[bank] = !write_here && (det_here || match_here);
+    assign state_here = state_read_valid_s1 && state_read_bank_s1 == BankW'(bank);
+    assign bank_read_s1[bank] = !write_here && (det_here || match_here || state_here);
 
     for (genvar macro = 0; macro < SegWords; macro++) begin : g_macro
       logic                ram_en;
       logic [RamAddrW-1:0] ram_addr;
 
-      assign ram_en = write_here || det_here || match_here;
+      assign ram_en = write_here || det_here || match_here || state_here;
 
       always_comb begin
         if (write_here) begin
@@ -300,9 +361,13 @@ module pxt_frame_store
           ram_addr = {
             det_read_row_s1, det_wrap[macro] ? det_read_column_next_s1 : det_read_column_s1
           };
-        end else begin
+        end else if (match_here) begin
           ram_addr = {
             match_read_row_s1, match_wrap[macro] ? match_read_column_next_s1 : match_read_column_s1
+          };
+        end else begin
+          ram_addr = {
+            state_read_row_s1, state_wrap[macro] ? state_read_column_next_s1 : state_read_column_s1
           };
         end
       end

@@ -19,8 +19,7 @@ module pxt_frame_store_port
     input  logic            [NumBanks-1:0][ HeightW-1:0]            bank_height,
     input  logic                                                    write_next_valid,
     input  logic            [   BankW-1:0]                          write_next_bank,
-    input  logic                                                    other_claim_valid,
-    input  logic            [   BankW-1:0]                          other_claim_bank,
+    input  logic            [NumBanks-1:0]                          other_claim,
     output logic                                                    claim_valid,
     output logic            [   BankW-1:0]                          claim_bank,
     output logic                                                    read_valid_s1,
@@ -91,8 +90,7 @@ module pxt_frame_store_port
 
   // Arbitrate the bank
   assign needs_ram = row_in_window && !state.aborted;
-  assign ram_free  = !(write_next_valid && write_next_bank == req.bank) &&
-      !(other_claim_valid && other_claim_bank == req.bank);
+  assign ram_free = !(write_next_valid && write_next_bank == req.bank) && !other_claim[req.bank];
   assign req_ready = state.busy && (!needs_ram || ((row_written || state.complete) && ram_free));
   assign req_fire = req_valid && req_ready;
 

@@ -22,11 +22,20 @@ bind pxt_frame_store pxt_frame_store_chk u_pxt_frame_store_chk (
     .store_match_resp        (store_match_resp),
     .match_store_release     (match_store_release),
     .match_store_release_bank(match_store_release_bank),
+    .state_store_req_valid   (state_store_req_valid),
+    .state_store_req_ready   (state_store_req_ready),
+    .state_store_req         (state_store_req),
+    .store_state_resp_valid  (store_state_resp_valid),
+    .store_state_resp        (store_state_resp),
+    .state_store_release     (state_store_release),
+    .state_store_release_bank(state_store_release_bank),
     .store_all_bank_state    (store_all_bank_state),
     .write_valid             (write_valid),
     .write_bank              (write_bank),
     .det_read_valid_s1       (det_read_valid_s1),
     .det_read_bank_s1        (det_read_bank_s1),
     .match_read_valid_s1     (match_read_valid_s1),
-    .match_read_bank_s1      (match_read_bank_s1)
+    .match_read_bank_s1      (match_read_bank_s1),
+    .state_read_valid_s1     (state_read_valid_s1),
+    .state_read_bank_s1      (state_read_bank_s1)
 );

@@ -330,26 +330,28 @@ class StoreEnv:
                 self.error(f"{name} {request} held though it needs no data")
             elif frame.row_sent_before(request.row, cycle):
                 request.waited += 1
-                blocked = (name == "match" and "det" in fired
-                           and fired["det"].bank == request.bank
-                           and model.needs_data(frame, fired["det"].row, cycle))
-                if blocked:
+                ahead = [other for other in READERS[:READERS.index(name)]
+                         if other in fired and fired[other].bank == request.bank
+                         and model.needs_data(frame, fired[other].row, cycle)]
+                if ahead:
                     request.waited -= 1
-                    reader.stats["lost to det"] += 1
+                    reader.stats[f"lost to {ahead[0]}"] += 1
                 if request.waited > WAIT_LIMIT:
                     self.error(f"{name} {request} held {request.waited} cycles after its row")
             else:
                 reader.stats["watermark cycles"] += 1
 
-        if "det" in fired and "match" in fired:
-            det, match = fired["det"], fired["match"]
-            frame = model.banks[det.bank]
-            if (det.bank == match.bank and frame is not None
-                    and model.needs_data(frame, det.row, cycle)
-                    and model.needs_data(frame, match.row, cycle)):
-                self.error(f"detector and matcher both read bank {det.bank} in one cycle")
-            if det.bank != match.bank:
-                self.stats["parallel reads"] += 1
+        names = [name for name in READERS if name in fired]
+        for n, first in enumerate(names):
+            for second in names[n + 1:]:
+                one, two = fired[first], fired[second]
+                frame = model.banks[one.bank]
+                if (one.bank == two.bank and frame is not None
+                        and model.needs_data(frame, one.row, cycle)
+                        and model.needs_data(frame, two.row, cycle)):
+                    self.error(f"{first} and {second} both read bank {one.bank} in one cycle")
+                if one.bank != two.bank:
+                    self.stats["parallel reads"] += 1
 
     def _apply_events(self, cycle, sample):
         model = self.model

@@ -4,7 +4,7 @@ import numpy as np
 
 SEG_PIXELS = 32
 NUM_BANKS = 2
-READERS = ("det", "match")
+READERS = ("det", "match", "state")  # in priority order
 
 
 class Frame:

@@ -227,7 +227,8 @@ module pxt_frame_store_prop
     end
   end
 
-  // Reach a freed bank, an abort, a held request and an early row read
+  // Reach a freed bank, an abort, a held request, an early row read and a bank
+  // that only the state port still holds
   always_comb begin
     if (rst_n) begin
       cover (busy_q[0] && !busy[0]);
@@ -236,7 +237,7 @@ module pxt_frame_store_prop
       cover (det_fire && det_inside && !det_state.complete);
       cover (match_fire && match_inside && !match_state.complete);
       cover (state_fire && state_inside && !state_state.complete);
-      cover (busy_q[0] && !busy[0] && state_released_q[0] && !det_released_q[0]);
+      cover (busy[0] && det_released_q[0] && match_released_q[0] && !state_released_q[0]);
     end
   end
 

@@ -5,45 +5,52 @@ module pxt_result_chk
 #(
     parameter int unsigned QueueDepth = 8
 ) (
-    input logic                                     clk,
+    input logic                                         clk,
     // Assertions disable on rst_n and the bookkeeping resets on it
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                     rst_n,
+    input logic                                         rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                                     track_result_rec_valid,
-    input logic                                     track_result_rec_ready,
-    input pxt_rec_word_t                            track_result_rec,
-    input logic                                     track_result_event_valid,
-    input pxt_event_e                               track_result_event_kind,
-    input logic          [            SlotIdxW-1:0] regs_result_ring_slots,
-    input logic                                     regs_result_ring_clear,
-    input logic          [            SlotIdxW-1:0] result_regs_ring_head,
-    input logic                                     m_axi_awvalid,
-    input logic                                     m_axi_awready,
-    input logic                                     m_axi_bvalid,
-    input logic                                     m_axi_bready,
-    input logic          [                     1:0] m_axi_bresp,
-    input logic                                     m_axis_res_tvalid,
-    input logic                                     m_axis_res_tready,
-    input logic          [            ResDataW-1:0] m_axis_res_tdata,
-    input logic                                     m_axis_res_tlast,
-    input logic                                     result_count_record_written,
-    input logic                                     result_count_record_overflow,
-    input logic                                     result_count_write_error,
-    input logic                                     perm_result_report_valid,
-    input logic                                     perm_result_report_ready,
-    input logic                                     writer_events_valid,
-    input logic          [           FrameNumW-1:0] writer_events_frame,
-    input logic          [$clog2(QueueDepth+1)-1:0] event_queue_count,
-    input logic          [                     3:0] event_raise_valid,
-    input pxt_event_t    [                     3:0] event_raise,
-    input logic          [                     3:0] event_raise_pend,
-    input logic          [                     4:0] event_pend_busy,
-    input logic                                     event_drain,
-    input logic          [                     2:0] event_drain_idx
+    input logic                                         state_result_rec_valid,
+    input logic                                         state_result_rec_ready,
+    input pxt_rec_word_t                                state_result_rec,
+    input logic                                         track_result_event_valid,
+    input pxt_event_e                                   track_result_event_kind,
+    input logic              [            SlotIdxW-1:0] regs_result_ring_slots,
+    input logic                                         regs_result_ring_clear,
+    input logic              [            SlotIdxW-1:0] result_regs_ring_head,
+    input logic                                         m_axi_awvalid,
+    input logic                                         m_axi_awready,
+    input logic                                         m_axi_bvalid,
+    input logic                                         m_axi_bready,
+    input logic              [                     1:0] m_axi_bresp,
+    input logic                                         m_axis_res_tvalid,
+    input logic                                         m_axis_res_tready,
+    input logic              [            ResDataW-1:0] m_axis_res_tdata,
+    input logic                                         m_axis_res_tlast,
+    input logic                                         result_count_record_written,
+    input logic                                         result_count_record_overflow,
+    input logic                                         result_count_write_error,
+    input logic                                         perm_result_report_valid,
+    input logic                                         perm_result_report_ready,
+    input logic                                         state_result_report_valid,
+    input logic              [         StateBeatsW-1:0] state_result_report_beats,
+    input logic                                         result_count_state_dropped,
+    input logic                                         series_valid,
+    input pxt_state_report_t                            series,
+    input logic                                         series_take,
+    input logic                                         writer_events_valid,
+    input logic              [           FrameNumW-1:0] writer_events_frame,
+    input logic              [$clog2(QueueDepth+1)-1:0] event_queue_count,
+    input logic              [                     3:0] event_raise_valid,
+    input pxt_event_t        [                     3:0] event_raise,
+    input logic              [                     3:0] event_raise_pend,
+    input logic              [                     4:0] event_pend_busy,
+    input logic                                         event_drain,
+    input logic              [                     2:0] event_drain_idx
 );
 
   localparam int unsigned RecWordsMax = RecHeaderWords + RecEntryWords * MaxIons;
+  localparam int unsigned FollowCntRawW = $clog2(2 * QueueDepth + 1);
 
   // Result stream
   a_res_hold :
@@ -77,12 +84,12 @@ module pxt_result_chk
       m_axis_res_tvalid == (event_queue_count != 0))
   else $error("pxt_result_chk %m: tvalid does not match the queue");
 
-  // Record stream from the track table
+  // Record stream from the state discriminator
   a_rec_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_result_rec_valid && !track_result_rec_ready |=>
-      track_result_rec_valid && $stable(
-      track_result_rec
+      state_result_rec_valid && !state_result_rec_ready |=>
+      state_result_rec_valid && $stable(
+      state_result_rec
   ))
   else $error("pxt_result_chk %m: record word changed before ready");
 
@@ -136,7 +143,7 @@ module pxt_result_chk
   logic [FrameNumW-1:0] token_frame_q;
 
   // One outcome a record: an event, or a discard at the start
-  assign rec_first = track_result_rec_valid && track_result_rec_ready && rec_words == 0;
+  assign rec_first = state_result_rec_valid && state_result_rec_ready && rec_words == 0;
   assign outcome   = writer_events_valid || (result_count_record_overflow && !result_count_write_error);
 
   a_head_clear :
@@ -157,7 +164,7 @@ module pxt_result_chk
       if (rec_first && !token_q && $urandom_range(1) == 0) begin
         token_q       <= 1'b1;
         token_ahead_q <= records_q - 2'(outcome);
-        token_frame_q <= track_result_rec.frame_num;
+        token_frame_q <= state_result_rec.frame_num;
       end else if (token_q && outcome) begin
         if (token_ahead_q == '0) begin
           token_q <= 1'b0;
@@ -185,6 +192,31 @@ module pxt_result_chk
 
   // ---- End of formal properties ----
 
+  // State report series: at least one beat, taken whole when every beat
+  // fits behind the other events of its cycle and no pending register is
+  // occupied, otherwise dropped whole and counted in the next cycle
+  logic [FollowCntRawW-1:0] series_room;
+
+  assign series_room = FollowCntRawW'(event_queue_count) + FollowCntRawW'($countones(
+      event_raise_valid
+  )) + FollowCntRawW'(series.beats);
+
+  a_series_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_result_report_valid |-> state_result_report_beats != '0)
+  else $error("pxt_result_chk %m: state report of no beats");
+
+  a_series_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      series_valid |-> series_take == (event_pend_busy == '0 && 32'(series_room) <= QueueDepth))
+  else $error("pxt_result_chk %m: state report taken %0d against the queue rule", series_take);
+
+  a_series_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> result_count_state_dropped == $past(
+      series_valid && !series_take
+  ))
+  else $error("pxt_result_chk %m: state report drop count does not match the drops");
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_words     <= 0;
@@ -192,14 +224,14 @@ module pxt_result_chk
       error_seen    <= 1'b0;
       response_seen <= 1'b0;
     end else begin
-      if (track_result_rec_valid && track_result_rec_ready) begin
-        if (rec_words == 0 && !track_result_rec.header) begin
+      if (state_result_rec_valid && state_result_rec_ready) begin
+        if (rec_words == 0 && !state_result_rec.header) begin
           $error("pxt_result_chk %m: record starts without the header flag");
         end
         if (rec_words + 1 > RecWordsMax) begin
           $error("pxt_result_chk %m: record longer than %0d words", RecWordsMax);
         end
-        rec_words <= track_result_rec.last ? 0 : rec_words + 1;
+        rec_words <= state_result_rec.last ? 0 : rec_words + 1;
       end
       outstanding <= outstanding + 32'(m_axi_awvalid && m_axi_awready) -
                      32'(m_axi_bvalid && m_axi_bready);
@@ -251,6 +283,7 @@ module pxt_result_chk
 
   logic       [           3:0] follow_eligible;
   logic       [FollowCntW-1:0] follow_raised;
+  logic       [FollowCntW-1:0] series_pushed;
   logic                        res_pop;
   pxt_event_e                  res_kind;
 
@@ -259,6 +292,7 @@ module pxt_result_chk
   end
 
   assign follow_raised = FollowCntW'($countones(event_raise_valid));
+  assign series_pushed = series_take ? FollowCntW'(series.beats) : '0;
   assign res_pop = m_axis_res_tvalid && m_axis_res_tready;
   assign res_kind = pxt_event_e'(m_axis_res_tdata[ResDataW-1-:KindW]);
 
@@ -324,7 +358,7 @@ module pxt_result_chk
       end else if (take_report) begin
         follow_q <= 1'b1;
         pend_q   <= 1'b0;
-        ahead_q  <= event_queue_count + follow_raised - FollowCntW'(res_pop);
+        ahead_q  <= event_queue_count + follow_raised + series_pushed - FollowCntW'(res_pop);
         kind_q   <= EvOrderReport;
       end else if (follow_q && pend_q) begin
         if (event_drain && event_drain_idx == idx_q) begin
@@ -359,5 +393,65 @@ module pxt_result_chk
           kind_q.name()
       );
   end
+
+  // Follow a taken series beat by beat: its events leave back to back, in
+  // report order, with kind 6, no merge count and the offered payloads
+  logic                                series_follow_q;
+  logic              [ FollowCntW-1:0] series_ahead_q;
+  logic              [StateBeatsW-1:0] series_next_q;
+  pxt_state_report_t                   series_want_q;
+  logic              [   ResDataW-1:0] series_beat;
+
+  always_comb begin
+    series_beat = '0;
+    for (int unsigned b = 0; b < StateMaxEvents; b++) begin
+      if (32'(series_next_q) == b) begin
+        series_beat = {
+          EvStateReport, EvMergeW'(0), series_want_q.payload[b], series_want_q.frame_num
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      series_follow_q <= 1'b0;
+      series_ahead_q  <= '0;
+      series_next_q   <= '0;
+      series_want_q   <= '0;
+    end else if (!series_follow_q && series_take) begin
+      series_follow_q <= 1'b1;
+      series_ahead_q  <= event_queue_count + follow_raised - FollowCntW'(res_pop);
+      series_next_q   <= '0;
+      series_want_q   <= series;
+    end else if (series_follow_q && res_pop) begin
+      if (series_ahead_q != '0) begin
+        series_ahead_q <= series_ahead_q - 1'b1;
+      end else if (32'(series_next_q) + 1 == 32'(series_want_q.beats)) begin
+        series_follow_q <= 1'b0;
+      end else begin
+        series_next_q <= series_next_q + 1'b1;
+      end
+    end
+  end
+
+  a_series_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      series_follow_q |-> 32'(series_ahead_q) + 32'(series_want_q.beats) - 32'(series_next_q) <=
+      32'(event_queue_count))
+  else $error("pxt_result_chk %m: state report of frame %0d lost beats", series_want_q.frame_num);
+
+  a_series_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      series_follow_q && res_pop && series_ahead_q == '0 |-> m_axis_res_tdata == series_beat)
+  else
+    $error(
+        "pxt_result_chk %m: state report of frame %0d beat %0d left as %h",
+        series_want_q.frame_num,
+        series_next_q,
+        $sampled(
+            m_axis_res_tdata
+        )
+    );
 
 endmodule

@@ -9,7 +9,11 @@ module pxt_result_cov (
     input logic bresp_error,
     input logic w_ready,
     input logic queue_full,
-    input logic reorder_merged
+    input logic reorder_merged,
+    input logic series_take,
+    input logic series_full,
+    input logic series_dropped,
+    input logic series_blocked
 );
 
   c_ring_full :
@@ -20,6 +24,20 @@ module pxt_result_cov (
 
   c_reorder_merged_in_queue :
   cover property (@(posedge clk) disable iff (!rst_n) reorder_merged);
+
+  // State report series taken, taken at seven beats, dropped, and dropped
+  // with room left because a pending register was occupied
+  c_state_series_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) series_take);
+
+  c_state_series_seven :
+  cover property (@(posedge clk) disable iff (!rst_n) series_take && series_full);
+
+  c_state_series_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) series_dropped);
+
+  c_state_series_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) series_dropped && series_blocked);
 
   // Every FIFO full
   c_full_result_w :

@@ -20,6 +20,8 @@ module pxt_result_events_prop
     input logic                                perm_result_report_valid,
     input pxt_event_e                          perm_result_report_kind,
     input logic                                perm_result_report_ready,
+    input logic                                state_result_report_valid,
+    input logic       [       StateBeatsW-1:0] state_result_report_beats,
     input logic                                m_axis_res_tvalid,
     input logic                                m_axis_res_tready,
     input logic       [          ResDataW-1:0] m_axis_res_tdata,
@@ -33,7 +35,9 @@ module pxt_result_events_prop
     input logic       [         QueueCntW-1:0] count,
     input pxt_event_t [        QueueDepth-1:0] queue,
     input logic       [$clog2(QueueDepth)-1:0] rd_ptr,
-    input pxt_event_t [        NumPending-1:0] pend
+    input pxt_event_t [        NumPending-1:0] pend,
+    input logic                                series_take,
+    input logic       [       StateBeatsW-1:0] series_beats
 );
 
   localparam int unsigned KindW = $bits(pxt_event_e);
@@ -110,10 +114,11 @@ module pxt_result_events_prop
         token_ahead_q <= count + earlier - QueueCntW'(pop);
         token_kind_q  <= picked_kind;
       end else if (take_report) begin
-        token_q       <= 1'b1;
-        token_pend_q  <= 1'b0;
-        token_ahead_q <= count + raised - QueueCntW'(pop);
-        token_kind_q  <= EvOrderReport;
+        token_q <= 1'b1;
+        token_pend_q <= 1'b0;
+        token_ahead_q <= count + raised + (series_take ? QueueCntW'(series_beats) : '0) -
+            QueueCntW'(pop);
+        token_kind_q <= EvOrderReport;
       end else if (token_q && token_pend_q) begin
         if (drain && drain_idx == token_idx_q) begin
           token_pend_q  <= 1'b0;
@@ -137,6 +142,8 @@ module pxt_result_events_prop
       assume (!perm_result_event_valid || perm_result_event_kind <= EvOrderReport);
       assume (perm_result_report_kind == EvOrderReport);
       assume (!report_wait_q || perm_result_report_valid);
+      assume (!state_result_report_valid ||
+              (state_result_report_beats != '0 && 32'(state_result_report_beats) <= StateMaxEvents));
     end
   end
 
@@ -146,6 +153,7 @@ module pxt_result_events_prop
       cover (token_q && token_pend_q && drain && drain_idx == token_idx_q && !m_axis_res_tready);
       cover (token_q && !token_pend_q && pop && token_ahead_q == '0 && token_kind_q == EvReorder);
       cover (report_wait_q && perm_result_report_ready && 32'(count) + 1 == QueueDepth);
+      cover (take_report && series_take);
     end
   end
 
@@ -180,28 +188,32 @@ module pxt_result_events_prop
 endmodule
 
 bind pxt_result_events pxt_result_events_prop u_pxt_result_events_prop (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .writer_events_valid     (writer_events_valid),
-    .writer_events_kind      (writer_events_event.kind),
-    .track_result_event_valid(track_result_event_valid),
-    .track_result_event_kind (track_result_event.kind),
-    .perm_result_event_valid (perm_result_event_valid),
-    .perm_result_event_kind  (perm_result_event.kind),
-    .perm_result_report_valid(perm_result_report_valid),
-    .perm_result_report_kind (perm_result_report.kind),
-    .perm_result_report_ready(perm_result_report_ready),
-    .m_axis_res_tvalid       (m_axis_res_tvalid),
-    .m_axis_res_tready       (m_axis_res_tready),
-    .m_axis_res_tdata        (m_axis_res_tdata),
-    .raise_valid             (raise_valid),
-    .raise_event             (raise_event),
-    .raise_pend              (raise_pend),
-    .pend_busy               (pend_busy_q),
-    .drain                   (drain),
-    .drain_idx               (drain_idx),
-    .count                   (count_q),
-    .queue                   (queue_q),
-    .rd_ptr                  (rd_ptr_q),
-    .pend                    (pend_q)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .writer_events_valid      (writer_events_valid),
+    .writer_events_kind       (writer_events_event.kind),
+    .track_result_event_valid (track_result_event_valid),
+    .track_result_event_kind  (track_result_event.kind),
+    .perm_result_event_valid  (perm_result_event_valid),
+    .perm_result_event_kind   (perm_result_event.kind),
+    .perm_result_report_valid (perm_result_report_valid),
+    .perm_result_report_kind  (perm_result_report.kind),
+    .perm_result_report_ready (perm_result_report_ready),
+    .state_result_report_valid(state_result_report_valid),
+    .state_result_report_beats(state_result_report.beats),
+    .m_axis_res_tvalid        (m_axis_res_tvalid),
+    .m_axis_res_tready        (m_axis_res_tready),
+    .m_axis_res_tdata         (m_axis_res_tdata),
+    .raise_valid              (raise_valid),
+    .raise_event              (raise_event),
+    .raise_pend               (raise_pend),
+    .pend_busy                (pend_busy_q),
+    .drain                    (drain),
+    .drain_idx                (drain_idx),
+    .count                    (count_q),
+    .queue                    (queue_q),
+    .rd_ptr                   (rd_ptr_q),
+    .pend                     (pend_q),
+    .series_take              (series_take),
+    .series_beats             (series_q.beats)
 );

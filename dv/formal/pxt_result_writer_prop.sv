@@ -8,11 +8,11 @@ module pxt_result_writer_prop
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
-    input logic                                        track_result_rec_valid,
-    input logic                                        track_result_rec_ready,
+    input logic                                        state_result_rec_valid,
+    input logic                                        state_result_rec_ready,
     // Only the last flag and the frame number are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input pxt_rec_word_t                               track_result_rec,
+    input pxt_rec_word_t                               state_result_rec,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic          [SlotIdxW-1:0]                regs_result_ring_slots,
     input logic                                        regs_result_ring_clear,
@@ -81,7 +81,7 @@ module pxt_result_writer_prop
       .rst_n(rst_n)
   );
 
-  assign rec_first = track_result_rec_valid && track_result_rec_ready && words_q == '0;
+  assign rec_first = state_result_rec_valid && state_result_rec_ready && words_q == '0;
   assign aw_fire = m_axi_awvalid && m_axi_awready;
   assign b_fire = m_axi_bvalid && m_axi_bready;
   assign take = rec_first && pick && !token_q;
@@ -109,8 +109,8 @@ module pxt_result_writer_prop
       token_frame_q   <= '0;
     end else begin
       armed_q <= 1'b1;
-      if (track_result_rec_valid && track_result_rec_ready) begin
-        words_q <= track_result_rec.last ? '0 : words_q + 1'b1;
+      if (state_result_rec_valid && state_result_rec_ready) begin
+        words_q <= state_result_rec.last ? '0 : words_q + 1'b1;
       end
       records_q <= records_q + RecCntW'(rec_first) - RecCntW'(outcome);
       aw_open_q <= aw_open_q + OpenW'(aw_fire) - OpenW'(b_fire);
@@ -127,7 +127,7 @@ module pxt_result_writer_prop
       if (take) begin
         token_q       <= 1'b1;
         token_ahead_q <= records_q - RecCntW'(outcome);
-        token_frame_q <= track_result_rec.frame_num;
+        token_frame_q <= state_result_rec.frame_num;
       end else if (token_q && outcome) begin
         if (token_ahead_q == '0) begin
           token_q <= 1'b0;
@@ -142,7 +142,7 @@ module pxt_result_writer_prop
   // accepted addresses (looser than AXI, which also waits for the data)
   always_comb begin
     if (rst_n) begin
-      assume (!track_result_rec_valid || track_result_rec.last || 32'(words_q) + 1 < MaxWords);
+      assume (!state_result_rec_valid || state_result_rec.last || 32'(words_q) + 1 < MaxWords);
       assume (regs_result_ring_slots >= SlotIdxW'(2));
       assume (!armed_q || regs_result_ring_slots == slots_q);
       assume (!m_axi_bvalid || aw_open_q != '0);
@@ -213,9 +213,9 @@ endmodule
 bind pxt_result_writer pxt_result_writer_prop u_pxt_result_writer_prop (
     .clk                         (clk),
     .rst_n                       (rst_n),
-    .track_result_rec_valid      (track_result_rec_valid),
-    .track_result_rec_ready      (track_result_rec_ready),
-    .track_result_rec            (track_result_rec),
+    .state_result_rec_valid      (state_result_rec_valid),
+    .state_result_rec_ready      (state_result_rec_ready),
+    .state_result_rec            (state_result_rec),
     .regs_result_ring_slots      (regs_result_ring_slots),
     .regs_result_ring_clear      (regs_result_ring_clear),
     .result_regs_ring_head       (result_regs_ring_head),

@@ -6,17 +6,19 @@ module pxt_result_events
     input logic clk,
     input logic rst_n,
 
-    input logic                       writer_events_valid,
-    input pxt_event_t                 writer_events_event,
-    input logic                       track_result_event_valid,
-    input pxt_event_t                 track_result_event,
-    input logic                       ingest_result_err_valid,
-    input pxt_err_e                   ingest_result_err_code,
-    input logic       [FrameNumW-1:0] ingest_result_err_frame,
-    input logic                       perm_result_event_valid,
-    input pxt_event_t                 perm_result_event,
-    input logic                       perm_result_report_valid,
-    input pxt_event_t                 perm_result_report,
+    input logic                              writer_events_valid,
+    input pxt_event_t                        writer_events_event,
+    input logic                              track_result_event_valid,
+    input pxt_event_t                        track_result_event,
+    input logic                              ingest_result_err_valid,
+    input pxt_err_e                          ingest_result_err_code,
+    input logic              [FrameNumW-1:0] ingest_result_err_frame,
+    input logic                              perm_result_event_valid,
+    input pxt_event_t                        perm_result_event,
+    input logic                              perm_result_report_valid,
+    input pxt_event_t                        perm_result_report,
+    input logic                              state_result_report_valid,
+    input pxt_state_report_t                 state_result_report,
 
     output logic                m_axis_res_tvalid,
     input  logic                m_axis_res_tready,
@@ -24,6 +26,7 @@ module pxt_result_events
     output logic                m_axis_res_tlast,
 
     output logic result_count_event_dropped,
+    output logic result_count_state_dropped,
     output logic perm_result_report_ready,
     output logic result_perm_reorder_merged
 );
@@ -32,7 +35,7 @@ module pxt_result_events
   localparam int unsigned QueuePtrW = $clog2(QueueDepth);
   localparam int unsigned QueueCntW = $clog2(QueueDepth + 1);
   localparam int unsigned NumSources = 4;
-  localparam int unsigned MaxPush = NumSources + 1;
+  localparam int unsigned MaxPush = QueueDepth;
   localparam int unsigned PushCntW = $clog2(MaxPush + 1);
   localparam int unsigned NumPending = 5;
   localparam int unsigned PendIdxW = $clog2(NumPending);
@@ -41,37 +44,44 @@ module pxt_result_events
   localparam int unsigned KindW = $bits(pxt_event_e);
 
   // Queue
-  pxt_event_t [QueueDepth-1:0]               queue_q;
-  logic       [ QueuePtrW-1:0]               wr_ptr_q;
-  logic       [ QueuePtrW-1:0]               rd_ptr_q;
-  logic       [ QueueCntW-1:0]               count_q;
-  logic       [ QueueCntW-1:0]               count_d;
-  logic                                      valid_q;
-  logic                                      pop;
+  pxt_event_t        [QueueDepth-1:0]               queue_q;
+  logic              [ QueuePtrW-1:0]               wr_ptr_q;
+  logic              [ QueuePtrW-1:0]               rd_ptr_q;
+  logic              [ QueueCntW-1:0]               count_q;
+  logic              [ QueueCntW-1:0]               count_d;
+  logic                                             valid_q;
+  logic                                             pop;
 
   // Pending registers, one per state-changing kind, and their age order
-  logic       [NumPending-1:0]               pend_busy_q;
-  logic       [NumPending-1:0]               pend_busy_d;
-  pxt_event_t [NumPending-1:0]               pend_q;
-  pxt_event_t [NumPending-1:0]               pend_d;
-  logic       [NumPending-1:0][PendIdxW-1:0] order_q;
-  logic       [NumPending-1:0][PendIdxW-1:0] order_d;
-  logic       [  PendCntW-1:0]               order_cnt_q;
-  logic       [  PendCntW-1:0]               order_cnt_d;
+  logic              [NumPending-1:0]               pend_busy_q;
+  logic              [NumPending-1:0]               pend_busy_d;
+  pxt_event_t        [NumPending-1:0]               pend_q;
+  pxt_event_t        [NumPending-1:0]               pend_d;
+  logic              [NumPending-1:0][PendIdxW-1:0] order_q;
+  logic              [NumPending-1:0][PendIdxW-1:0] order_d;
+  logic              [  PendCntW-1:0]               order_cnt_q;
+  logic              [  PendCntW-1:0]               order_cnt_d;
 
   // Raised in the previous cycle, oldest source first
-  logic       [NumSources-1:0]               raise_valid;
-  pxt_event_t [NumSources-1:0]               raise_event;
-  logic       [NumSources-1:0]               raise_pend;
-  pxt_event_t [   MaxPush-1:0]               push_event;
-  logic       [  PushCntW-1:0]               push_cnt;
-  logic                                      pend_any;
-  logic                                      drain;
-  logic       [  PendIdxW-1:0]               drain_idx;
-  logic                                      dropped;
-  logic                                      dropped_q;
-  logic                                      report_ok;
-  logic                                      merged_q;
+  logic              [NumSources-1:0]               raise_valid;
+  pxt_event_t        [NumSources-1:0]               raise_event;
+  logic              [NumSources-1:0]               raise_pend;
+  pxt_event_t        [   MaxPush-1:0]               push_event;
+  logic              [  PushCntW-1:0]               push_cnt;
+  logic                                             pend_any;
+  logic                                             drain;
+  logic              [  PendIdxW-1:0]               drain_idx;
+  logic                                             dropped;
+  logic                                             dropped_q;
+  logic                                             report_ok;
+  logic                                             merged_q;
+
+  // State report series, raised in the previous cycle
+  logic                                             series_valid_q;
+  pxt_state_report_t                                series_q;
+  logic                                             series_take;
+  logic                                             series_dropped;
+  logic                                             series_dropped_q;
 
   // Register the sources: writer, track table, ingest, permutation search
   always_ff @(posedge clk or negedge rst_n) begin
@@ -79,8 +89,12 @@ module pxt_result_events
       raise_valid <= '0;
       raise_event <= '0;
     end else begin
-      raise_valid <= {perm_result_event_valid, ingest_result_err_valid, track_result_event_valid,
-                      writer_events_valid};
+      raise_valid <= {
+        perm_result_event_valid,
+        ingest_result_err_valid,
+        track_result_event_valid,
+        writer_events_valid
+      };
       // A reorder held by the search keeps the count it collected there
       if (perm_result_event_valid) begin
         raise_event[3] <= perm_result_event;
@@ -97,6 +111,19 @@ module pxt_result_events
         raise_event[2].merged    <= '0;
         raise_event[2].payload   <= EvPayloadW'(ingest_result_err_code);
         raise_event[2].frame_num <= ingest_result_err_frame;
+      end
+    end
+  end
+
+  // Register the state report series
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      series_valid_q <= 1'b0;
+      series_q       <= '0;
+    end else begin
+      series_valid_q <= state_result_report_valid;
+      if (state_result_report_valid) begin
+        series_q <= state_result_report;
       end
     end
   end
@@ -128,6 +155,23 @@ module pxt_result_events
           push_cnt             = push_cnt + 1'b1;
         end
       end
+    end
+
+    // A state report series goes in whole behind the other events, or is
+    // dropped whole; it never takes a pending register
+    series_take = series_valid_q && !blocked &&
+        (32'(count_q) + 32'(push_cnt) + 32'(series_q.beats) <= QueueDepth);
+    series_dropped = series_valid_q && !series_take;
+    if (series_take) begin
+      for (int unsigned b = 0; b < StateMaxEvents; b++) begin
+        if (b < 32'(series_q.beats)) begin
+          push_event[32'(push_cnt)+b].kind      = EvStateReport;
+          push_event[32'(push_cnt)+b].merged    = '0;
+          push_event[32'(push_cnt)+b].payload   = series_q.payload[b];
+          push_event[32'(push_cnt)+b].frame_num = series_q.frame_num;
+        end
+      end
+      push_cnt = push_cnt + PushCntW'(series_q.beats);
     end
 
     // An order report goes straight into the queue behind every earlier
@@ -174,8 +218,8 @@ module pxt_result_events
       for (int unsigned p = 0; p < NumPending; p++) begin
         if (raise_pend[i] && 32'(kind_idx) == p) begin
           if (!pend_busy_d[p]) begin
-            pend_busy_d[p]   = 1'b1;
-            pend_d[p]        = raise_event[i];
+            pend_busy_d[p] = 1'b1;
+            pend_d[p] = raise_event[i];
             pend_d[p].merged = (raise_event[i].merged == '0) ? EvMergeW'(1) : raise_event[i].merged;
             for (int unsigned k = 0; k < NumPending; k++) begin
               if (32'(order_cnt_d) == k) begin
@@ -230,7 +274,16 @@ module pxt_result_events
     end
   end
 
-  // Write up to five entries from the write pointer on
+  // Count a dropped series in the cycle after, as a dropped frame done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      series_dropped_q <= 1'b0;
+    end else begin
+      series_dropped_q <= series_dropped;
+    end
+  end
+
+  // Write the pushed entries from the write pointer on
   for (genvar e = 0; e < QueueDepth; e++) begin : g_entry
     logic [QueuePtrW-1:0] offset;
     assign offset = QueuePtrW'(e) - wr_ptr_q;
@@ -248,6 +301,7 @@ module pxt_result_events
   assign m_axis_res_tdata           = queue_q[rd_ptr_q];
   assign m_axis_res_tlast           = 1'b1;
   assign result_count_event_dropped = dropped_q;
+  assign result_count_state_dropped = series_dropped_q;
   assign perm_result_report_ready   = report_ok;
   assign result_perm_reorder_merged = merged_q;
 

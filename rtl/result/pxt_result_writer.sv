@@ -6,11 +6,11 @@ module pxt_result_writer
     input logic clk,
     input logic rst_n,
 
-    input  logic                         track_result_rec_valid,
-    output logic                         track_result_rec_ready,
+    input  logic                         state_result_rec_valid,
+    output logic                         state_result_rec_ready,
     // Records are delimited by last alone; the header flag is for the checker
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pxt_rec_word_t                track_result_rec,
+    input  pxt_rec_word_t                state_result_rec,
     // The registers refuse a base that is not 2 KiB aligned
     input  logic          [AxiAddrW-1:0] regs_result_ring_base,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -57,7 +57,7 @@ module pxt_result_writer
     logic [AxiDataW-1:0] data;
   } w_beat_t;
 
-  // Staging buffers, filled by the track table
+  // Staging buffers, filled from the record path
   logic                                                in_buf_q;
   logic       [            NumBufs-1:0]                buf_busy_q;
   logic       [            NumBufs-1:0]                buf_done_q;
@@ -129,8 +129,8 @@ module pxt_result_writer
   endfunction
 
   // Accept words while the fill buffer is not waiting to be written
-  assign track_result_rec_ready = !buf_done_q[in_buf_q];
-  assign in_fire = track_result_rec_valid && track_result_rec_ready;
+  assign state_result_rec_ready = !buf_done_q[in_buf_q];
+  assign in_fire = state_result_rec_valid && state_result_rec_ready;
   assign stage_wr_addr = stage_addr(in_buf_q, buf_words_q[in_buf_q]);
 
   // Test the ring against the tail as the record starts
@@ -169,7 +169,7 @@ module pxt_result_writer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_buf_q <= 1'b0;
-    end else if (in_fire && track_result_rec.last) begin
+    end else if (in_fire && state_result_rec.last) begin
       in_buf_q <= !in_buf_q;
     end
   end
@@ -192,10 +192,10 @@ module pxt_result_writer
         buf_words_q[b] <= '0;
       end else if (fill) begin
         buf_busy_q[b]  <= 1'b1;
-        buf_done_q[b]  <= track_result_rec.last;
+        buf_done_q[b]  <= state_result_rec.last;
         buf_words_q[b] <= buf_words_q[b] + 1'b1;
         if (!buf_busy_q[b]) begin
-          buf_frame_q[b] <= track_result_rec.frame_num;
+          buf_frame_q[b] <= state_result_rec.frame_num;
         end
       end
     end
@@ -208,7 +208,7 @@ module pxt_result_writer
       .clk    (clk),
       .wr_en  (in_fire),
       .wr_addr(stage_wr_addr),
-      .wr_data(track_result_rec.data),
+      .wr_data(state_result_rec.data),
       .rd_en  (w_read),
       .rd_addr(stage_rd_addr),
       .rd_data(stage_rd_data)

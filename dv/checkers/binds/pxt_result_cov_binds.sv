@@ -9,5 +9,9 @@ bind pxt_result pxt_result_cov u_pxt_result_cov (
     .bresp_error    (m_axi_bresp != 2'b00),
     .w_ready        (u_writer.u_w_fifo.in_ready),
     .queue_full     (32'(u_events.count_q) == 8),
-    .reorder_merged (result_perm_reorder_merged)
+    .reorder_merged (result_perm_reorder_merged),
+    .series_take    (u_events.series_take),
+    .series_full    (32'(u_events.series_q.beats) == 7),
+    .series_dropped (u_events.series_dropped),
+    .series_blocked (u_events.pend_any && 32'(u_events.count_q) + 32'(u_events.series_q.beats) <= 8)
 );

@@ -15,6 +15,9 @@ MERGE_MAX = 15
 EV_FRAME_DONE = 0
 EV_ION_LOST = 3
 EV_ERROR = 4
+EV_STATE_REPORT = 6
+STATE_MAX_EVENTS = 7
+STATE_TRACKS_PER_EVENT = 10
 ERR_WRITE = 5
 RESP_OKAY, RESP_SLVERR, RESP_DECERR = 0, 2, 3
 
@@ -25,6 +28,20 @@ def pack_event(kind, merged, payload, frame):
 
 def unpack_event(word):
     return ((word >> 60) & 0xF, (word >> 56) & 0xF, (word >> 32) & 0xFFFFFF, word & 0xFFFFFFFF)
+
+
+def make_series(rng, frame, tracks):
+    """Payloads of the state report series of a frame with tracks held: two bits a
+    track, ten tracks an event, report number in [22:20], last flag in [23]."""
+    beats = max(1, -(-tracks // STATE_TRACKS_PER_EVENT))
+    payloads = []
+    for r in range(beats):
+        bits = 0
+        for j in range(STATE_TRACKS_PER_EVENT):
+            if STATE_TRACKS_PER_EVENT * r + j < tracks:
+                bits |= rng.getrandbits(2) << (2 * j)
+        payloads.append(bits | (r << 20) | (int(r == beats - 1) << 23))
+    return {"frame": frame, "payloads": payloads}
 
 
 def make_record(rng, frame, ions):
@@ -47,12 +64,16 @@ class EventModel:
         self.pending = {}  # kind -> [merged, payload, frame, events carried]
         self.order = []  # kinds of occupied pending registers, oldest first
         self.dropped = 0
+        self.state_dropped = 0
+        self.state_taken = 0
+        self.state_drop_causes = []  # "pending" when the series had room, else "room"
         self.raised = {}  # kind -> number of events raised
         self.delivered = {}  # kind -> number of events carried by delivered messages
 
-    def cycle(self, raised, pop):
+    def cycle(self, raised, pop, series=None):
         """raised: events of this cycle, oldest source first, as (kind, payload, frame).
-        pop: whether the head entry leaves at the end of this cycle."""
+        pop: whether the head entry leaves at the end of this cycle. series: a state
+        report series raised in the same cycle, behind the events."""
         count = len(self.queue)
         pend_any = bool(self.order)
         popped = self.queue.popleft() if pop else None
@@ -80,6 +101,15 @@ class EventModel:
                         self.order.append(kind)
             else:
                 pushes.append((kind, 0, payload, frame, 1))
+        if series is not None:
+            beats = series["payloads"]
+            if not blocked and count + len(pushes) + len(beats) <= QUEUE_DEPTH:
+                pushes += [(EV_STATE_REPORT, 0, p, series["frame"], 1) for p in beats]
+                self.state_taken += 1
+            else:
+                self.state_dropped += 1
+                room = count + len(pushes) + len(beats) <= QUEUE_DEPTH
+                self.state_drop_causes.append("pending" if room else "room")
         if drain is not None:
             pushes = [drain]
         self.queue.extend(pushes)
@@ -121,6 +151,10 @@ class ResultBench:
         self.rec_stalls = 0
         self.track_events = deque()  # (cycle, kind, payload, frame)
         self.err_events = deque()  # (cycle, code, frame)
+        self.state_reports = deque()  # (cycle, series)
+        self.series_before = None
+        self.state_drop_expect = 0
+        self.state_drops_seen = 0
         self.base = 0x4000_0000
         self.slots = 4
         self.tail = 0
@@ -144,7 +178,9 @@ class ResultBench:
         for name in ("rec_valid", "rec_frame_num", "rec_data", "rec_header", "rec_last",
                      "track_event_valid", "track_event", "err_valid", "err_code", "err_frame",
                      "ring_clear", "awready", "wready", "bvalid", "bresp", "res_tready",
-                     "perm_event_valid", "perm_event", "perm_report_valid", "perm_report"):
+                     "perm_event_valid", "perm_event", "perm_report_valid", "perm_report",
+                     "state_report_valid", "state_report_frame", "state_report_beats",
+                     "state_report_payload"):
             getattr(dut, name).value = 0
         self.drive_ring()
         Clock(dut.clk, CLK_NS, unit="ns").start()
@@ -162,7 +198,8 @@ class ResultBench:
         dut = self.dut
         dut.rst_n.value = 0
         for name in ("rec_valid", "track_event_valid", "err_valid", "awready", "wready",
-                     "bvalid", "res_tready", "perm_event_valid", "perm_report_valid"):
+                     "bvalid", "res_tready", "perm_event_valid", "perm_report_valid",
+                     "state_report_valid"):
             getattr(dut, name).value = 0
         for _ in range(cycles):
             await FallingEdge(dut.clk)
@@ -177,6 +214,9 @@ class ResultBench:
         self.aw_serial_expect = 0
         self.drop_pulse_expect = 0
         self.raised_before = []
+        self.series_before = None
+        self.state_drop_expect = 0
+        self.state_drops_seen = 0
         self.seen["dropped"] = self.events.dropped
         dut.rst_n.value = 1
 
@@ -240,6 +280,7 @@ class ResultBench:
         overflow = int(dut.count_record_overflow.value)
         write_error = int(dut.count_write_error.value)
         dropped = int(dut.count_event_dropped.value)
+        state_dropped = int(dut.count_state_dropped.value)
         head = int(dut.ring_head.value)
 
         # Record source
@@ -275,6 +316,18 @@ class ResultBench:
         else:
             dut.err_valid.value = 0
 
+        # State report series of this cycle
+        series = None
+        if self.state_reports and self.state_reports[0][0] <= cyc:
+            _, series = self.state_reports.popleft()
+            dut.state_report_valid.value = 1
+            dut.state_report_frame.value = series["frame"]
+            dut.state_report_beats.value = len(series["payloads"])
+            dut.state_report_payload.value = sum(p << (24 * r)
+                                                 for r, p in enumerate(series["payloads"]))
+        else:
+            dut.state_report_valid.value = 0
+
         # Result sink
         tready = 0 if self.res_hold else int(self.rng.random() < self.p_res)
         dut.res_tready.value = tready
@@ -283,8 +336,9 @@ class ResultBench:
         assert res_tvalid == model_valid, \
             f"cycle {cyc}: tvalid {res_tvalid}, model queue holds {len(self.events.queue)}"
         # Events are routed in the cycle after they are raised
-        expected = self.events.cycle(self.raised_before, res_fire)
+        expected = self.events.cycle(self.raised_before, res_fire, self.series_before)
         self.raised_before = raised
+        self.series_before = series
         if res_fire:
             got = int(dut.res_tdata.value)
             assert got == pack_event(*expected[:4]), \
@@ -296,6 +350,10 @@ class ResultBench:
         assert dropped == self.drop_pulse_expect, f"cycle {cyc}: dropped pulse {dropped}"
         self.drop_pulse_expect = self.events.dropped - self.seen["dropped"] - dropped
         self.seen["dropped"] += dropped
+        assert state_dropped == self.state_drop_expect, \
+            f"cycle {cyc}: state report dropped pulse {state_dropped}"
+        self.state_drop_expect = self.events.state_dropped - self.state_drops_seen - state_dropped
+        self.state_drops_seen += state_dropped
 
         # AXI address
         axi.awready = int(self.rng.random() < axi.p_aw)
@@ -401,7 +459,9 @@ class ResultBench:
                     and not self.axi.aw and not self.axi.b and self.axi.b_out is None
                     and not self.events.queue and not self.events.order
                     and not self.track_events and not self.err_events
-                    and self.drop_pulse_expect == 0 and not self.raised_before):
+                    and self.drop_pulse_expect == 0 and not self.raised_before
+                    and not self.state_reports and self.series_before is None
+                    and self.state_drop_expect == 0):
                 for _ in range(4):
                     await self.step()
                 return

@@ -20,10 +20,10 @@ class SourceEventModel(EventModel):
         self.offer = None
         self.ready = False
 
-    def cycle(self, raised, pop):
+    def cycle(self, raised, pop, series=None):
         count_after_pop = len(self.queue) - int(pop)
         pend_before = bool(self.order)
-        popped = super().cycle(raised, pop)
+        popped = super().cycle(raised, pop, series)
         pushed = len(self.queue) - count_after_pop
         self.ready = not pend_before and not self.order and count_after_pop + int(pop) \
             + pushed < QUEUE_DEPTH

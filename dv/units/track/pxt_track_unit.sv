@@ -13,6 +13,8 @@ module pxt_track_unit
     input  logic [   IonCntW-1:0]            beat_ion_count,
     input  logic [    WidthW-1:0]            beat_win_width,
     input  logic [   HeightW-1:0]            beat_win_height,
+    input  logic [   OriginW-1:0]            beat_win_x0,
+    input  logic [   OriginW-1:0]            beat_win_y0,
     input  logic [           5:0]            beat_status,
     input  logic [      PosW-1:0]            beat_x,
     input  logic [      PosW-1:0]            beat_y,
@@ -22,11 +24,31 @@ module pxt_track_unit
     input  logic [           3:0]            beat_flags,
     input  logic [    GainQW-1:0]            live_alpha,
     input  logic [    GainQW-1:0]            live_beta,
-    input  logic [    CoastW-1:0]            live_coast_limit,
+    input  logic [MaxSpecies-1:0][CoastW-1:0] live_coast_limit,
     input  logic [     CostW-1:0]            live_skip_site,
     input  logic [     CostW-1:0]            live_skip_ion,
     input  logic [   MaxIons-1:0][CostW-1:0] gate,
     input  logic                             site_ready,
+    output logic                             job_valid,
+    input  logic                             job_ready,
+    output logic [ FrameNumW-1:0]            job_frame_num,
+    output logic                             job_mode,
+    output logic [   IonCntW-1:0]            job_ion_count,
+    output logic [   OriginW-1:0]            job_win_x0,
+    output logic [   OriginW-1:0]            job_win_y0,
+    output logic [   IonCntW-1:0]            job_sites,
+    output logic                             job_cleared,
+    output logic                             state_site_valid,
+    input  logic                             state_site_ready,
+    output logic [   IonIdxW-1:0]            state_site_site,
+    output logic [   IonIdxW-1:0]            state_site_origin,
+    output logic                             state_site_fresh,
+    output logic [  SpeciesW-1:0]            state_site_species,
+    output logic                             state_site_confirmed,
+    output logic [  SpeciesW-1:0]            state_site_conf_species,
+    output logic [ TrackPosW-1:0]            state_site_pred_x,
+    output logic [ TrackPosW-1:0]            state_site_pred_y,
+    output logic                             state_site_last,
     output logic                             rec_valid,
     input  logic                             rec_ready,
     output logic [ FrameNumW-1:0]            rec_frame_num,
@@ -45,9 +67,11 @@ module pxt_track_unit
   pxt_live_t       live;
   pxt_rec_word_t   rec;
   pxt_event_t      event_beat;
-  logic            job_valid;
-  logic            job_ready;
-  pxt_assign_job_t job;
+  pxt_state_job_t  state_job;
+  pxt_state_site_t state_site;
+  logic            assign_job_valid;
+  logic            assign_job_ready;
+  pxt_assign_job_t assign_job;
   logic            cost_valid;
   logic            cost_ready;
   pxt_cost_row_t   cost;
@@ -72,6 +96,8 @@ module pxt_track_unit
     beat.ctx.cfg.ion_count  = beat_ion_count;
     beat.ctx.cfg.win_width  = beat_win_width;
     beat.ctx.cfg.win_height = beat_win_height;
+    beat.ctx.cfg.win_x0     = beat_win_x0;
+    beat.ctx.cfg.win_y0     = beat_win_y0;
     beat.ctx.status         = beat_status;
     beat.ion.x              = beat_x;
     beat.ion.y              = beat_y;
@@ -95,15 +121,21 @@ module pxt_track_unit
       .fit_track_beat          (beat),
       .regs_track_live         (live),
       .regs_track_gate         (gate),
-      .track_assign_job_valid  (job_valid),
-      .track_assign_job_ready  (job_ready),
-      .track_assign_job        (job),
+      .track_assign_job_valid  (assign_job_valid),
+      .track_assign_job_ready  (assign_job_ready),
+      .track_assign_job        (assign_job),
       .track_assign_cost_valid (cost_valid),
       .track_assign_cost_ready (cost_ready),
       .track_assign_cost       (cost),
       .assign_track_match_valid(match_valid),
       .assign_track_match_ready(match_ready),
       .assign_track_match      (match),
+      .track_state_job_valid   (job_valid),
+      .track_state_job_ready   (job_ready),
+      .track_state_job         (state_job),
+      .track_state_site_valid  (state_site_valid),
+      .track_state_site_ready  (state_site_ready),
+      .track_state_site        (state_site),
       .track_result_rec_valid  (rec_valid),
       .track_result_rec_ready  (rec_ready),
       .track_result_rec        (rec),
@@ -125,9 +157,9 @@ module pxt_track_unit
   pxt_assign u_assign (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .track_assign_job_valid  (job_valid),
-      .track_assign_job_ready  (job_ready),
-      .track_assign_job        (job),
+      .track_assign_job_valid  (assign_job_valid),
+      .track_assign_job_ready  (assign_job_ready),
+      .track_assign_job        (assign_job),
       .track_assign_cost_valid (cost_valid),
       .track_assign_cost_ready (cost_ready),
       .track_assign_cost       (cost),
@@ -144,5 +176,22 @@ module pxt_track_unit
   assign event_merged    = event_beat.merged;
   assign event_payload   = event_beat.payload;
   assign event_frame_num = event_beat.frame_num;
+
+  assign job_frame_num           = state_job.frame_num;
+  assign job_mode                = state_job.mode;
+  assign job_ion_count           = state_job.ion_count;
+  assign job_win_x0              = state_job.win_x0;
+  assign job_win_y0              = state_job.win_y0;
+  assign job_sites               = state_job.sites;
+  assign job_cleared             = state_job.cleared;
+  assign state_site_site         = state_site.site;
+  assign state_site_origin       = state_site.origin;
+  assign state_site_fresh        = state_site.fresh;
+  assign state_site_species      = state_site.species;
+  assign state_site_confirmed    = state_site.confirmed;
+  assign state_site_conf_species = state_site.conf_species;
+  assign state_site_pred_x       = state_site.pred_x;
+  assign state_site_pred_y       = state_site.pred_y;
+  assign state_site_last         = state_site.last;
 
 endmodule

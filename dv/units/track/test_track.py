@@ -26,6 +26,11 @@ class Bench:
         self.p_ready = 1.0
         self.p_valid = 1.0
         self.p_site_ready = 1.0
+        self.p_job_ready = 0.6
+        self.p_state_site_ready = 0.6
+        self.stall_rng = random.Random(seed + 1000)
+        self.jobs = []
+        self.record_cycles = []
         self.cycle = 0
         self.first_word_cycle = None
         self.last_word_cycle = None
@@ -33,8 +38,9 @@ class Bench:
     async def start(self):
         dut = self.dut
         for name in ("beat_valid", "beat_kind", "beat_frame_num", "beat_mode", "beat_ion_count",
-                     "beat_win_width", "beat_win_height", "beat_status", "beat_x", "beat_y",
-                     "beat_species", "beat_best_score", "beat_margin", "beat_flags", "rec_ready"):
+                     "beat_win_width", "beat_win_height", "beat_win_x0", "beat_win_y0",
+                     "beat_status", "beat_x", "beat_y", "beat_species", "beat_best_score",
+                     "beat_margin", "beat_flags", "rec_ready", "job_ready", "state_site_ready"):
             getattr(dut, name).value = 0
         dut.site_ready.value = 1
         self.set_live(Live())
@@ -51,7 +57,7 @@ class Bench:
         dut = self.dut
         dut.live_alpha.value = live.alpha
         dut.live_beta.value = live.beta
-        dut.live_coast_limit.value = live.coast_limit
+        dut.live_coast_limit.value = live.coast_word()
         dut.live_skip_site.value = live.skip_site
         dut.live_skip_ion.value = live.skip_ion
         gate = 0
@@ -59,8 +65,51 @@ class Bench:
             gate |= g << (16 * i)
         dut.gate.value = gate
 
+    def take_job_beats(self):
+        """Collect state jobs and site beats taken in this cycle, checking their framing."""
+        dut = self.dut
+        if int(dut.job_valid.value) and int(dut.job_ready.value):
+            assert not self.jobs or self.jobs[-1]["complete"], (
+                f"job of frame {int(dut.job_frame_num.value)} before the sites of frame "
+                f"{self.jobs[-1]['frame_num']} were sent")
+            sites = int(dut.job_sites.value)
+            self.jobs.append({
+                "frame_num": int(dut.job_frame_num.value),
+                "mode": int(dut.job_mode.value),
+                "ion_count": int(dut.job_ion_count.value),
+                "x0": int(dut.job_win_x0.value),
+                "y0": int(dut.job_win_y0.value),
+                "sites": sites,
+                "cleared": int(dut.job_cleared.value),
+                "beats": [],
+                "complete": sites == 0,
+                "done_cycle": self.cycle,
+            })
+        if int(dut.state_site_valid.value) and int(dut.state_site_ready.value):
+            assert self.jobs and not self.jobs[-1]["complete"], "site beat without an open job"
+            job = self.jobs[-1]
+            beat = {
+                "site": int(dut.state_site_site.value),
+                "origin": int(dut.state_site_origin.value),
+                "fresh": int(dut.state_site_fresh.value),
+                "species": int(dut.state_site_species.value),
+                "confirmed": int(dut.state_site_confirmed.value),
+                "conf_species": int(dut.state_site_conf_species.value),
+                "pred_x": dut.state_site_pred_x.value.to_signed(),
+                "pred_y": dut.state_site_pred_y.value.to_signed(),
+                "last": int(dut.state_site_last.value),
+            }
+            job["beats"].append(beat)
+            final = len(job["beats"]) == job["sites"]
+            assert beat["last"] == int(final), (
+                f"frame {job['frame_num']}: last flag {beat['last']} on site beat "
+                f"{len(job['beats']) - 1} of {job['sites']}")
+            if final:
+                job["complete"] = True
+                job["done_cycle"] = self.cycle
+
     async def monitor(self):
-        """Take record words with random ready, collect words and events."""
+        """Take record words, jobs and site beats with random ready, collect words and events."""
         dut = self.dut
         words = []
         while True:
@@ -68,8 +117,12 @@ class Bench:
             dut.rec_ready.value = 1 if self.rng.random() < self.p_ready else 0
             if self.p_site_ready < 1.0:
                 dut.site_ready.value = 1 if self.rng.random() < self.p_site_ready else 0
+            dut.job_ready.value = 1 if self.stall_rng.random() < self.p_job_ready else 0
+            dut.state_site_ready.value = (
+                1 if self.stall_rng.random() < self.p_state_site_ready else 0)
             await RisingEdge(dut.clk)
             self.cycle += 1
+            self.take_job_beats()
             if int(dut.event_valid.value):
                 assert int(dut.count_ion_lost.value) == 1
                 self.events.append(
@@ -79,6 +132,8 @@ class Bench:
             if int(dut.rec_valid.value) and self.first_word_cycle is None:
                 self.first_word_cycle = self.cycle
             if int(dut.rec_valid.value) and int(dut.rec_ready.value):
+                if not words:
+                    self.record_cycles.append(self.cycle)
                 data = int(dut.rec_data.value)
                 words.append((data, int(dut.rec_header.value), int(dut.rec_last.value),
                               int(dut.rec_frame_num.value)))
@@ -97,6 +152,8 @@ class Bench:
         dut.beat_ion_count.value = frame.ion_count
         dut.beat_win_width.value = frame.width
         dut.beat_win_height.value = frame.height
+        dut.beat_win_x0.value = frame.x0
+        dut.beat_win_y0.value = frame.y0
         dut.beat_status.value = frame.status if kind == BEAT_EOF else 0
         if ion is not None:
             dut.beat_x.value = ion.x
@@ -121,6 +178,7 @@ class Bench:
         expected = self.model.frame(frame, live)
         n_records = len(self.records)
         n_events = len(self.events)
+        n_jobs = len(self.jobs)
         await self.send(BEAT_SOF, frame)
         for ion in frame.ions:
             await self.send(BEAT_ITEM, frame, ion)
@@ -130,6 +188,7 @@ class Bench:
             await ClockCycles(self.dut.clk, 200)
             assert len(self.records) == n_records, f"{label}: aborted frame produced a record"
             assert len(self.events) == n_events, f"{label}: aborted frame produced events"
+            assert len(self.jobs) == n_jobs, f"{label}: aborted frame produced a state job"
             self.dut._log.info("%s: frame %d aborted, discarded", label, frame.frame_num)
             return None
         words, lost = expected
@@ -148,6 +207,7 @@ class Bench:
         events = self.events[n_events:]
         want_events = [(EV_ION_LOST, 0, site, frame.frame_num) for site in lost]
         assert events == want_events, f"{label}: events {events}, expected {want_events}"
+        self.check_job(label, n_jobs, self.model.job, self.record_cycles[n_records])
         latency = self.first_word_cycle - eof_cycle
         held = (words[0] >> 40) & 0xFF
         self.dut._log.info(
@@ -157,6 +217,28 @@ class Bench:
             (words[1] >> 16) & 0xFFFFFF, len(lost), latency,
         )
         return latency, self.last_word_cycle - eof_cycle
+
+    def check_job(self, label, n_jobs, want, record_cycle):
+        """The frame's one state job, complete before its first record word, against the model."""
+        assert len(self.jobs) == n_jobs + 1, (
+            f"{label}: {len(self.jobs) - n_jobs} state jobs for frame {want.frame_num}")
+        job = self.jobs[n_jobs]
+        assert job["complete"], f"{label}: record of frame {want.frame_num} before its last site beat"
+        assert job["done_cycle"] < record_cycle, (
+            f"{label}: first record word in cycle {record_cycle}, job and sites done in cycle "
+            f"{job['done_cycle']}")
+        fields = {key: job[key] for key in ("frame_num", "mode", "ion_count", "x0", "y0", "sites",
+                                            "cleared")}
+        want_fields = {"frame_num": want.frame_num, "mode": want.mode,
+                       "ion_count": want.ion_count, "x0": want.x0, "y0": want.y0,
+                       "sites": len(want.sites), "cleared": int(want.cleared)}
+        assert fields == want_fields, f"{label}: job {fields}, expected {want_fields}"
+        for beat, site in zip(job["beats"], want.sites):
+            want_beat = {"site": site.site, "origin": site.origin if not site.fresh else beat["origin"],
+                         "fresh": int(site.fresh), "species": site.species,
+                         "confirmed": int(site.confirmed), "conf_species": site.conf_species,
+                         "pred_x": site.pred_x, "pred_y": site.pred_y, "last": beat["last"]}
+            assert beat == want_beat, f"{label}: site beat {beat}, expected {want_beat}"
 
 
 def chain(rng, count, spacing=6.0, x0=10.0, y=32.0, jitter=0.0):
@@ -264,15 +346,20 @@ async def test_random_frames(dut):
     bench.p_ready = 0.5
     bench.p_valid = 0.8
     ion_count = 12
+    x0, y0 = 400, 300
     base = chain(rng, ion_count, spacing=7.0, jitter=0.0)
     for n in range(25):
         if n == 12:
             ion_count = 20
             base = chain(rng, ion_count, spacing=5.0)
         live = Live(alpha=rng.randint(0, 255), beta=rng.randint(0, 255),
-                    coast_limit=rng.randint(0, 3), skip_site=rng.choice([0x40, 0x100, 0x1000]),
+                    coast_limit=tuple(rng.choice([0, 1, 2, 3, 255]) for _ in range(4)),
+                    skip_site=rng.choice([0x40, 0x100, 0x1000]),
                     skip_ion=rng.choice([0x40, 0x100, 0x1000]),
                     gate=[rng.choice([0xFFFF, 0xFFFF, 0x400, 0x10]) for _ in range(MAX_IONS)])
+        if rng.random() < 0.25:
+            x0 = max(0, min(0xFFFF, x0 + rng.randint(-3, 3)))
+            y0 = max(0, min(0xFFFF, y0 + rng.randint(-2, 2)))
         ions = []
         for ion in base:
             if rng.random() < 0.1:
@@ -284,14 +371,15 @@ async def test_random_frames(dut):
             ions.append(Ion(x=rng.randint(0, 120) * 256, y=rng.randint(0, 60) * 256))
         rng.shuffle(ions)
         status = 0x1 if rng.random() < 0.1 else 0
-        await bench.frame(Frame(200 + n, ions, ion_count=ion_count, status=status), live,
-                          f"random {n}")
+        await bench.frame(Frame(200 + n, ions, ion_count=ion_count, status=status, x0=x0, y0=y0),
+                          live, f"random {n}")
 
 
 @cocotb.test()
 async def test_latency(dut):
     """Cycles from the EOF beat to the first record word, 32 sites by 32 ions."""
     bench = Bench(dut, 27)
+    bench.p_job_ready = bench.p_state_site_ready = 1.0
     await bench.start()
     rng = random.Random(27)
     live = Live()
@@ -319,3 +407,115 @@ async def test_site_backpressure(dut):
         ions = [Ion(x=ion.x + 256 * rng.randint(-1, 1), y=ion.y, species=ion.species)
                 for ion in base if rng.random() > 0.05]
         await bench.frame(Frame(300 + n, ions, ion_count=24, width=160), live, f"site hold {n}")
+
+
+@cocotb.test()
+async def test_coast_limit_per_species(dut):
+    """Each track coasts up to the limit of its own species; 255 never loses one."""
+    bench = Bench(dut, 29)
+    await bench.start()
+    live = Live(coast_limit=(1, 4, 255, 0), skip_site=0x100, skip_ion=0x100)
+    species = [0, 1, 2, 3, 1, 0]
+    base = [Ion(x=(10 + 9 * k) * 256, y=20 * 256, species=s, flags=0x8)
+            for k, s in enumerate(species)]
+    frame_num = 0
+    await bench.frame(Frame(frame_num, base, ion_count=6), live, "all present")
+    for n in range(8):
+        frame_num += 1
+        await bench.frame(Frame(frame_num, [], ion_count=6), live, f"all dark {n}")
+    lost_frames = sorted({event[3] for event in bench.events})
+    dut._log.info("ion-lost events %s", bench.events)
+    assert lost_frames == [1, 2, 5], f"losses in frames {lost_frames}"
+    assert [t.species for t in bench.model.tracks] == [2], "species 2 must stay"
+
+    # A track takes the limit of its last ion's species
+    frame_num += 1
+    await bench.frame(Frame(frame_num, base[:3], ion_count=6), live, "three back")
+    changed = [Ion(x=ion.x, y=ion.y, species=(2, 2, 0)[k], flags=0x8)
+               for k, ion in enumerate(base[:3])]
+    frame_num += 1
+    await bench.frame(Frame(frame_num, changed, ion_count=6), live, "species change")
+    for n in range(300):
+        frame_num += 1
+        await bench.frame(Frame(frame_num, [], ion_count=6), live, f"long dark {n}")
+    held = (bench.records[-1][0][0] >> 40) & 0xFF
+    coast = (bench.records[-1][5][0] >> 48) & 0xFF
+    dut._log.info("after 300 dark frames: %d tracks held, coast count %d", held, coast)
+    assert held == 2 and coast == 255, f"{held} tracks, coast count {coast}"
+
+
+@cocotb.test()
+async def test_coast_velocity_held(dut):
+    """A moving chain goes dark: one step at the old velocity, then the tracks stand still."""
+    bench = Bench(dut, 30)
+    await bench.start()
+    rng = random.Random(30)
+    live = Live(alpha=0x80, beta=0x60, coast_limit=(20, 20, 20, 20))
+    base = chain(rng, 5, spacing=10.0, x0=10.0, y=12.0)
+    for n in range(6):
+        ions = [Ion(x=ion.x + 200 * n, y=ion.y + 90 * n, species=ion.species, flags=0x8)
+                for ion in base]
+        await bench.frame(Frame(n, ions, ion_count=5, width=96, height=32), live, f"moving {n}")
+    moving = [(t.vx, t.vy) for t in bench.model.tracks]
+    assert all(vx > 0 and vy > 0 for vx, vy in moving), f"velocities {moving}"
+    for n in range(6, 14):
+        ions = [ion for k, ion in enumerate(base) if k in (0, 4)]
+        ions = [Ion(x=ion.x + 200 * n, y=ion.y + 90 * n, species=ion.species, flags=0x8)
+                for ion in ions]
+        await bench.frame(Frame(n, ions, ion_count=5, width=96, height=32), live, f"dark {n}")
+    still = [(t.x, t.y, t.vx, t.vy) for t in bench.model.tracks[1:4]]
+    assert all(vx == 0 and vy == 0 for _, _, vx, vy in still), f"coasting tracks {still}"
+    positions = [(bench.records[-1][4 + 2 * k][0], bench.records[-3][4 + 2 * k][0]) for k in (1, 2, 3)]
+    assert all(now == before for now, before in positions), f"coasting positions moved {positions}"
+    for n in range(14, 17):
+        await bench.frame(Frame(n, [Ion(x=ion.x + 200 * 6, y=ion.y + 90 * 6, species=ion.species,
+                                        flags=0x8) for ion in base],
+                                ion_count=5, width=96, height=32), live, f"back {n}")
+
+
+@cocotb.test()
+async def test_origin_shift(dut):
+    """Window moves between frames: tracks shift by the difference, not on a clear or an abort."""
+    bench = Bench(dut, 32)
+    await bench.start()
+    rng = random.Random(32)
+    live = Live(alpha=0xA0, beta=0x30, coast_limit=(4, 4, 4, 4), skip_site=0x400, skip_ion=0x400)
+    base = chain(rng, 6, spacing=9.0, x0=20.0, y=16.0)
+    sensor = [(ion.x + 100 * 256, ion.y + 40 * 256, ion.species) for ion in base]
+
+    def seen(x0, y0, drop=()):
+        return [Ion(x=x - x0 * 256, y=y - y0 * 256, species=s, flags=0x8)
+                for k, (x, y, s) in enumerate(sensor) if k not in drop]
+
+    # (x0, y0, aborted, ion count, dark ions) per frame
+    plan = [
+        (100, 40, 0, 6, ()), (100, 40, 0, 6, ()), (104, 38, 0, 6, ()), (104, 38, 0, 6, (2,)),
+        (97, 43, 0, 6, (2,)), (90, 50, 1, 6, ()), (97, 43, 0, 6, ()), (95, 43, 0, 6, (0, 5)),
+        (95, 44, 0, 6, ()), (88, 44, 0, 7, ()), (92, 41, 0, 7, ()), (92, 41, 0, 7, ()),
+        (65535, 0, 0, 7, range(6)), (92, 41, 0, 7, ()), (92, 41, 0, 7, ()),
+    ]
+    for n, (x0, y0, aborted, count, drop) in enumerate(plan):
+        frame = Frame(500 + n, seen(x0, y0, drop), ion_count=count, width=128, height=32,
+                      status=aborted, x0=x0, y0=y0)
+        await bench.frame(frame, live, f"origin {x0},{y0}{' aborted' if aborted else ''}")
+
+
+@cocotb.test()
+async def test_state_job_stalls(dut):
+    """Jobs and site beats taken rarely, back-to-back frames with clears and losses."""
+    bench = Bench(dut, 33)
+    bench.p_job_ready = 0.05
+    bench.p_state_site_ready = 0.1
+    bench.p_ready = 0.8
+    await bench.start()
+    rng = random.Random(33)
+    live = Live(coast_limit=(1, 2, 3, 255))
+    base = chain(rng, 16, spacing=6.0)
+    for n in range(10):
+        ions = [Ion(x=ion.x + 256 * rng.randint(-1, 1), y=ion.y, species=ion.species, flags=0x8)
+                for ion in base if rng.random() > 0.2]
+        count = 16 if n < 6 else 15
+        await bench.frame(Frame(700 + n, ions, ion_count=count, width=128, height=64), live,
+                          f"stalled job {n}")
+    await bench.frame(Frame(710, [], ion_count=15), live, "no ions")
+    await bench.frame(Frame(711, [], ion_count=14), live, "cleared, no sites")

@@ -9,6 +9,10 @@ from track_model import Frame, Ion, Live
 POS_MAX = (1 << 18) - 1
 WIDTH_MAX = (1 << 10) - 1
 HEIGHT_MAX = (1 << 8) - 1
+POS20_MAX = (1 << 19) - 1
+POS20_MIN = -(1 << 19)
+VEL_MAX = (1 << 15) - 1
+VEL_MIN = -(1 << 15)
 
 
 @cocotb.test()
@@ -18,29 +22,49 @@ async def test_position_saturation(dut):
     await bench.start()
     live = Live(alpha=0xFF, beta=0xFF, coast_limit=40, skip_site=0xFFFF, skip_ion=0xFFFF)
     frame_num = 0
+    origin = [30000, 30000]
 
     async def frame(ions, label):
         nonlocal frame_num
-        await bench.frame(Frame(frame_num, ions, ion_count=1, width=WIDTH_MAX, height=HEIGHT_MAX),
-                          live, label)
+        await bench.frame(Frame(frame_num, ions, ion_count=1, width=WIDTH_MAX, height=HEIGHT_MAX,
+                                x0=origin[0], y0=origin[1]), live, label)
         frame_num += 1
 
     # Start at the origin, then jump to the far corner so the velocity saturates
     await frame([Ion(x=0, y=0)], "origin")
     await frame([Ion(x=POS_MAX, y=POS_MAX)], "far corner")
+    track = bench.model.tracks[0]
+    assert (track.vx, track.vy) == (VEL_MAX, VEL_MAX), f"no velocity saturation: {track}"
 
-    # Coast until the prediction saturates high
-    for n in range(12):
-        await frame([], f"coast up {n}")
+    # Move the window back by 1000 pixels: the shifted position plus the velocity saturates high
+    origin[0] -= 1000
+    origin[1] -= 1000
+    await frame([], "window back, coast")
     top = bench.model.tracks[0]
-    assert (top.x, top.y) == ((1 << 19) - 1, (1 << 19) - 1), f"no high saturation: {top}"
+    assert (top.x, top.y) == (POS20_MAX, POS20_MAX), f"no high saturation: {top}"
+    for n in range(3):
+        await frame([], f"coast high {n}")
 
-    # Turn back, then coast until the prediction saturates low
+    # Turn back to the origin so the velocity saturates low, then move the window forward
     await frame([Ion(x=0, y=0)], "back to origin")
-    for n in range(20):
-        await frame([], f"coast down {n}")
+    track = bench.model.tracks[0]
+    assert (track.vx, track.vy) == (VEL_MIN, VEL_MIN), f"no low velocity saturation: {track}"
+    origin[0] += 2040
+    origin[1] += 2040
+    await frame([], "window forward, coast")
     low = bench.model.tracks[0]
-    assert (low.x, low.y) == (-(1 << 19), -(1 << 19)), f"no low saturation: {low}"
+    assert (low.x, low.y) == (POS20_MIN, POS20_MIN), f"no low saturation: {low}"
+
+    # Shifts alone past both ends
+    origin[0] -= 8000
+    await frame([], "shift high in x")
+    track = bench.model.tracks[0]
+    assert (track.x, track.y) == (POS20_MAX, POS20_MIN), f"shift saturation: {track}"
+    origin[1] -= 8000
+    origin[0] += 16000
+    await frame([], "shift high in y, low in x")
+    track = bench.model.tracks[0]
+    assert (track.x, track.y) == (POS20_MIN, POS20_MAX), f"shift saturation: {track}"
 
     # Match again from the saturated prediction
     await frame([Ion(x=256, y=256)], "recapture")

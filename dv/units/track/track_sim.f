@@ -11,6 +11,8 @@ rtl/track/pxt_track_update.sv
 rtl/track/pxt_track_merge.sv
 rtl/track/pxt_track_record.sv
 rtl/track/pxt_track_search.sv
+rtl/track/pxt_track_shift.sv
+rtl/track/pxt_track_state_job.sv
 rtl/track/pxt_track.sv
 rtl/assign/pxt_assign_pkg.sv
 rtl/assign/pxt_assign_row.sv

@@ -95,6 +95,9 @@ rtl/ingest/pxt_cal_list.sv
 rtl/ingest/pxt_cal_read.sv
 // state:
 rtl/state/pxt_state_pkg.sv
+rtl/state/pxt_state_level.sv
+rtl/state/pxt_state_read.sv
+rtl/state/pxt_state_rec.sv
 
 // Unit tops
 rtl/ingest/pxt_ingest.sv

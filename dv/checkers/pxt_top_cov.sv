@@ -39,13 +39,15 @@ module pxt_top_cov
     input logic                               fit_track_valid,
     input logic                               fit_track_ready,
     input pxt_ion_beat_t                      fit_track_beat,
-    input logic                               track_result_rec_valid,
-    input logic                               track_result_rec_ready,
-    input pxt_rec_word_t                      track_result_rec,
+    input logic                               state_result_rec_valid,
+    input logic                               state_result_rec_ready,
+    input pxt_rec_word_t                      state_result_rec,
     input logic                               track_result_event_valid,
     input pxt_event_t                         track_result_event,
     input logic                               perm_result_event_valid,
-    input pxt_event_t                         perm_result_event
+    input pxt_event_t                         perm_result_event,
+    input logic                               state_result_report_valid,
+    input logic                               result_count_state_dropped
 );
 
   localparam int unsigned TmplWordsBase = 16'h1000;
@@ -205,28 +207,28 @@ module pxt_top_cov
       if (fit_track_valid && fit_track_ready && fit_track_beat.kind == BeatSof) begin
         psf_width <= fit_track_beat.ctx.cfg.psf_width;
       end
-      if (track_result_rec_valid && track_result_rec_ready) begin
-        rec_word <= track_result_rec.last ? 8'd0 : rec_word + 8'd1;
+      if (state_result_rec_valid && state_result_rec_ready) begin
+        rec_word <= state_result_rec.last ? 8'd0 : rec_word + 8'd1;
         if (rec_word == 8'd0) begin
-          rec_mode <= track_result_rec.data[FlagMode];
+          rec_mode <= state_result_rec.data[FlagMode];
         end
         if (rec_word == 8'd2) begin
-          rec_reorder <= track_result_rec.data[FlagReorder];
+          rec_reorder <= state_result_rec.data[FlagReorder];
         end
         if (rec_word >= 8'd4 && entry < MaxIons) begin
           if (!rec_word[0]) begin
-            rec_x[entry] <= track_result_rec.data[PosW-1:0];
-            rec_y[entry] <= track_result_rec.data[32+:PosW];
+            rec_x[entry] <= state_result_rec.data[PosW-1:0];
+            rec_y[entry] <= state_result_rec.data[32+:PosW];
           end else begin
-            rec_species[entry]  <= track_result_rec.data[SpeciesLsb+:SpeciesW];
-            rec_held[entry]     <= !track_result_rec.data[FlagEmpty];
-            rec_coasting[entry] <= track_result_rec.data[FlagCoasting];
+            rec_species[entry]  <= state_result_rec.data[SpeciesLsb+:SpeciesW];
+            rec_held[entry]     <= !state_result_rec.data[FlagEmpty];
+            rec_coasting[entry] <= state_result_rec.data[FlagCoasting];
           end
         end
       end
-      rec_done <= track_result_rec_valid && track_result_rec_ready && track_result_rec.last;
-      if (track_result_rec_valid && track_result_rec_ready && track_result_rec.last) begin
-        rec_frame <= track_result_rec.frame_num;
+      rec_done <= state_result_rec_valid && state_result_rec_ready && state_result_rec.last;
+      if (state_result_rec_valid && state_result_rec_ready && state_result_rec.last) begin
+        rec_frame <= state_result_rec.frame_num;
       end
       if (rec_done) begin
         close_history  <= {close_history[History-2:0], record_close_pair()};
@@ -327,6 +329,13 @@ module pxt_top_cov
 
   c_mode_change_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) mode_changed_in_flight);
+
+  c_state_report_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) result_count_state_dropped);
+
+  c_state_report_under_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    state_result_report_valid && m_axis_res_tvalid && !m_axis_res_tready);
 
   c_malformed_under_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -150,6 +150,13 @@ module pxt_top
   pxt_seg_resp_t                                                store_match_resp;
   logic                                                         match_store_release;
   logic                         [         BankW-1:0]            match_store_release_bank;
+  logic                                                         state_store_req_valid;
+  logic                                                         state_store_req_ready;
+  pxt_seg_req_t                                                 state_store_req;
+  logic                                                         store_state_resp_valid;
+  pxt_seg_resp_t                                                store_state_resp;
+  logic                                                         state_store_release;
+  logic                         [         BankW-1:0]            state_store_release_bank;
   pxt_bank_state_t              [      NumBanks-1:0]            store_all_bank_state;
 
   // Candidates and ions
@@ -196,16 +203,31 @@ module pxt_top
   logic                                                         perm_count_reorder;
   logic                                                         perm_count_order_acquired;
 
+  // State discriminator
+  logic                                                         ingest_state_ctx_take;
+  logic                                                         track_state_job_valid;
+  logic                                                         track_state_job_ready;
+  pxt_state_job_t                                               track_state_job;
+  logic                                                         track_state_site_valid;
+  logic                                                         track_state_site_ready;
+  pxt_state_site_t                                              track_state_site;
+  logic                                                         track_state_rec_valid;
+  logic                                                         track_state_rec_ready;
+  pxt_rec_word_t                                                track_state_rec;
+  logic                                                         state_result_report_valid;
+  pxt_state_report_t                                            state_result_report;
+
   // Results
-  logic                                                         track_result_rec_valid;
-  logic                                                         track_result_rec_ready;
-  pxt_rec_word_t                                                track_result_rec;
+  logic                                                         state_result_rec_valid;
+  logic                                                         state_result_rec_ready;
+  pxt_rec_word_t                                                state_result_rec;
   logic                                                         track_result_event_valid;
   pxt_event_t                                                   track_result_event;
   logic                                                         result_count_record_written;
   logic                                                         result_count_record_overflow;
   logic                                                         result_count_write_error;
   logic                                                         result_count_event_dropped;
+  logic                                                         result_count_state_dropped;
 
   // Reset release
   pxt_reset_sync u_reset_sync (
@@ -231,6 +253,7 @@ module pxt_top
     all_regs_count.record_overflow = result_count_record_overflow;
     all_regs_count.write_error     = result_count_write_error;
     all_regs_count.event_dropped   = result_count_event_dropped;
+    all_regs_count.state_dropped   = result_count_state_dropped;
   end
 
   pxt_regs u_regs (
@@ -379,6 +402,13 @@ module pxt_top
       .store_match_resp        (store_match_resp),
       .match_store_release     (match_store_release),
       .match_store_release_bank(match_store_release_bank),
+      .state_store_req_valid   (state_store_req_valid),
+      .state_store_req_ready   (state_store_req_ready),
+      .state_store_req         (state_store_req),
+      .store_state_resp_valid  (store_state_resp_valid),
+      .store_state_resp        (store_state_resp),
+      .state_store_release     (state_store_release),
+      .state_store_release_bank(state_store_release_bank),
       .store_all_bank_state    (store_all_bank_state)
   );
 
@@ -459,9 +489,15 @@ module pxt_top
       .assign_track_match_valid(assign_track_match_valid),
       .assign_track_match_ready(assign_track_match_ready),
       .assign_track_match      (assign_track_match),
-      .track_result_rec_valid  (track_result_rec_valid),
-      .track_result_rec_ready  (track_result_rec_ready),
-      .track_result_rec        (track_result_rec),
+      .track_state_job_valid   (track_state_job_valid),
+      .track_state_job_ready   (track_state_job_ready),
+      .track_state_job         (track_state_job),
+      .track_state_site_valid  (track_state_site_valid),
+      .track_state_site_ready  (track_state_site_ready),
+      .track_state_site        (track_state_site),
+      .track_result_rec_valid  (track_state_rec_valid),
+      .track_result_rec_ready  (track_state_rec_ready),
+      .track_result_rec        (track_state_rec),
       .track_result_event_valid(track_result_event_valid),
       .track_result_event      (track_result_event),
       .track_count_ion_lost    (track_count_ion_lost),
@@ -513,12 +549,45 @@ module pxt_top
       .assign_track_match      (assign_track_match)
   );
 
+  // The discriminator takes each frame context with the detector
+  assign ingest_state_ctx_take = ingest_det_ctx_valid && ingest_det_ctx_ready;
+
+  pxt_state u_state (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .ingest_state_ctx_take    (ingest_state_ctx_take),
+      .ingest_state_ctx         (ingest_det_ctx),
+      .regs_state_live          (regs_all_live),
+      .store_state_bank_state   (store_all_bank_state),
+      .state_store_req_valid    (state_store_req_valid),
+      .state_store_req_ready    (state_store_req_ready),
+      .state_store_req          (state_store_req),
+      .store_state_resp_valid   (store_state_resp_valid),
+      .store_state_resp         (store_state_resp),
+      .state_store_release      (state_store_release),
+      .state_store_release_bank (state_store_release_bank),
+      .track_state_job_valid    (track_state_job_valid),
+      .track_state_job_ready    (track_state_job_ready),
+      .track_state_job          (track_state_job),
+      .track_state_site_valid   (track_state_site_valid),
+      .track_state_site_ready   (track_state_site_ready),
+      .track_state_site         (track_state_site),
+      .track_state_rec_valid    (track_state_rec_valid),
+      .track_state_rec_ready    (track_state_rec_ready),
+      .track_state_rec          (track_state_rec),
+      .state_result_rec_valid   (state_result_rec_valid),
+      .state_result_rec_ready   (state_result_rec_ready),
+      .state_result_rec         (state_result_rec),
+      .state_result_report_valid(state_result_report_valid),
+      .state_result_report      (state_result_report)
+  );
+
   pxt_result u_result (
       .clk                         (clk),
       .rst_n                       (rst_sync_n),
-      .track_result_rec_valid      (track_result_rec_valid),
-      .track_result_rec_ready      (track_result_rec_ready),
-      .track_result_rec            (track_result_rec),
+      .state_result_rec_valid      (state_result_rec_valid),
+      .state_result_rec_ready      (state_result_rec_ready),
+      .state_result_rec            (state_result_rec),
       .track_result_event_valid    (track_result_event_valid),
       .track_result_event          (track_result_event),
       .ingest_result_err_valid     (ingest_result_err_valid),
@@ -530,6 +599,8 @@ module pxt_top
       .perm_result_report_ready    (perm_result_report_ready),
       .perm_result_report          (perm_result_report),
       .result_perm_reorder_merged  (result_perm_reorder_merged),
+      .state_result_report_valid   (state_result_report_valid),
+      .state_result_report         (state_result_report),
       .regs_result_ring_base       (regs_result_ring_base),
       .regs_result_ring_slots      (regs_result_ring_slots),
       .regs_result_ring_tail       (regs_result_ring_tail),
@@ -553,7 +624,8 @@ module pxt_top
       .result_count_record_written (result_count_record_written),
       .result_count_record_overflow(result_count_record_overflow),
       .result_count_write_error    (result_count_write_error),
-      .result_count_event_dropped  (result_count_event_dropped)
+      .result_count_event_dropped  (result_count_event_dropped),
+      .result_count_state_dropped  (result_count_state_dropped)
   );
 
   // Fixed write attributes: one ID, full-width INCR bursts

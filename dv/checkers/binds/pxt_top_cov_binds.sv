@@ -35,11 +35,13 @@ bind pxt_top pxt_top_cov u_pxt_top_cov (
     .fit_track_valid           (fit_track_valid),
     .fit_track_ready           (fit_track_ready),
     .fit_track_beat            (fit_track_beat),
-    .track_result_rec_valid    (track_result_rec_valid),
-    .track_result_rec_ready    (track_result_rec_ready),
-    .track_result_rec          (track_result_rec),
+    .state_result_rec_valid    (state_result_rec_valid),
+    .state_result_rec_ready    (state_result_rec_ready),
+    .state_result_rec          (state_result_rec),
     .track_result_event_valid  (track_result_event_valid),
     .track_result_event        (track_result_event),
     .perm_result_event_valid   (perm_result_event_valid),
-    .perm_result_event         (perm_result_event)
+    .perm_result_event         (perm_result_event),
+    .state_result_report_valid (state_result_report_valid),
+    .result_count_state_dropped(result_count_state_dropped)
 );

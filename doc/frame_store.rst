@@ -2,9 +2,11 @@ Frame store
 ===========
 
 The frame store (``pxt_frame_store``) holds the calibrated pixels of the
-frames in flight. Ingest writes one frame into a bank while the detector, and
-later the template matcher, read windows of the same frame or of the previous
-one. There are two banks, used in strict alternation.
+frames in flight. Ingest writes one frame into a bank while three readers
+read segments of the same frame or of the previous one: the detector, the
+template matcher and the state discriminator. There are two banks, used in
+strict alternation, and a bank is reused only after all three readers have
+released it.
 
 Each bank is built from 16 single-port macros of 2,048 words by 32 bits
 (``pxt_ram_sp``, one ``fakeram7_2048x39`` each). A word holds two adjacent
@@ -84,6 +86,10 @@ reset. The types come from ``pxt_pkg``.
      - in, out
      - as above
      - Matcher port, the same as the detector port
+   * - ``state_store_*``, ``store_state_*``
+     - in, out
+     - as above
+     - State discriminator port, the same as the detector port
    * - ``store_all_bank_state``
      - out
      - ``pxt_bank_state_t [NumBanks-1:0]``
@@ -115,7 +121,8 @@ Bank state
    * - Field
      - Meaning
    * - ``busy``
-     - The bank is allocated to a frame and not yet released by both readers
+     - The bank is allocated to a frame and not yet released by all three
+       readers
    * - ``complete``
      - The last segment write of the eof beat has happened, or the frame was aborted
    * - ``aborted``
@@ -156,8 +163,8 @@ The response arrives exactly four cycles after the request is accepted. If
 ``det_store_req_valid`` and ``det_store_req_ready`` are both high in cycle t,
 ``store_det_resp_valid`` is high in cycle t + 4. Responses have no ready, so
 your reader must always be able to take them, for example by limiting its own
-count of outstanding requests. The two ports are independent and each returns
-its responses in request order.
+count of outstanding requests. The three ports are independent and each
+returns its responses in request order.
 
 A request for row r inside the window (0 <= r < height) is held, with ready
 low, until ``rows`` > r or the bank is complete or aborted. A request for a row
@@ -165,10 +172,12 @@ outside the window needs no data and is accepted in the cycle it is presented.
 So is every request for an aborted bank.
 
 Reads that need data compete for the bank. In each cycle and bank the write
-goes first, then the detector, then the matcher. Reads of the two banks go
-ahead in the same cycle. The ready of a port depends on its own request
-through one compare only, and the matcher ready also depends on the detector
-request.
+goes first, then the detector, then the matcher and last the state
+discriminator. Reads of the two banks go ahead in the same cycle. The ready
+of a port depends on its own request through one compare only. The matcher
+ready also depends on the detector request, and the state ready on both.
+Because the state port has the lowest priority, its reads wait while the
+detector or the matcher reads the same bank every cycle.
 
 Your reader must follow these rules, which the bound checker enforces:
 
@@ -177,15 +186,17 @@ Your reader must follow these rules, which the bound checker enforces:
 * A request for a bank that is not allocated yet is held until the sof beat
   of its frame allocates the bank, so a reader may start as soon as it has
   the frame's context.
-* Release a bank once, and only after it is complete.
+* Release a bank once, after your last request for its frame, and only after
+  it is complete.
 
 Releasing a bank
 ----------------
 
 Each reader releases a bank with a one-cycle pulse on its release port
-(``det_store_release`` or ``match_store_release``) and the bank number. The
-two releases may come in either order or in the same cycle. The bank is free
-in the cycle after the second one. You can release a bank as soon as your
+(``det_store_release``, ``match_store_release`` or ``state_store_release``)
+and the bank number. The releases may come in any order, and two or three
+of them in the same cycle. The bank is free in the cycle after the last
+one, so ingest cannot start a frame in a bank that any reader still holds. You can release a bank as soon as your
 last request for it has been accepted, because responses in flight are not
 affected.
 
@@ -198,7 +209,7 @@ already complete. From the next cycle the bank shows ``aborted`` and
 held request for the bank is then accepted at once, and it and every later
 request return all lanes invalid with ``aborted`` set. A request accepted in
 the cycle of the pulse itself is served normally. The bank stays busy until
-both readers have released it.
+all three readers have released it.
 
 A sof beat may follow in the cycle right after the abort. It allocates the
 next bank in turn, if that bank is free.
@@ -237,8 +248,14 @@ rotation of an unaligned read has a stage of its own.
 Verification
 ------------
 
-The unit test in ``dv/units/store`` drives the unit with cocotb and checks
-every response against a Python model of the rules above. The checker
-``pxt_frame_store_chk`` is bound to the unit and also checks that a bank is
-written only by the frame it is allocated to, that the watermark never goes
-back within a frame and that two accesses never meet in one bank and cycle.
+The unit test in ``dv/units/store`` (``make test-store``) drives all three
+read ports with cocotb and checks every response, the priority between the
+ports and every release against a Python model of the rules above. The
+checker ``pxt_frame_store_chk`` is bound to the unit and also checks that a
+bank is written only by the frame it is allocated to, that the watermark
+never goes back within a frame, that two accesses never meet in one bank and
+cycle, and that no frame is started in a bank that a reader still holds. A
+reader holds a bank from its first accepted request until its release. The
+same properties are proved on the unit's control in
+``dv/formal/pxt_frame_store_prop.sv`` (``make formal``), with the readers
+assumed to follow the rules of `Reading`_.

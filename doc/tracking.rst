@@ -6,7 +6,15 @@ builds a cost for every pairing of a track with an ion of the frame, has the
 assignment engine choose the pairing of least cost, updates the tracks and
 writes the frame's record. In linear mode the tracks are sites of a chain
 along x, and the assignment keeps the chain order. In 2D mode the assignment
-is an exact Kuhn-Munkres solve (see :doc:`assignment`).
+is an exact Kuhn-Munkres solve (see :doc:`assignment`). After each frame the
+track table also hands its tracks and their predictions to the state
+discriminator (see :doc:`state`).
+
+Tracks live in window coordinates. A track without an ion comes to rest
+and stays there however long its ion is dark, and it is kept for as many frames
+as the coast limit of its species allows. When you move the frame window,
+every track is moved by the same amount in the other direction, so it stays
+on its ion on the sensor.
 
 Everything in this chapter is bit exact. If you model it as written, your
 model gives the same record words and the same events as the hardware.
@@ -32,7 +40,7 @@ The assignment ports are described in `Assignment interface`_.
    * - ``regs_track_live``
      - in
      - Live parameters, of which the track table uses ``TRACK_GAIN``,
-       ``TRACK_COAST`` and ``ASSIGN_SKIP``
+       ``TRACK_COAST`` (one limit per species) and ``ASSIGN_SKIP``
    * - ``regs_track_gate``
      - in
      - The gate table, one 16-bit gate per site or track
@@ -47,7 +55,15 @@ The assignment ports are described in `Assignment interface`_.
      - One match beat per site (``pxt_match_t``)
    * - ``track_result_rec_valid``, ``_ready``, ``_rec``
      - out/in
-     - Record words to the result writer, header first
+     - Record words, header first. In ``pxt_top`` they pass through the
+       state discriminator on their way to the result writer.
+   * - ``track_state_job_valid``, ``_ready``, ``_job``
+     - out/in
+     - One job per tracked frame (``pxt_state_job_t``), see `State
+       discriminator interface`_
+   * - ``track_state_site_valid``, ``_ready``, ``_site``
+     - out/in
+     - One beat per held site (``pxt_state_site_t``)
    * - ``track_result_event_valid``, ``_event``
      - out
      - Ion-lost events, one-cycle valid, never stalled
@@ -105,9 +121,19 @@ start beat arrives. A frame whose end beat carries the aborted status is
 discarded with its ions. It changes no track, writes no record and does not
 count as a processed frame for step 1.
 
-1. Clear. If the frame's ``MODE`` or ``ION_COUNT`` differs from that of the
-   previous processed frame, or it is the first frame after reset, every
-   track is removed and the record's tracks-cleared status is set.
+1. Clear or shift. If the frame's ``MODE`` or ``ION_COUNT`` differs from
+   that of the previous processed frame, or it is the first frame after
+   reset, every track is removed and the record's tracks-cleared status is
+   set. Otherwise, if the frame's window origin (``X0``, ``Y0``) differs
+   from that of the previous processed frame, every track's position is
+   shifted by the difference before anything else uses it:
+
+   .. code-block:: text
+
+      pos.x = sat20(pos.x - (X0 - X0prev) * 256)
+      pos.y = sat20(pos.y - (Y0 - Y0prev) * 256)
+
+   The differences are signed and exact. Velocities are not changed.
 
 2. Predict. Each track's prediction is ``pred = sat20(pos + vel)`` per axis.
 
@@ -137,13 +163,21 @@ count as a processed frame for step 1.
       vel = sat16(vel + ((BETA * r + 128) >>> 8))
       coast = 0
 
-   The site takes the species of its ion. An unmatched site coasts: ``pos =
-   pred``, ``vel`` and the species are kept and its coast count rises by one,
-   saturating at 255. A site whose coast count then exceeds ``COAST_LIMIT``
-   is lost, so with a limit of 255 no track is ever lost. A lost site is
-   removed, an ion-lost event with its site index (before removal) is sent
-   and ``CNT_IONS_LOST`` rises. Events leave in site order, one a cycle at
-   most.
+   The site takes the species of its ion. An unmatched site coasts:
+
+   .. code-block:: text
+
+      pos = pred
+      vel = 0
+      coast = min(coast + 1, 255)
+
+   and it keeps its species. A coasting track therefore takes one last step
+   to its prediction and then stands still. A site whose coast count then exceeds the
+   coast limit of its species (the ``TRACK_COAST`` field of the species it
+   keeps) is lost, so with a limit of 255 no track of that species is ever
+   lost. A lost site is removed, an ion-lost event with its site index
+   (before removal) is sent and ``CNT_IONS_LOST`` rises. Events leave in
+   site order, one a cycle at most.
 
 7. New tracks. Unmatched ions, in sorted order, start new tracks with ``pos
    = meas``, ``vel = 0``, a coast count of 0, the species of the ion and the
@@ -161,10 +195,13 @@ count as a processed frame for step 1.
    per held site, with the site's old index or the fresh mark, and waits for
    the answer (see :doc:`permutation`).
 
-10. Record. The record holds one entry per site ``0`` to ``ION_COUNT - 1``
-   (see :doc:`interface`, Record format). The reported position is the
-   updated track position clamped to ``0`` to ``WIDTH * 256 - 1`` in x and
-    ``0`` to ``HEIGHT * 256 - 1`` in y.
+10. Record. The track table sends the state discriminator the frame's job
+    and site beats (see `State discriminator interface`_), and then the
+    record. The record holds one entry per site ``0`` to ``ION_COUNT - 1``
+    (see :doc:`interface`, Record format). The reported position is the
+    updated track position clamped to ``0`` to ``WIDTH * 256 - 1`` in x and
+    ``0`` to ``HEIGHT * 256 - 1`` in y. The state fields of entry word 0
+    are written as 0, and the state discriminator fills them in.
 
 When a site is removed or inserted, every later site is renumbered. The
 search beats of step 9 name each site's old index, so the search moves its
@@ -209,6 +246,62 @@ gives the values that the track table puts in them.
      - From the search's answer for the site
    * - Header words 2 and 3
      - From the search's answer
+
+State discriminator interface
+-----------------------------
+
+Every tracked frame sends one job (``pxt_state_job_t``) and then one site
+beat (``pxt_state_site_t``) for each of the ``sites`` sites held after step
+8, in site order, with ``last`` on the final one. A job with ``sites = 0``
+has no site beats. A frame that clears its tracks sends a job too, and an
+aborted frame sends none. The job leaves after the search's answer, and the
+first record word of the frame is offered only once the last site beat has
+been taken, so you see the job, its sites and the record in that order.
+
+.. list-table:: Job fields
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - ``frame_num``
+     - The frame's number
+   * - ``mode``, ``ion_count``
+     - The frame's ``MODE`` and ``ION_COUNT``
+   * - ``win_x0``, ``win_y0``
+     - The frame's window origin
+   * - ``sites``
+     - Tracks held after step 8
+   * - ``cleared``
+     - The tracks were cleared in step 1
+
+.. list-table:: Site beat fields
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - ``site``
+     - The site index, from 0
+   * - ``origin``, ``fresh``
+     - The site's index in the previous job (before this frame's update),
+       or ``fresh`` set and ``origin`` 0 for a track started in step 7. After
+       a clear every site is fresh.
+   * - ``species``
+     - The track's species (see steps 6 and 7)
+   * - ``confirmed``, ``conf_species``
+     - From the search's answer for the site. ``conf_species`` is 0 while
+       the site is unconfirmed.
+   * - ``pred_x``, ``pred_y``
+     - The prediction for the next frame, ``sat20(pos + vel)`` per axis
+       from the updated track
+   * - ``last``
+     - Set on the final beat
+
+Both streams have a ready, and the state discriminator can hold either of
+them for as long as it likes. The track table then waits with its record
+and takes no ion beat of the next frame, so a frame is never lost or
+reordered, but upstream units stall behind it.
 
 Assignment interface
 --------------------
@@ -289,9 +382,13 @@ list is complete one cycle after the last ion. Costs are built eight pairs a
 cycle, one row a time, in lanes with one stage for the differences, one for
 the squares, one for the sum and one for the gate. The update handles one
 site a cycle as the match beats arrive, and the merge writes one site a cycle.
-With 32 sites and 32 ions and the record output always ready, the first
-record word leaves 390 cycles after the end beat is taken and the last of the
-68 words 457 cycles after it.
+The origin shift of step 1 moves one site a cycle and adds ``sites + 3``
+cycles to a frame whose window moved. The state job and its site beats take
+``sites + 6`` cycles ahead of the first record word when the state
+discriminator takes them at once. With 32 sites and 32 ions and every output
+always ready, the first record word leaves 464 cycles after the end beat is
+taken and the last of the 68 words 531 cycles after it (``make
+test-track.table``, test ``test_latency``).
 
 The track table takes no ion beat from the end beat of a frame until the last
 word of its record has been issued.

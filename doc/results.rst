@@ -1,13 +1,15 @@
 Result writer
 =============
 
-The result writer copies each frame's record from the track table into the
-host ring over AXI4 writes and sends events on the result stream. It has two
-parts. The record writer stages the record words in a RAM of two record
-buffers and writes them out as bursts, and the event queue merges the events
-of ingest, the track table, the permutation search and the record writer
-into one stream. The ring
-rules, record layout and event layout are given in :doc:`interface`.
+The result writer copies each frame's record into the host ring over AXI4
+writes and sends events on the result stream. The record words come from the
+track table by way of the state discriminator, which fills in the state
+fields of each entry (see :doc:`state`). The writer has two parts. The record
+writer stages the record words in a RAM of two record buffers and writes them
+out as bursts, and the event queue merges the events of ingest, the track
+table, the permutation search, the state discriminator and the record writer
+into one stream. The ring rules, record layout and event layout are given in
+:doc:`interface`.
 
 Ports
 -----
@@ -19,7 +21,7 @@ Ports
    * - Signal
      - Dir
      - Description
-   * - ``track_result_rec_valid``, ``_ready``, ``_rec``
+   * - ``state_result_rec_valid``, ``_ready``, ``_rec``
      - in/out
      - Record words, header first, ``last`` on the final word
    * - ``track_result_event_valid``, ``_event``
@@ -35,6 +37,10 @@ Ports
    * - ``perm_result_report_valid``, ``_ready``, ``_report``
      - in/out
      - Order-report event, held until taken (see `Order reports`_)
+   * - ``state_result_report_valid``, ``_report``
+     - in
+     - State report series of one frame (``pxt_state_report_t``), one-cycle
+       valid (see `State reports`_)
    * - ``result_perm_reorder_merged``
      - out
      - One-cycle pulse in the cycle after a reorder event of the search went
@@ -57,7 +63,8 @@ Ports
    * - ``result_count_*``
      - out
      - One-cycle pulses to the counters: ``record_written``,
-       ``record_overflow``, ``write_error``, ``event_dropped``
+       ``record_overflow``, ``write_error``, ``event_dropped``,
+       ``state_dropped``
 
 Every output is driven from a flop except ``perm_result_report_ready``.
 The unit never stalls the one-cycle event inputs.
@@ -66,8 +73,8 @@ Record writes
 -------------
 
 The writer accepts one word a cycle into whichever of its two staging buffers
-is free, so the track table can hand over the next record while the previous
-one is written. ``track_result_rec_ready`` is low only while both buffers hold
+is free, so the next record can arrive while the previous one is written.
+``state_result_rec_ready`` is low only while both buffers hold
 records that the writer has not finished. A record is delimited by ``last``
 and holds at most 132 words.
 
@@ -120,7 +127,7 @@ Events
 ------
 
 The queue holds eight events and sends them on the result stream, one beat per
-event with ``tlast`` set. Events come from four sources:
+event with ``tlast`` set. Events come from five sources:
 
 .. list-table::
    :header-rows: 1
@@ -142,6 +149,9 @@ event with ``tlast`` set. Events come from four sources:
    * - Permutation search
      - Order acquired, reorder
      - When ``perm_result_event_valid`` is high
+   * - State discriminator
+     - State report series
+     - When ``state_result_report_valid`` is high
 
 The queue registers its inputs, so every event is routed in the cycle after
 it is raised. Events raised in one cycle are taken in the order of this
@@ -188,9 +198,52 @@ register is occupied, no event of the previous cycle goes to a pending
 register, and the queue has a free entry after those events. Otherwise the
 report waits in the search (see :doc:`permutation`, Order-report series).
 
+State reports
+-------------
+
+The state discriminator offers the state report of a frame as a series of one
+to seven events in a single cycle (see :doc:`state`, State report). The queue
+registers the series like any other input and routes it in the next cycle,
+behind every event raised in the same cycle as the series. An order report
+taken in the routing cycle goes behind the series.
+
+The series is taken whole or dropped whole. It is taken only when no pending
+register is occupied at the start of the routing cycle and all of its events
+fit into the queue behind the events routed ahead of it. The queue then holds
+them as consecutive entries, event ``r`` carrying payload ``r`` of the series,
+kind 6, a merged count of 0 and the frame number of the series. Otherwise no
+event of the series enters the queue and ``result_count_state_dropped`` pulses
+in the cycle after the routing cycle, which counts ``CNT_STATE_DROPPED``. A
+series never enters a pending register and is never held, because the
+record of the frame carries the same state bits.
+
+Note that the queue counts its entries as described in `Events`_, so an
+entry that leaves in the routing cycle does not make room for the series. A
+series of seven events is therefore taken only when the queue holds at most
+one event, those raised with the series included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Outcome
+   * - Queue holds ``n`` events, ``m`` events raised with a series of ``b``
+       events, no pending register occupied
+     - Taken when ``n + m + b <= 8``, behind the ``m`` events
+   * - A pending register occupied at the start of the routing cycle
+     - Dropped and counted, even with room in the queue
+   * - The events raised with the series go to pending registers
+     - Dropped and counted, because the queue is full
+   * - An order report taken in the cycle in which the series is offered
+     - The report goes ahead of the series
+   * - An order report taken in the routing cycle
+     - The report goes behind the series
+
 Reset
 -----
 
 A reset abandons the record being written and any outstanding bursts, empties
-both staging buffers and the event queue, and sets the head to 0. A record
+both staging buffers and the event queue, including a state report series
+not yet routed, and sets the head to 0. A record
 word offered in the first cycle after reset is accepted.

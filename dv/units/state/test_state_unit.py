@@ -1,0 +1,509 @@
+"""Smoke test of pxt_state against a direct reading of the state chapter."""
+
+import collections
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+MAX_SPECIES = 4
+SEG_PIXELS = 32
+RESP_LATENCY = 4
+SAT_HIGH = 0x7FFF
+SAT_LOW = 0x8000
+
+
+# Packed struct layouts of pxt_pkg, most significant field first
+CFG = [("mode", 1), ("ion_count", 7), ("species_count", 3), ("tmpl_size", 16),
+       ("psf_width", 32), ("fit_iters", 3), ("win_x0", 16), ("win_y0", 16),
+       ("win_width", 10), ("win_height", 8), ("tmpl_set", 1)]
+CTX = [("frame_num", 32), ("bank", 1), ("cfg", 113), ("status", 6)]
+STATE_LIVE = [("enable", 4), ("aperture", 16), ("weight", 32), ("rate", 16), ("dark", 80),
+              ("bright", 80), ("band_low", 64), ("band_high", 64)]
+JOB = [("frame_num", 32), ("mode", 1), ("ion_count", 7), ("win_x0", 16), ("win_y0", 16),
+       ("sites", 7), ("cleared", 1)]
+SITE = [("site", 6), ("origin", 6), ("fresh", 1), ("species", 2), ("confirmed", 1),
+        ("conf_species", 2), ("pred_x", 20), ("pred_y", 20), ("last", 1)]
+REC = [("frame_num", 32), ("data", 64), ("header", 1), ("last", 1)]
+REQ = [("bank", 1), ("row", 9), ("x", 11)]
+REPORT = [("frame_num", 32), ("beats", 3), ("payload", 168)]
+LIVE_OTHER_BITS = 245
+
+
+def pack(layout, values):
+    word = 0
+    for name, width in layout:
+        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+    return word
+
+
+def unpack(layout, word):
+    out = {}
+    for name, width in reversed(layout):
+        out[name] = word & ((1 << width) - 1)
+        word >>= width
+    return out
+
+
+def pack_array(values, width):
+    return sum((v & ((1 << width) - 1)) << (width * n) for n, v in enumerate(values))
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def sat(value, width):
+    top = (1 << (width - 1)) - 1
+    return max(-top - 1, min(top, value))
+
+
+# Reference: the state chapter read directly
+def level_step(count, dark, bright, weight, rate, low, high, hold):
+    thr = dark + ((weight * (bright - dark)) >> 8)
+    is_bright = count >= thr
+    if rate == 0 or hold:
+        return is_bright, dark, bright
+    if is_bright:
+        b1, d1 = bright + ((count - bright) >> rate), dark
+    else:
+        d1, b1 = dark + ((count - dark) >> rate), bright
+    if b1 - d1 > high:
+        if is_bright:
+            d1 = b1 - high
+        else:
+            b1 = d1 + high
+    elif b1 - d1 < low:
+        if is_bright:
+            d1 = b1 - low
+        else:
+            b1 = d1 + low
+    return is_bright, sat(d1, 20), sat(b1, 20)
+
+
+class Reference:
+    def __init__(self):
+        self.job = None
+        self.levels = []
+
+    def frame(self, frame):
+        """Results by track, the report and the levels after frame N."""
+        live = frame["live"]
+        job = self.job
+        tracks = 0
+        if job and job["mode"] == frame["mode"] and job["ion_count"] == frame["ion_count"]:
+            tracks = len(job["sites"])
+        results = []
+        for t in range(tracks):
+            site = job["sites"][t]
+            species = site["conf_species"] if site["confirmed"] else site["species"]
+            if not live["enable"] >> species & 1:
+                results.append(None)
+                continue
+            side = live["aperture"][species]
+            half = side // 2
+            cx = ((site["pred_x"] + 128) >> 8) - (frame["x0"] - job["x0"])
+            cy = ((site["pred_y"] + 128) >> 8) - (frame["y0"] - job["y0"])
+            total, clipped, saturated = 0, False, False
+            for y in range(cy - half, cy + half + 1):
+                for x in range(cx - half, cx + half + 1):
+                    if not (0 <= x < frame["width"] and 0 <= y < frame["height"]):
+                        clipped = True
+                        continue
+                    code = frame["image"][y][x]
+                    saturated |= code in (SAT_HIGH, SAT_LOW)
+                    total += signed(code, 16)
+            count = sat(total, 20)
+            dark, bright, key = self.levels[t]
+            is_bright, dark, bright = level_step(
+                count, dark, bright, live["weight"][species], live["rate"][species],
+                live["low"][species], live["high"][species], clipped or saturated)
+            self.levels[t] = (dark, bright, key)
+            results.append({"count": sat(count >> 4, 14), "bright": int(is_bright),
+                            "clipped": int(clipped), "saturated": int(saturated)})
+        report = None
+        if live["enable"]:
+            beats = max(1, -(-tracks // 10))
+            payloads = []
+            for r in range(beats):
+                bits = 0
+                for j in range(10):
+                    t = 10 * r + j
+                    if t < tracks and results[t] is not None:
+                        bits |= (results[t]["bright"] | 2) << (2 * j)
+                payloads.append(bits | (r << 20) | (int(r == beats - 1) << 23))
+            report = (frame["num"], beats, payloads)
+        return results, report
+
+    def take_job(self, frame, results, job):
+        live = frame["live"]
+        levels, fields = [], []
+        for site in job["sites"]:
+            species = site["conf_species"] if site["confirmed"] else site["species"]
+            key = (site["confirmed"], species)
+            origin = site["origin"]
+            if not site["fresh"] and self.levels[origin][2] == key:
+                levels.append(self.levels[origin])
+            else:
+                levels.append((live["dark"][species], live["bright"][species], key))
+            result = None if site["fresh"] or origin >= len(results) else results[origin]
+            fields.append(result)
+        self.levels = levels
+        self.job = job
+        return fields
+
+
+def merge_fields(data, fields):
+    if fields is None:
+        return data
+    data |= (fields["count"] & 0x3FFF) << 18
+    flags = fields["bright"] | 2 | fields["clipped"] << 2 | fields["saturated"] << 3
+    return data | flags << 50
+
+
+# Stimulus
+def random_live(rng, enable=None):
+    return {
+        "enable": rng.randrange(16) if enable is None else enable,
+        "aperture": [rng.choice([1, 3, 5, 7, 9]) for _ in range(MAX_SPECIES)],
+        "weight": [rng.randrange(256) for _ in range(MAX_SPECIES)],
+        "rate": [rng.choice([0, 1, 2, 3, 4, 15]) for _ in range(MAX_SPECIES)],
+        "dark": [rng.randrange(-3000, 3000) for _ in range(MAX_SPECIES)],
+        "bright": [rng.randrange(0, 20000) for _ in range(MAX_SPECIES)],
+        "low": [rng.randrange(0, 400) for _ in range(MAX_SPECIES)],
+        "high": [rng.randrange(400, 70000) & 0xFFFF for _ in range(MAX_SPECIES)],
+    }
+
+
+def pack_live(live):
+    low = live["low"]
+    high = [max(h, lo) for h, lo in zip(live["high"], low)]
+    state = pack(STATE_LIVE, {
+        "enable": live["enable"],
+        "aperture": pack_array(live["aperture"], 4),
+        "weight": pack_array(live["weight"], 8),
+        "rate": pack_array(live["rate"], 4),
+        "dark": pack_array(live["dark"], 20),
+        "bright": pack_array(live["bright"], 20),
+        "band_low": pack_array(low, 16),
+        "band_high": pack_array(high, 16),
+    })
+    live["high"] = high
+    return state
+
+
+def random_image(rng, width, height):
+    image = []
+    for _ in range(height):
+        row = []
+        for _ in range(width):
+            pick = rng.random()
+            if pick < 0.01:
+                row.append(SAT_HIGH)
+            elif pick < 0.015:
+                row.append(SAT_LOW)
+            else:
+                row.append(rng.randrange(-400, 2000) & 0xFFFF)
+        image.append(row)
+    return image
+
+
+def random_sites(rng, count, previous, cleared, width, height):
+    origins = [] if cleared else list(range(len(previous)))
+    rng.shuffle(origins)
+    sites = []
+    for n in range(count):
+        fresh = not origins or rng.random() < 0.1
+        origin = 0 if fresh else origins.pop()
+        site = {"site": n, "origin": origin, "fresh": int(fresh),
+                "species": rng.randrange(4), "confirmed": int(rng.random() < 0.4),
+                "conf_species": rng.randrange(4)}
+        if fresh:
+            site["pred_x"] = rng.choice([rng.randrange(-3 * 256, (width + 3) * 256),
+                                         rng.randrange(-(1 << 19), 1 << 19),
+                                         rng.randrange(0, width * 256)])
+            site["pred_y"] = rng.choice([rng.randrange(-3 * 256, (height + 3) * 256),
+                                         rng.randrange(0, height * 256)])
+        else:
+            # Most tracks keep their species and stay near their place
+            old = previous[origin]
+            if rng.random() < 0.9:
+                for name in ("species", "confirmed", "conf_species"):
+                    site[name] = old[name]
+            site["pred_x"] = max(-(1 << 19), min((1 << 19) - 1,
+                                                 old["pred_x"] + rng.randrange(-200, 201)))
+            site["pred_y"] = max(-(1 << 19), min((1 << 19) - 1,
+                                                 old["pred_y"] + rng.randrange(-200, 201)))
+        sites.append(site)
+    return sites
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.banks = [{"busy": 0, "complete": 0, "aborted": 0, "rows": 0, "frame": None,
+                       "released": 0} for _ in range(2)]
+        self.responses = {}
+        self.job_queue = collections.deque()
+        self.site_queue = collections.deque()
+        self.rec_queue = collections.deque()
+        self.take = None
+        self.reports = []
+        self.records = []
+        self.errors = 0
+        self.ready_prob = 0.7
+        self.out_ready_prob = 0.8
+
+    async def start(self):
+        dut = self.dut
+        for name in ["ingest_state_ctx_take", "ingest_state_ctx", "regs_state_live",
+                     "store_state_bank_state", "state_store_req_ready", "store_state_resp_valid",
+                     "store_state_resp", "track_state_job_valid", "track_state_job",
+                     "track_state_site_valid", "track_state_site", "track_state_rec_valid",
+                     "track_state_rec", "state_result_rec_ready"]:
+            getattr(dut, name).value = 0
+        dut.rst_n.value = 0
+        Clock(dut.clk, 3, unit="ns").start()
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.run())
+
+    def bank_word(self):
+        word = 0
+        for bank in reversed(self.banks):
+            word = (word << 12) | (bank["busy"] << 11) | (bank["complete"] << 10) | \
+                (bank["aborted"] << 9) | bank["rows"]
+        return word
+
+    def answer(self, req):
+        bank = self.banks[req["bank"]]
+        frame = bank["frame"]
+        row, x = signed(req["row"], 9), signed(req["x"], 11)
+        valid, pix = 0, 0
+        if not bank["aborted"] and 0 <= row < frame["height"]:
+            for lane in range(SEG_PIXELS):
+                if 0 <= x + lane < frame["width"]:
+                    valid |= 1 << lane
+                    pix |= frame["image"][row][x + lane] << (16 * lane)
+        return (bank["aborted"] << 544) | (valid << 512) | pix
+
+    def req_ready(self, req):
+        bank = self.banks[req["bank"]]
+        if not bank["busy"]:
+            return False
+        row = signed(req["row"], 9)
+        frame = bank["frame"]
+        outside = row < 0 or row >= frame["height"] or bank["aborted"]
+        return outside or ((row < bank["rows"] or bank["complete"]) and
+                           self.rng.random() < self.ready_prob)
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            # Outputs of the cycle
+            if int(dut.state_result_report_valid.value):
+                self.reports.append(unpack(REPORT, int(dut.state_result_report.value)))
+            if int(dut.state_store_release.value):
+                bank = self.banks[int(dut.state_store_release_bank.value)]
+                if not bank["complete"] or bank["released"]:
+                    raise AssertionError(f"cycle {self.cycle}: bad release of {bank}")
+                bank["released"] = 1
+            out_ready = self.rng.random() < self.out_ready_prob
+            if int(dut.state_result_rec_valid.value) and out_ready:
+                self.records.append(unpack(REC, int(dut.state_result_rec.value)))
+            dut.state_result_rec_ready.value = int(out_ready)
+
+            # Frame store
+            resp = self.responses.pop(self.cycle, None)
+            dut.store_state_resp_valid.value = int(resp is not None)
+            dut.store_state_resp.value = resp if resp is not None else 0
+            ready = 0
+            if int(dut.state_store_req_valid.value):
+                req = unpack(REQ, int(dut.state_store_req.value))
+                if self.req_ready(req):
+                    ready = 1
+                    self.responses[self.cycle + RESP_LATENCY] = self.answer(req)
+            dut.state_store_req_ready.value = ready
+            dut.store_state_bank_state.value = self.bank_word()
+
+            # Context take
+            dut.ingest_state_ctx_take.value = int(self.take is not None)
+            if self.take is not None:
+                dut.ingest_state_ctx.value = self.take[0]
+                dut.regs_state_live.value = self.take[1]
+                self.take = None
+
+            # Track table: job, sites, record words
+            self.drive_stream("track_state_job", self.job_queue, JOB)
+            self.drive_stream("track_state_site", self.site_queue, SITE)
+            self.drive_stream("track_state_rec", self.rec_queue, REC, prob=0.8)
+
+    def drive_stream(self, name, queue, layout, prob=1.0):
+        dut = self.dut
+        valid = getattr(dut, name + "_valid")
+        ready = int(getattr(dut, name + "_ready").value)
+        held = int(valid.value)
+        if queue and (held or self.rng.random() < prob):
+            valid.value = 1
+            getattr(dut, name).value = pack(layout, queue[0])
+            if ready:
+                queue.popleft()
+        else:
+            valid.value = 0
+
+    async def wait(self, cond, limit, what):
+        for _ in range(limit):
+            if cond():
+                return
+            await FallingEdge(self.dut.clk)
+        raise AssertionError(f"cycle {self.cycle}: timed out waiting for {what}")
+
+
+async def run_sequence(dut, seed, frames, enable=None, abort_prob=0.15, tracks_max=24):
+    bench = Bench(dut, seed)
+    rng = bench.rng
+    await bench.start()
+    ref = Reference()
+    width, height, mode, ion_count = 48, 20, 0, 64
+    x0, y0 = 100, 40
+    previous = []
+    expected_reports = []
+    expected_records = []
+    seen = collections.Counter()
+    for num in range(frames):
+        # Occasional change of mode, ion count or window
+        change = rng.random()
+        if change < 0.05:
+            ion_count = rng.randrange(max(1, tracks_max // 2), 64)
+        elif change < 0.2:
+            x0 += rng.randrange(-4, 5)
+            y0 += rng.randrange(-4, 5)
+        live = random_live(rng, enable)
+        live_word = pack_live(live)
+        bank_index = num % 2
+        bank = bench.banks[bank_index]
+        await bench.wait(lambda: not bank["busy"], 20000, f"bank {bank_index} free")
+        frame = {"num": 1000 + num, "mode": mode, "ion_count": ion_count, "x0": x0, "y0": y0,
+                 "width": width, "height": height, "live": live,
+                 "image": random_image(rng, width, height)}
+        cfg = pack(CFG, {"mode": mode, "ion_count": ion_count, "win_x0": x0, "win_y0": y0,
+                         "win_width": width, "win_height": height})
+        ctx = pack(CTX, {"frame_num": frame["num"], "bank": bank_index, "cfg": cfg})
+        bank.update(busy=1, complete=0, aborted=0, rows=0, frame=frame, released=0)
+        bench.take = (ctx, live_word << 0)
+        aborted = rng.random() < abort_prob
+        abort_row = rng.randrange(height)
+        # Write the rows
+        for row in range(height):
+            for _ in range(rng.choice([1, 3, 10])):
+                await FallingEdge(dut.clk)
+            if aborted and row == abort_row:
+                bank.update(complete=1, aborted=1)
+                break
+            bank["rows"] = row + 1
+        if not aborted:
+            bank["complete"] = 1
+        results, report = (None, None)
+        if not aborted:
+            results, report = ref.frame(frame)
+            if report:
+                expected_reports.append(report)
+            # Job of the tracked frame, a little later
+            cleared = ion_count != (ref.job or {}).get("ion_count", ion_count)
+            count = len(previous) + rng.randrange(-2, 4)
+            if rng.random() < 0.1:
+                count = rng.randrange(0, tracks_max + 1)
+            count = max(0, min(ion_count, tracks_max, count))
+            sites = random_sites(rng, count, previous, cleared or ref.job is None, width,
+                                 height)
+            previous = sites
+            job = {"frame_num": frame["num"], "mode": mode, "ion_count": ion_count,
+                   "x0": x0, "y0": y0, "sites": sites}
+            for n, site in enumerate(sites):
+                site["last"] = int(n == len(sites) - 1)
+            fields = ref.take_job(frame, results, job)
+            for _ in range(rng.randrange(1, 60)):
+                await FallingEdge(dut.clk)
+            bench.job_queue.append({"frame_num": frame["num"], "mode": mode,
+                                    "ion_count": ion_count, "win_x0": x0, "win_y0": y0,
+                                    "sites": len(sites), "cleared": int(cleared)})
+            bench.site_queue.extend(sites)
+            words = 4 + 2 * ion_count
+            for w in range(words):
+                data = rng.getrandbits(64)
+                entry = (w - 4) // 2
+                if w >= 4 and w % 2 == 0:
+                    data &= ~((0x3FFF << 18) | (0xF << 50))
+                expect = data
+                if w >= 4 and w % 2 == 0 and entry < len(sites):
+                    expect = merge_fields(data, fields[entry])
+                    result = fields[entry]
+                    if result is not None:
+                        seen["discriminated"] += 1
+                        for flag in ("bright", "clipped", "saturated"):
+                            seen[flag] += result[flag]
+                word = {"frame_num": frame["num"], "data": data, "header": int(w < 4),
+                        "last": int(w == words - 1)}
+                bench.rec_queue.append(word)
+                expected_records.append(dict(word, data=expect))
+        # The detector and matcher have released the bank
+        cocotb.start_soon(free_bank(bench, bank, frame["num"]))
+        dut._log.info("frame %d sent (%s), %d reports and %d record words so far", frame["num"],
+                      "aborted" if aborted else "complete", len(bench.reports),
+                      len(bench.records))
+    await bench.wait(lambda: len(bench.records) == len(expected_records) and
+                     len(bench.reports) == len(expected_reports), 50000, "the last record")
+    for _ in range(50):
+        await FallingEdge(dut.clk)
+    dut._log.info("fields expected: %s", dict(seen))
+    check(dut, bench, expected_reports, expected_records)
+    return seen
+
+
+async def free_bank(bench, bank, num):
+    await bench.wait(lambda: bank["released"], 60000, f"release of frame {num}")
+    await FallingEdge(bench.dut.clk)
+    bank.update(busy=0, complete=0, aborted=0, rows=0)
+
+
+def check(dut, bench, expected_reports, expected_records):
+    got = [(r["frame_num"], r["beats"],
+            [(r["payload"] >> (24 * n)) & 0xFFFFFF for n in range(r["beats"])])
+           for r in bench.reports]
+    errors = 0
+    assert len(got) == len(expected_reports), \
+        f"{len(got)} reports, expected {len(expected_reports)}"
+    for have, want in zip(got, expected_reports):
+        if have != (want[0], want[1], want[2]):
+            errors += 1
+            dut._log.error("report %s, expected %s", have, want)
+    assert len(bench.records) == len(expected_records)
+    for have, want in zip(bench.records, expected_records):
+        if have != want:
+            errors += 1
+            if errors < 20:
+                dut._log.error("record word %s, expected %s (xor %x)", have, want,
+                               have["data"] ^ want["data"])
+    dut._log.info("%d reports and %d record words checked, %d mismatches", len(got),
+                  len(bench.records), errors)
+    assert errors == 0
+
+
+@cocotb.test()
+async def test_state_random(dut):
+    """Random tracks, apertures, parameters and aborts over 40 frames."""
+    seen = await run_sequence(dut, 5, 40)
+    assert min(seen[k] for k in ("discriminated", "bright", "clipped", "saturated")) > 0, seen
+
+
+@cocotb.test()
+async def test_state_all_enabled(dut):
+    """Every species enabled, up to 64 tracks, no aborts."""
+    await run_sequence(dut, 9, 16, enable=0xF, abort_prob=0.0, tracks_max=64)

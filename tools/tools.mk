@@ -47,7 +47,8 @@ SYN_DONT_USE  ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_UNITS := pxt_top: pxt_ingest:rtl/ingest pxt_frame_store:rtl/store \
     pxt_detector:rtl/detect pxt_track:rtl/track pxt_assign:rtl/assign \
     pxt_result:rtl/result pxt_regs:rtl/regs \
-    pxt_matcher:rtl/match pxt_fitter:rtl/fit pxt_perm:rtl/perm pxt_cal_fetch:rtl/ingest
+    pxt_matcher:rtl/match pxt_fitter:rtl/fit pxt_perm:rtl/perm pxt_cal_fetch:rtl/ingest \
+    pxt_state:rtl/state
 SYN_TOPS  := $(foreach u,$(SYN_UNITS),$(firstword $(subst :, ,$(u))))
 syn_folder = $(word 2,$(subst :, ,$(filter $(1):%,$(SYN_UNITS))))
 

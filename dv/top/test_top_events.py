@@ -15,6 +15,9 @@ from env.tb import seed_from_env
 sys.path.insert(0, str(REPO_ROOT / "dv" / "model"))
 from pxt_model import held_stream_events
 
+# One coast limit for every species
+EVERY_SPECIES = 0x01010101
+
 WIDTH, HEIGHT, IONS = 96, 24, 4
 FRAMES = 14
 
@@ -42,7 +45,7 @@ async def events_held_throughout(dut):
     """Every event is raised while the sequencer holds the stream, then it lets go"""
     seed = seed_from_env(701)
     rng = random.Random(seed)
-    tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, IONS, extra=((REGS.TRACK_COAST, 1),))
+    tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, IONS, extra=((REGS.TRACK_COAST, EVERY_SPECIES),))
     tb.sink.hold()
     await send_one_at_a_time(tb, host, stream(seed, rng))
     dut._log.info("cycle %d: all frames done, %d beats offered while held", tb.cycle, tb.sink.valid_cycles)
@@ -72,7 +75,7 @@ async def events_long_random_holds(dut):
     """Random holds of hundreds to thousands of cycles: merge and drop rules"""
     seed = seed_from_env(702)
     rng = random.Random(seed)
-    tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, IONS, extra=((REGS.TRACK_COAST, 1),),
+    tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, IONS, extra=((REGS.TRACK_COAST, EVERY_SPECIES),),
                               result_ready=0.6)
     tb.sink.long_hold = (0.002, (500, 4000))
     await send_one_at_a_time(tb, host, stream(seed, rng))

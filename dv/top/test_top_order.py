@@ -11,6 +11,9 @@ from env.scoreboard import KIND_ORDER_ACQUIRED, KIND_REORDER, describe_event
 from env.sequencer import Sequencer
 from env.tb import mode_word, seed_from_env
 
+# One coast limit for every species
+EVERY_SPECIES = 0x01010101
+
 ACQUIRE = 0x00030400
 REORDER = 0x00020400
 KIND_SWAP, KIND_EXCHANGE = 1, 6
@@ -31,7 +34,7 @@ def events_of(tb, kind):
 
 def order_registers(sites, reorder=REORDER, coast=3, skip=0x01000100):
     return ((REGS.SH_PSF, species_psf_word(sites)), (REGS.ACQUIRE, ACQUIRE), (REGS.REORDER, reorder),
-            (REGS.TRACK_COAST, coast), (REGS.ASSIGN_SKIP, skip))
+            (REGS.TRACK_COAST, coast * EVERY_SPECIES), (REGS.ASSIGN_SKIP, skip))
 
 
 async def send_all(tb, images):

@@ -12,6 +12,9 @@ from env.scene import chain_frames, dark_ion_frames
 from env.scoreboard import check_irq_pin, compare_registers
 from env.tb import mode_word, seed_from_env
 
+# One coast limit for every species
+EVERY_SPECIES = 0x01010101
+
 WIDTHS = (64, 72, 96, 99, 100, 128)
 HEIGHTS = (16, 20, 24, 32)
 EPOCH_FRAMES = 80
@@ -127,7 +130,7 @@ class RandomRun:
             (REGS.DET_BOX, lambda: rng.choice((11, 13, 15))),
             (REGS.DET_THRESHOLD, lambda: rng.randint(36, 72)),
             (REGS.TRACK_GAIN, lambda: rng.randint(0x40, 0xC0) | rng.randint(0x10, 0x60) << 8),
-            (REGS.TRACK_COAST, lambda: rng.randint(0, 4)),
+            (REGS.TRACK_COAST, lambda: rng.randint(0, 4) * EVERY_SPECIES),
             (REGS.ASSIGN_SKIP, lambda: rng.randint(0x80, 0x300) | rng.randint(0x80, 0x300) << 16),
         ]
         changed = []

@@ -17,6 +17,7 @@ REGISTERS = (
     "CAL_CTRL", "CAL_OFFSET", "CAL_GAIN", "DET_BOX", "DET_TAPS", "DET_THRESHOLD", "MATCH_THRESHOLD",
     "TRACK_GAIN", "TRACK_COAST", "ASSIGN_SKIP", "ACQUIRE", "REORDER", "FIT_CONVERGE",
     "RING_BASE", "RING_SLOTS", "RING_HEAD", "RING_TAIL",
+    "STATE_ENABLE", "STATE_APERTURE", "STATE_WEIGHT", "STATE_RATE",
 )
 
 
@@ -25,7 +26,12 @@ def all_addresses():
     addresses.update(REGS.counters())
     for site in (0, 1, 31, 63):
         addresses[f"GATE{site}"] = REGS.GATE(site)
-    for offset, name in ((0x018, "HOLE_A"), (0x0D0, "HOLE_B"), (0x148, "HOLE_C"), (0x500, "HOLE_D")):
+    for species in range(REGS.STATE_SPECIES):
+        addresses[f"STATE_DARK{species}"] = REGS.STATE_DARK(species)
+        addresses[f"STATE_BRIGHT{species}"] = REGS.STATE_BRIGHT(species)
+        addresses[f"STATE_BAND{species}"] = REGS.STATE_BAND(species)
+    for offset, name in ((0x018, "HOLE_A"), (0x0D0, "HOLE_B"), (0x14C, "HOLE_C"), (0x500, "HOLE_D"),
+                         (0x17C, "HOLE_E"), (0x1C0, "HOLE_F")):
         addresses[name] = offset
     addresses["TMPL_FIRST"] = REGS.TMPL_BASE
     addresses["TMPL_LAST"] = REGS.TMPL_END & ~3
@@ -69,7 +75,7 @@ async def register_access(dut):
 
     # Random writes everywhere, many of them refused
     addresses = list(all_addresses().items())
-    for _ in range(300):
+    for _ in range(420):
         name, addr = rng.choice(addresses)
         if name == "CTRL":
             continue
@@ -115,10 +121,10 @@ async def register_access(dut):
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def version_reads_release(dut):
-    """VERSION reads release 1.0 through the header's fields, and writes to it are refused"""
+    """VERSION reads release 1.1 (state discriminator) through the header's fields, and writes to it are refused"""
     tb = PxtTb(dut, seed_from_env(1102))
     await tb.start()
-    release = (1, 0)
+    release = (1, 1)
     value = await tb.read_ok(REGS.VERSION)
     major = REGS.field(value, REGS.VERSION_MAJOR_MASK)
     minor = REGS.field(value, REGS.VERSION_MINOR_MASK)

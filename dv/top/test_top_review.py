@@ -34,6 +34,9 @@ from review_util import (
     vanishing_chain,
 )
 
+# One coast limit for every species
+EVERY_SPECIES = 0x01010101
+
 ABORT_COUNTERS = ("CNT_ABORT_SHORT_LINE", "CNT_ABORT_LONG_LINE", "CNT_ABORT_MISSING_START",
                   "CNT_ABORT_SOF_MID_LINE", "CNT_ABORT_LINE_COUNT")
 
@@ -225,7 +228,7 @@ async def result_stream_held_across_events(dut):
     """Ions lost and records done while the result stream is held (review rows 3 and 16)"""
     seed = seed_from_env(1404)
     width, height, ions = 128, 24, 6
-    tb, host = await bring_up(dut, seed, width, height, ions, extra=((REGS.TRACK_COAST, 1),))
+    tb, host = await bring_up(dut, seed, width, height, ions, extra=((REGS.TRACK_COAST, EVERY_SPECIES),))
     images = vanishing_chain(ions, 18, width, height, seed, {1: 9, 3: 12, 4: 12})
     tb.sink.hold()
 

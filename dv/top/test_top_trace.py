@@ -20,6 +20,9 @@ from test_top_reset import IONS as RESET_IONS
 from test_top_reset import WIDTH as RESET_WIDTH
 from test_top_reset import finish_after_reset, reset_then_access
 
+# One coast limit for every species
+EVERY_SPECIES = 0x01010101
+
 MAP_STRIDE = 2048
 
 
@@ -213,7 +216,7 @@ async def reset_with_events_queued(dut):
     """Reset while the result stream is held with events queued and a frame half in, then a pixel and an
     APB read in the first cycle: no stale event leaves after the reset"""
     seed = seed_from_env(1905)
-    tb, host = await bring_up(dut, seed, RESET_WIDTH, RESET_HEIGHT, RESET_IONS, extra=((REGS.TRACK_COAST, 1),))
+    tb, host = await bring_up(dut, seed, RESET_WIDTH, RESET_HEIGHT, RESET_IONS, extra=((REGS.TRACK_COAST, EVERY_SPECIES),))
     images = chain_frames(RESET_IONS, 8, RESET_WIDTH, RESET_HEIGHT, seed)
     tb.sink.hold()
     await send_and_drain(tb, host, images[:3])

@@ -9,6 +9,9 @@ from env.scene import dark_ion_frames
 from env.scoreboard import KIND_ION_LOST, describe_event
 from env.tb import seed_from_env
 
+# One coast limit for every species
+EVERY_SPECIES = 0x01010101
+
 FLAG_PRESENT, FLAG_COASTING = 1, 2
 
 
@@ -18,7 +21,7 @@ def entry_flags(words, site):
 
 async def run_dark(dut, seed, ions, frames, dark_index, dark_frames, coast_limit):
     width, height = 128, 32
-    tb, host = await bring_up(dut, seed, width, height, ions, extra=((REGS.TRACK_COAST, coast_limit),))
+    tb, host = await bring_up(dut, seed, width, height, ions, extra=((REGS.TRACK_COAST, coast_limit * EVERY_SPECIES),))
     for image in dark_ion_frames(ions, frames, width, height, seed, dark_index, dark_frames):
         tb.camera.send(frame_beats(image))
     await drain(tb, host)

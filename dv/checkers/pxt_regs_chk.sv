@@ -7,31 +7,34 @@ module pxt_regs_chk
     parameter int unsigned ActiveW = 1,
     parameter int unsigned NumCounters = 19
 ) (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        access,
-    input logic                                        pslverr,
-    input logic                                        pwrite,
-    input logic                                        ingest_regs_capture,
-    input logic                                        regs_ingest_commit_pending,
-    input logic                                        tmpl_set,
-    input logic                                        regs_result_ring_clear,
-    input logic          [     StateW-1:0]             writable_state,
-    input logic          [    ActiveW-1:0]             active_state,
-    input logic          [NumCounters-1:0][CountW-1:0] counters_value,
-    input logic          [     NumIrq-1:0]             irq_status,
-    input logic          [     NumIrq-1:0]             irq_enable,
-    input logic                                        irq,
-    input logic                                        regs_match_tmpl_valid,
-    input logic                                        match_regs_tmpl_ready,
-    input pxt_tmpl_req_t                               regs_match_tmpl_req,
-    input logic                                        match_regs_tmpl_rvalid,
-    input logic                                        tmpl_wait,
-    input logic                                        ingest_regs_frame_start,
-    input logic                                        ingest_regs_frame_set,
-    input logic                                        match_regs_frame_done,
-    input logic                                        match_regs_frame_set,
-    input logic          [            1:0][       3:0] in_flight
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            access,
+    input logic                                            pslverr,
+    input logic                                            pwrite,
+    input logic                                            ingest_regs_capture,
+    input logic                                            regs_ingest_commit_pending,
+    input logic                                            tmpl_set,
+    input logic                                            regs_result_ring_clear,
+    input logic          [     StateW-1:0]                 writable_state,
+    input logic          [    ActiveW-1:0]                 active_state,
+    input logic          [NumCounters-1:0][    CountW-1:0] counters_value,
+    input logic          [     NumIrq-1:0]                 irq_status,
+    input logic          [     NumIrq-1:0]                 irq_enable,
+    input logic                                            irq,
+    input logic                                            regs_match_tmpl_valid,
+    input logic                                            match_regs_tmpl_ready,
+    input pxt_tmpl_req_t                                   regs_match_tmpl_req,
+    input logic                                            match_regs_tmpl_rvalid,
+    input logic                                            tmpl_wait,
+    input logic                                            ingest_regs_frame_start,
+    input logic                                            ingest_regs_frame_set,
+    input logic                                            match_regs_frame_done,
+    input logic                                            match_regs_frame_set,
+    input logic          [            1:0][           3:0] in_flight,
+    input logic          [ MaxSpecies-1:0][ ApertureW-1:0] state_aperture,
+    input logic          [ MaxSpecies-1:0][StateBandW-1:0] state_band_low,
+    input logic          [ MaxSpecies-1:0][StateBandW-1:0] state_band_high
 );
 
   // A refused write changes nothing
@@ -110,6 +113,18 @@ module pxt_regs_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         ingest_regs_frame_start && ingest_regs_frame_set == 1'(t) |-> in_flight[t] != '1)
     else $error("pxt_regs_chk %m: too many frames in flight on set %0d", t);
+  end
+
+  // Discriminator fields hold only values the register takes
+  for (genvar s = 0; s < MaxSpecies; s++) begin : g_state
+    a_state_aperture_odd :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_aperture[s][0] && 32'(state_aperture[s]) <= MaxAperture)
+    else $error("pxt_regs_chk %m: aperture %0d of species %0d", state_aperture[s], s);
+
+    a_state_band_order :
+    assert property (@(posedge clk) disable iff (!rst_n) state_band_low[s] <= state_band_high[s])
+    else $error("pxt_regs_chk %m: band of species %0d has LO above HI", s);
   end
 
   // Interrupt follows status and enable

@@ -72,5 +72,8 @@ bind pxt_regs pxt_regs_chk #(
     .ingest_regs_frame_set(ingest_regs_frame_set),
     .match_regs_frame_done(match_regs_frame_done),
     .match_regs_frame_set(match_regs_frame_set),
-    .in_flight(u_tmpl.in_flight_q)
+    .in_flight(u_tmpl.in_flight_q),
+    .state_aperture(live_q.state.aperture),
+    .state_band_low(live_q.state.band_low),
+    .state_band_high(live_q.state.band_high)
 );

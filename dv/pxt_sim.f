@@ -28,6 +28,8 @@ dv/checkers/pxt_matcher_cov.sv
 dv/checkers/pxt_fitter_chk.sv
 dv/checkers/pxt_fitter_cov.sv
 dv/checkers/pxt_cal_fetch_chk.sv
+dv/checkers/pxt_state_chk.sv
+dv/checkers/pxt_state_cov.sv
 dv/checkers/pxt_top_chk.sv
 dv/checkers/pxt_top_cov.sv
 dv/checkers/binds/pxt_common_binds.sv
@@ -47,5 +49,7 @@ dv/checkers/binds/pxt_matcher_cov_binds.sv
 dv/checkers/binds/pxt_fitter_binds.sv
 dv/checkers/binds/pxt_fitter_cov_binds.sv
 dv/checkers/binds/pxt_cal_fetch_binds.sv
+dv/checkers/binds/pxt_state_binds.sv
+dv/checkers/binds/pxt_state_cov_binds.sv
 dv/checkers/binds/pxt_top_binds.sv
 dv/checkers/binds/pxt_top_cov_binds.sv

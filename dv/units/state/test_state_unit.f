@@ -13,4 +13,8 @@ dv/checkers/pxt_first_edge.sv
 dv/checkers/pxt_fifo_chk.sv
 dv/checkers/pxt_skid_chk.sv
 dv/checkers/pxt_ram_1r1w_chk.sv
+dv/checkers/pxt_state_chk.sv
+dv/checkers/pxt_state_cov.sv
 dv/checkers/binds/pxt_common_binds.sv
+dv/checkers/binds/pxt_state_binds.sv
+dv/checkers/binds/pxt_state_cov_binds.sv

@@ -313,7 +313,7 @@ class Bench:
             if int(dut.state_store_release.value):
                 bank = self.banks[int(dut.state_store_release_bank.value)]
                 if not bank["complete"] or bank["released"]:
-                    raise AssertionError(f"cycle {self.cycle}: bad release of {bank}")
+                    raise AssertionError(f"cycle {self.cycle}: bad release of frame {bank['frame']['num']}")
                 bank["released"] = 1
             out_ready = self.rng.random() < self.out_ready_prob
             if int(dut.state_result_rec_valid.value) and out_ready:

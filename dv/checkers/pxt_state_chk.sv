@@ -1,0 +1,219 @@
+// State discriminator checker
+
+module pxt_state_chk
+  import pxt_pkg::*;
+  import pxt_state_pkg::*;
+(
+    input logic                              clk,
+    // The reset clears the checker's flops and disables its properties
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                              rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic                              ingest_state_ctx_take,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the fields named in the properties are watched
+    input pxt_frame_ctx_t                    ingest_state_ctx,
+    input pxt_bank_state_t   [ NumBanks-1:0] store_state_bank_state,
+    input pxt_state_job_t                    track_state_job,
+    input pxt_state_site_t                   track_state_site,
+    input pxt_state_report_t                 state_result_report,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                              state_store_req_valid,
+    input logic                              state_store_req_ready,
+    input pxt_seg_req_t                      state_store_req,
+    input logic                              store_state_resp_valid,
+    input logic                              state_store_release,
+    input logic              [    BankW-1:0] state_store_release_bank,
+    input logic                              track_state_job_valid,
+    input logic                              track_state_job_ready,
+    input logic                              track_state_site_valid,
+    input logic                              track_state_site_ready,
+    input logic                              track_state_rec_valid,
+    input logic                              track_state_rec_ready,
+    input pxt_rec_word_t                     track_state_rec,
+    input logic                              state_result_rec_valid,
+    input logic                              state_result_rec_ready,
+    input pxt_rec_word_t                     state_result_rec,
+    input logic                              state_result_report_valid,
+    input logic                              ctx_room,
+    input logic                              desc_push,
+    input logic                              desc_room,
+    input logic                              tag_valid,
+    input logic              [FrameNumW-1:0] frame_num,
+    input logic              [   TrackW-1:0] site_next,
+    input logic              [  IonCntW-1:0] job_sites,
+    input logic              [FrameNumW-1:0] fields_frame_num,
+    input pxt_rec_word_t                     rec_merged
+);
+
+  localparam logic [AxiDataW-1:0] StateBits =
+      (AxiDataW'((1 << StateRecCountW) - 1) << RecCountLsb) | (AxiDataW'(4'hf) << RecFlagsLsb);
+
+  logic                 rec_in_fire;
+  logic                 job_fire;
+  logic                 site_fire;
+  logic [          1:0] frames_q;
+  logic [ NumBanks-1:0] held_q;
+  logic                 released_any_q;
+  logic                 released_aborted_q;
+  logic [FrameNumW-1:0] released_frame_q;
+  logic [          3:0] in_flight_q;
+
+  assign rec_in_fire = track_state_rec_valid && track_state_rec_ready;
+  assign job_fire    = track_state_job_valid && track_state_job_ready;
+  assign site_fire   = track_state_site_valid && track_state_site_ready;
+
+  // Handshakes hold until taken
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_store_req_valid && !state_store_req_ready |=> state_store_req_valid &&
+      $stable(
+      state_store_req
+  ))
+  else $error("pxt_state_chk: read request changed before ready");
+
+  a_req_even :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_store_req_valid |-> !state_store_req.x[0])
+  else $error("pxt_state_chk: read request at an odd x");
+
+  a_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_result_rec_valid && !state_result_rec_ready |=> state_result_rec_valid &&
+      $stable(
+      state_result_rec
+  ))
+  else $error("pxt_state_chk: record word changed before ready");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        state_store_req_valid,
+        state_store_release,
+        track_state_job_ready,
+        track_state_site_ready,
+        track_state_rec_ready,
+        state_result_rec_valid,
+        state_result_report_valid
+      }
+  ))
+  else $error("pxt_state_chk: X on a control output");
+
+  // At most two frames in flight, one a bank, each released once after its marker
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames_q <= '0;
+      held_q   <= '0;
+    end else begin
+      frames_q <= frames_q + 2'(ingest_state_ctx_take) - 2'(state_store_release);
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if (ingest_state_ctx_take && ingest_state_ctx.bank == BankW'(bank)) begin
+          held_q[bank] <= 1'b1;
+        end else if (state_store_release && state_store_release_bank == BankW'(bank)) begin
+          held_q[bank] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_two_frames :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingest_state_ctx_take |-> ctx_room && (frames_q < 2'd2 || state_store_release))
+  else $error("pxt_state_chk: a third frame taken");
+
+  a_take_free_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingest_state_ctx_take |-> !held_q[ingest_state_ctx.bank])
+  else $error("pxt_state_chk: frame taken in bank %0d before its release", ingest_state_ctx.bank);
+
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_store_release |-> held_q[state_store_release_bank])
+  else $error("pxt_state_chk: bank %0d released twice or never taken", state_store_release_bank);
+
+  a_release_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_store_release |-> store_state_bank_state[state_store_release_bank].complete)
+  else $error("pxt_state_chk: bank %0d released before its marker", state_store_release_bank);
+
+  // No report for an aborted frame, and only for the frame last released
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_any_q     <= 1'b0;
+      released_aborted_q <= 1'b0;
+      released_frame_q   <= '0;
+    end else if (state_store_release) begin
+      released_any_q     <= 1'b1;
+      released_aborted_q <= store_state_bank_state[state_store_release_bank].aborted;
+      released_frame_q   <= frame_num;
+    end
+  end
+
+  a_report_not_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_result_report_valid |-> released_any_q && !released_aborted_q &&
+      state_result_report.frame_num == released_frame_q)
+  else
+    $error(
+        "pxt_state_chk: report of frame %0d not the last complete frame",
+        state_result_report.frame_num
+    );
+
+  a_report_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_result_report_valid |-> state_result_report.beats != '0)
+  else $error("pxt_state_chk: empty report series");
+
+  // Job and sites belong to the frame being finished, sites in order
+  a_job_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_fire |-> track_state_job.frame_num == frame_num)
+  else
+    $error(
+        "pxt_state_chk: job of frame %0d taken for frame %0d", track_state_job.frame_num, frame_num
+    );
+
+  a_site_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      site_fire |-> track_state_site.site == site_next &&
+      track_state_site.last == (IonCntW'(site_next) + IonCntW'(1) == job_sites))
+  else $error("pxt_state_chk: site %0d out of order", track_state_site.site);
+
+  // Record words pass unchanged except the state bits, with the fields of their frame
+  a_rec_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_in_fire |-> track_state_rec.frame_num == fields_frame_num)
+  else
+    $error(
+        "pxt_state_chk: record of frame %0d merged with fields of frame %0d",
+        track_state_rec.frame_num,
+        fields_frame_num
+    );
+
+  a_rec_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_in_fire |-> rec_merged.frame_num == track_state_rec.frame_num &&
+      rec_merged.header == track_state_rec.header && rec_merged.last == track_state_rec.last &&
+      ((rec_merged.data ^ track_state_rec.data) & ~StateBits) == '0)
+  else $error("pxt_state_chk: record word changed outside the state bits");
+
+  // Internal queues never overfill, and every response was asked for
+  a_desc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_room)
+  else $error("pxt_state_chk: track descriptor queue full");
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + 4'(state_store_req_valid && state_store_req_ready) -
+          4'(store_state_resp_valid);
+    end
+  end
+
+  a_resp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_state_resp_valid |-> tag_valid && in_flight_q != '0)
+  else $error("pxt_state_chk: response without a request");
+
+endmodule

@@ -94,6 +94,7 @@ DRAWS = {
                "control": 1, "data": 2, "skip_reset": True},
     "ring": {"files": ["rtl/regs/pxt_regs_counters.sv"], "control": 1, "data": 0,
              "skip_reset": True},
+    "state": {"files": ["rtl/state"], "control": 2, "data": 2, "skip_reset": True},
 }
 
 # Catching test of each folder or file (a file entry wins over its folder)
@@ -114,6 +115,8 @@ TESTS = {
     "rtl/ingest/pxt_cal_list.sv": "top.cal",
     "rtl/ingest/pxt_cal_read.sv": "top.cal",
     "rtl/ingest/pxt_ingest_replace.sv": "top.cal",
+    "rtl/state": "state.unit",
+    "rtl/state/pxt_state_level.sv": "state.level",
 }
 TEST_LISTS = ["dv/units/tests.list", "dv/top/tests.list"]
 # Highest id of a row that has left the table, so that no id is used twice

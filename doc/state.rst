@@ -271,3 +271,91 @@ linear mode and 9x9 apertures, 288 reads remain after the last pixel at
 worst. The report must leave within 1,000 cycles of the frame's last pixel,
 which ``make test-top.measure`` checks. Classification takes one cycle a
 track in a pipeline of a few stages.
+
+Design notes
+------------
+
+The discriminator (``rtl/state``) is one frame controller around four
+parts: the aperture reader (``pxt_state_read``), the level pipeline
+(``pxt_state_level``), the per-track tables and the record path
+(``pxt_state_rec``). The controller takes one frame at a time through the
+steps above. It pops the frame's context from a two-entry queue when it
+releases the bank, so the context of the frame after next can arrive while
+the frame is still classified and remapped.
+
+Aperture reads
+~~~~~~~~~~~~~~
+
+The reader walks the bound job's tracks in order. A three-stage geometry
+pipeline reads the track, shifts its rounded prediction by the window move,
+forms the aperture edges and clips them to the window. It then queues one
+descriptor per discriminated track (eight places). The request register
+issues one segment request per aperture row inside the window, at most one
+a cycle, and keeps the request stable until the frame store takes it. A
+tag per request waits in an eight-place queue until its response returns,
+so up to eight reads are outstanding.
+
+A discriminated track whose aperture has no row inside the window asks for
+row -1. The frame store answers such a request at once without a RAM read,
+so every discriminated track has at least one response in order and its
+sum (0, clipped) is written like any other. The response pipeline selects
+the aperture lanes, sums them in threes and then per row, adds the row to
+the track's total and writes the total, saturated to 20 bits, with its
+clipped and saturated flags, at the track's last row.
+
+Levels and tables
+~~~~~~~~~~~~~~~~~
+
+The level pipeline has a fixed latency of seven cycles and takes one track
+a cycle. Its stages are the differences, the weight product, the compare
+with the threshold, the move of the class level, the band ends, the clamp,
+and the saturation. The compare is made as ``C - D - ((w * (B - D)) >>>
+8) >= 0``, which is exact.
+
+.. list-table:: Storage
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Table
+     - Size
+     - Use
+   * - Tracks of the bound job
+     - 64 x 29 bits
+     - Rounded prediction and key, written at the job, read by the reader
+       and the classification
+   * - Sums
+     - 64 x 22 bits
+     - Count and flags per track of the frame
+   * - Results
+     - 64 x 18 bits
+     - Record fields by track, read at the remap through the origin
+   * - Levels
+     - 128 x 43 bits
+     - Two copies of the levels and keys, one for the bound job's tracks
+       and one filled at the remap for the next job's sites
+   * - Record fields
+     - 64 x 18 bits
+     - Fields by site for the record words
+
+The level table is one 1R1W register-file macro behind the RAM wrapper.
+The others are flops behind the same wrapper, except the record fields,
+which the record path reads in the cycle of the word. Classification reads
+the bound copy at track ``t`` and writes it back, and the remap reads the
+bound copy at ``origin(n)`` and writes the other copy at ``n``. The copies
+change roles when the remap ends. No table is searched.
+
+The job of frame N is taken only after the record words of the previous
+job's frame have all passed, because the record fields are held in one
+table.
+
+Measured cycles
+~~~~~~~~~~~~~~~
+
+``make test-state.unit`` measures the unit on its own, with a frame store
+and a track table in the testbench:
+
+* The report is offered ``T + 11`` cycles after the bank release for ``T``
+  tracks, and 3 cycles after it when ``T`` is 0.
+* The record words of frame N pass from the third cycle after the job's last
+  site beat, well inside the ``sites + 8`` cycles that the record path
+  allows.

@@ -256,6 +256,13 @@ class Bench:
         self.records = []
         self.errors = 0
         self.ready_prob = 0.7
+        self.marker_cycle = {}
+        self.release_cycle = {}
+        self.tracks = {}
+        self.class_lag = collections.Counter()
+        self.report_lag = []
+        self.last_site_cycle = None
+        self.fields_lag = []
         self.out_ready_prob = 0.8
 
     async def start(self):
@@ -309,12 +316,23 @@ class Bench:
             self.cycle += 1
             # Outputs of the cycle
             if int(dut.state_result_report_valid.value):
-                self.reports.append(unpack(REPORT, int(dut.state_result_report.value)))
+                report = unpack(REPORT, int(dut.state_result_report.value))
+                self.reports.append(report)
+                marker = self.marker_cycle.get(report["frame_num"])
+                if marker is not None:
+                    self.report_lag.append(self.cycle - marker)
+                    tracks = self.tracks[report["frame_num"]]
+                    lag = self.cycle - self.release_cycle[report["frame_num"]] - tracks
+                    self.class_lag[lag] += 1
+            if self.last_site_cycle is not None and int(dut.track_state_rec_ready.value):
+                self.fields_lag.append(self.cycle - self.last_site_cycle)
+                self.last_site_cycle = None
             if int(dut.state_store_release.value):
                 bank = self.banks[int(dut.state_store_release_bank.value)]
                 if not bank["complete"] or bank["released"]:
                     raise AssertionError(f"cycle {self.cycle}: bad release of frame {bank['frame']['num']}")
                 bank["released"] = 1
+                self.release_cycle[bank["frame"]["num"]] = self.cycle
             out_ready = self.rng.random() < self.out_ready_prob
             if int(dut.state_result_rec_valid.value) and out_ready:
                 self.records.append(unpack(REC, int(dut.state_result_rec.value)))
@@ -354,7 +372,9 @@ class Bench:
             valid.value = 1
             getattr(dut, name).value = pack(layout, queue[0])
             if ready:
-                queue.popleft()
+                beat = queue.popleft()
+                if name == "track_state_site" and beat["last"]:
+                    self.last_site_cycle = self.cycle
         else:
             valid.value = 0
 
@@ -410,9 +430,11 @@ async def run_sequence(dut, seed, frames, enable=None, abort_prob=0.15, tracks_m
             bank["rows"] = row + 1
         if not aborted:
             bank["complete"] = 1
+            bench.marker_cycle[frame["num"]] = bench.cycle
         results, report = (None, None)
         if not aborted:
             results, report = ref.frame(frame)
+            bench.tracks[frame["num"]] = len(results)
             if report:
                 expected_reports.append(report)
             # Job of the tracked frame, a little later
@@ -463,6 +485,11 @@ async def run_sequence(dut, seed, frames, enable=None, abort_prob=0.15, tracks_m
     for _ in range(50):
         await FallingEdge(dut.clk)
     dut._log.info("fields expected: %s", dict(seen))
+    dut._log.info("report after the marker: %d to %d cycles; record open after the last site "
+                  "beat: %d to %d cycles", min(bench.report_lag), max(bench.report_lag),
+                  min(bench.fields_lag), max(bench.fields_lag))
+    dut._log.info("report after the release, less one cycle a track: %s cycles (frames)",
+                  dict(bench.class_lag))
     check(dut, bench, expected_reports, expected_records)
     return seen
 

@@ -16,8 +16,8 @@ import xml.etree.ElementTree as ET
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 LISTS = ["dv/units/tests.list", "dv/top/tests.list"]
-UNITS = ["ingest", "store", "detect", "match", "fit", "track", "assign", "perm", "result", "regs",
-         "common", "top"]
+UNITS = ["ingest", "store", "detect", "match", "fit", "track", "assign", "perm", "state", "result",
+         "regs", "common", "top"]
 sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
 import filelist  # noqa: E402
 

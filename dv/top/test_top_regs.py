@@ -17,25 +17,33 @@ REGISTERS = (
     "CAL_CTRL", "CAL_OFFSET", "CAL_GAIN", "DET_BOX", "DET_TAPS", "DET_THRESHOLD", "MATCH_THRESHOLD",
     "TRACK_GAIN", "TRACK_COAST", "ASSIGN_SKIP", "ACQUIRE", "REORDER", "FIT_CONVERGE",
     "RING_BASE", "RING_SLOTS", "RING_HEAD", "RING_TAIL",
-    "STATE_ENABLE", "STATE_APERTURE", "STATE_WEIGHT", "STATE_RATE",
 )
+STATE_REGISTERS = ("STATE_ENABLE", "STATE_APERTURE", "STATE_WEIGHT", "STATE_RATE")
 
 
 def all_addresses():
     addresses = {name: getattr(REGS, name) for name in REGISTERS}
-    addresses.update(REGS.counters())
+    addresses.update(name_address for name_address in REGS.counters() if name_address[0] != "CNT_STATE_DROPPED")
     for site in (0, 1, 31, 63):
         addresses[f"GATE{site}"] = REGS.GATE(site)
-    for species in range(REGS.STATE_SPECIES):
-        addresses[f"STATE_DARK{species}"] = REGS.STATE_DARK(species)
-        addresses[f"STATE_BRIGHT{species}"] = REGS.STATE_BRIGHT(species)
-        addresses[f"STATE_BAND{species}"] = REGS.STATE_BAND(species)
-    for offset, name in ((0x018, "HOLE_A"), (0x0D0, "HOLE_B"), (0x14C, "HOLE_C"), (0x500, "HOLE_D"),
-                         (0x17C, "HOLE_E"), (0x1C0, "HOLE_F")):
+    for offset, name in ((0x018, "HOLE_A"), (0x0D0, "HOLE_B"), (0x14C, "HOLE_C"), (0x500, "HOLE_D")):
         addresses[name] = offset
     addresses["TMPL_FIRST"] = REGS.TMPL_BASE
     addresses["TMPL_LAST"] = REGS.TMPL_END & ~3
     addresses["ABOVE_TMPL"] = REGS.TMPL_END + 1
+    return addresses
+
+
+def state_addresses():
+    """The state discriminator's registers and counter, and the holes around them."""
+    addresses = {name: getattr(REGS, name) for name in STATE_REGISTERS}
+    addresses["CNT_STATE_DROPPED"] = REGS.CNT_STATE_DROPPED
+    for species in range(REGS.STATE_SPECIES):
+        addresses[f"STATE_DARK{species}"] = REGS.STATE_DARK(species)
+        addresses[f"STATE_BRIGHT{species}"] = REGS.STATE_BRIGHT(species)
+        addresses[f"STATE_BAND{species}"] = REGS.STATE_BAND(species)
+    addresses["HOLE_E"] = 0x17C
+    addresses["HOLE_F"] = 0x1C0
     return addresses
 
 
@@ -52,7 +60,7 @@ def template_defined(model, addr):
 
 async def compare_all(tb, label):
     tb.sync_model()
-    for name, addr in all_addresses().items():
+    for name, addr in {**all_addresses(), **state_addresses()}.items():
         # A coefficient never written reads as whatever the RAM holds, X in simulation
         if not template_defined(tb.model, addr):
             continue
@@ -75,7 +83,7 @@ async def register_access(dut):
 
     # Random writes everywhere, many of them refused
     addresses = list(all_addresses().items())
-    for _ in range(420):
+    for _ in range(300):
         name, addr = rng.choice(addresses)
         if name == "CTRL":
             continue
@@ -83,6 +91,16 @@ async def register_access(dut):
         strobe = 0xF if rng.random() < 0.85 else rng.randrange(0, 15)
         await tb.write(addr, value, strobe=strobe)
     await compare_all(tb, "after random writes")
+
+    # The same on the state registers, whose aperture and band words have refused values
+    addresses = list(state_addresses().items())
+    for _ in range(150):
+        name, addr = rng.choice(addresses)
+        value = rng.choice([rng.getrandbits(32), rng.getrandbits(8), rng.getrandbits(16) << 8, 0, 0xFFFFFFFF,
+                            0x00009999 & rng.getrandbits(16), rng.getrandbits(16) << 16 | rng.getrandbits(12)])
+        strobe = 0xF if rng.random() < 0.85 else rng.randrange(0, 15)
+        await tb.write(addr, value, strobe=strobe)
+    await compare_all(tb, "after random state writes")
 
     # Ring registers are refused while enabled
     await tb.write(REGS.RING_SLOTS, 4, expect_error=False)

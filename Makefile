@@ -56,6 +56,7 @@ help:
 	@echo "  accuracy    fitter position accuracy on the full parameter grid"
 	@echo "  reorder     reorder detection on 2,000 score sequences"
 	@echo "  fit-study   fitter round schemes against a joint least-squares fit, in float64"
+	@echo "  state-study state discrimination targets on synthetic readout sequences, reference model only"
 	@echo "  synth       synthesis of the top and every unit, see doc/synthesis.rst"
 	@echo "  equiv       equivalence of every unit netlist and its RTL"
 	@echo "  pnr         place and route of pxt_top to GDS, pnr-<top> for one unit"
@@ -156,6 +157,13 @@ reorder:
 # Round schemes of the fitter on chains and 2D crystals (float64, two processes)
 fit-study:
 	@$(PYTHON) dv/scripts/fit_study.py --frames 100 --jobs 2
+
+# State discrimination targets on 60 readout sequences, run on the reference
+# model alone (not part of CI; CI runs eight sequences through
+# dv/model/test_state_study.py)
+.PHONY: state-study
+state-study:
+	@$(PYTHON) dv/scripts/state_study.py --sequences 60 --out build/state_study
 
 # Line and branch coverage of every test row on Verilator, report in
 # build/coverage/ (not part of CI). The line is marked recursive so that

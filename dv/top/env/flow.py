@@ -6,6 +6,7 @@ from .scoreboard import (
     RingHost,
     check_events_held,
     check_irq_pin,
+    check_state_series,
     check_record_order,
     compare_events_exact,
     compare_events_sourced,
@@ -85,7 +86,7 @@ async def finish(tb, host, events="sourced"):
     host.stop()
     await host.collect()
     counters = {}
-    for name in ("CNT_FRAMES_ACCEPTED", "CNT_RECORD_OVERFLOW", "CNT_EVENTS_DROPPED"):
+    for name in ("CNT_FRAMES_ACCEPTED", "CNT_RECORD_OVERFLOW", "CNT_EVENTS_DROPPED", "CNT_STATE_DROPPED"):
         counters[name] = await tb.read_ok(getattr(REGS, name))
     check_record_order(tb, host.records, counters["CNT_FRAMES_ACCEPTED"], counters["CNT_RECORD_OVERFLOW"])
     tb.log.info("%d records, %d events seen", len(host.records), len(tb.sink.events))
@@ -97,13 +98,16 @@ async def finish(tb, host, events="sourced"):
     names = masks = None
     if events == "exact":
         compare_events_exact(tb, tb.sink.events, tb.model.events())
+        check_state_series(tb, tb.sink.events, tb.model.events())
     elif events == "sourced":
         compare_events_sourced(tb, tb.sink.events, tb.model.events())
+        check_state_series(tb, tb.sink.events, tb.model.events())
     elif events == "held":
         # The model never holds the stream, so drops are checked against the rules instead
         dropped = check_events_held(tb, tb.sink.events, tb.model.events(), counters["CNT_EVENTS_DROPPED"],
                                     history=tb.model.tracker.search.history)
-        names = [name for name, _ in REGS.counters() if name != "CNT_EVENTS_DROPPED"]
+        check_state_series(tb, tb.sink.events, tb.model.events(), counters["CNT_STATE_DROPPED"])
+        names = [name for name, _ in REGS.counters() if name not in ("CNT_EVENTS_DROPPED", "CNT_STATE_DROPPED")]
         names += ["IRQ_STATUS", "RING_HEAD", "RING_TAIL", "STATUS"]
         masks = {"IRQ_STATUS": REGS.IRQ_ALL & ~REGS.IRQ_EVENT_DROPPED}
         status = await tb.read_ok(REGS.IRQ_STATUS)

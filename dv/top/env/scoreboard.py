@@ -9,8 +9,10 @@ ENTRY_WORDS = 2
 MAX_RECORD_WORDS = 4 + 2 * 64
 EVENT_QUEUE_DEPTH = 8
 KIND_FRAME_DONE, KIND_ORDER_ACQUIRED, KIND_REORDER, KIND_ION_LOST, KIND_ERROR, KIND_ORDER_REPORT = 0, 1, 2, 3, 4, 5
+KIND_STATE_REPORT = 6
 ERROR_MISSING_START, ERROR_WRITE = 2, 5
-KIND_NAMES = {0: "frame done", 1: "order acquired", 2: "reorder", 3: "ion lost", 4: "error", 5: "order report"}
+KIND_NAMES = {0: "frame done", 1: "order acquired", 2: "reorder", 3: "ion lost", 4: "error", 5: "order report",
+              6: "state report"}
 
 
 def record_length(word0):
@@ -28,7 +30,10 @@ def describe_word(index, word):
         return f"{word:#018x}"
     entry = (index - HEADER_WORDS) // 2
     if (index - HEADER_WORDS) % 2 == 0:
-        return f"entry {entry}: x {(word & 0x3FFFF) / 256:.3f} y {((word >> 32) & 0x3FFFF) / 256:.3f}"
+        count = (word >> 18) & 0x3FFF
+        count -= (count & 0x2000) << 1
+        return (f"entry {entry}: x {(word & 0x3FFFF) / 256:.3f} y {((word >> 32) & 0x3FFFF) / 256:.3f} "
+                f"state count {count} flags {(word >> 50) & 0xF:#x}")
     return (f"entry {entry}: score {word & 0xFFFF:#x} margin {(word >> 16) & 0xFFFF:#x} "
             f"track {(word >> 32) & 0x3F} species {(word >> 38) & 3} flags {(word >> 40) & 0xFF:#04x} "
             f"coast {(word >> 48) & 0xFF}")
@@ -159,6 +164,8 @@ def event_source(event):
         return "writer" if cause == ERROR_WRITE else "ingest"
     if kind == KIND_FRAME_DONE:
         return "writer"
+    if kind == KIND_STATE_REPORT:
+        return "state"
     return "track"
 
 
@@ -171,7 +178,7 @@ def compare_events_sourced(tb, seen, expected):
     in order, the events as a whole must match once each, and an event of a
     frame can never come before a framing error of an earlier frame."""
     check = tb.checker
-    for source in ("ingest", "track", "writer"):
+    for source in ("ingest", "track", "writer", "state"):
         mine = [event for event in seen if event_source(event) == source]
         model = [event for event in expected if event_source(event) == source]
         check.expect(len(mine) == len(model), tb.cycle, f"{len(mine)} {source} events, model has {len(model)}")
@@ -255,12 +262,15 @@ def check_events_held(tb, seen, raised, dropped_counter, history=None):
     frame in history, because a merged reorder owes a series that the model
     of a stream never held does not raise. Reorder events may leave later
     than their place, because the search holds one back while a series is
-    owed."""
+    owed. State report series are left out here and checked by
+    check_state_series."""
     check = tb.checker
     if history is not None:
         check_report_series(tb, seen, history)
         seen = [event for event in seen if event >> 60 != KIND_ORDER_REPORT]
         raised = [event for event in raised if event >> 60 != KIND_ORDER_REPORT]
+    seen = [event for event in seen if event >> 60 != KIND_STATE_REPORT]
+    raised = [event for event in raised if event >> 60 != KIND_STATE_REPORT]
     for number, (got, want) in enumerate(zip(seen[:EVENT_QUEUE_DEPTH], raised[:EVENT_QUEUE_DEPTH])):
         check.expect(got == want, tb.cycle,
                      f"queued event {number}: {describe_event(got)} | raised {describe_event(want)}")
@@ -312,6 +322,69 @@ def check_events_held(tb, seen, raised, dropped_counter, history=None):
     check.expect(frame_done_lost == dropped_counter, tb.cycle,
                  f"{frame_done_lost} frame-done events missing, CNT_EVENTS_DROPPED {dropped_counter}")
     return frame_done_lost
+
+
+def state_series(events):
+    """State report series as {frame: (events, position)} in arrival order, with any error found.
+
+    A series is numbered from 0, never merged, and ends on the event with
+    the last bit. Nothing else may come between its events, because the
+    queue takes a series in one cycle."""
+    series = {}
+    errors = []
+    current = None
+    for position, event in enumerate(events):
+        if event >> 60 != KIND_STATE_REPORT:
+            if current is not None:
+                errors.append(f"state series of frame {current[0]} broken by {describe_event(event)}")
+                current = None
+            continue
+        frame = event & 0xFFFFFFFF
+        payload = (event >> 32) & 0xFFFFFF
+        number = (payload >> 20) & 0x7
+        if (event >> 56) & 0xF:
+            errors.append(f"merged state report {describe_event(event)}")
+        if current is None:
+            current = (frame, [], position)
+        if number != len(current[1]) or frame != current[0]:
+            errors.append(f"state report {number} of frame {frame} after {len(current[1])} of frame {current[0]}")
+        current[1].append(event)
+        if (payload >> 23) & 1:
+            if current[0] in series:
+                errors.append(f"second state series of frame {current[0]}")
+            series[current[0]] = (current[1], current[2])
+            current = None
+    if current is not None:
+        errors.append(f"state series of frame {current[0]} never ended")
+    return series, errors
+
+
+def check_state_series(tb, seen, raised, dropped_counter=None):
+    """Every state series seen is whole, equals the model's and leaves ahead of its frame-done event.
+
+    With dropped_counter, series may be missing, and the missing ones are
+    what CNT_STATE_DROPPED counts. Returns the number missing."""
+    check = tb.checker
+    series, errors = state_series(seen)
+    for message in errors:
+        check.error(tb.cycle, message)
+    expected, model_errors = state_series(raised)
+    for message in model_errors:
+        check.error(tb.cycle, f"model: {message}")
+    for frame, (events, position) in series.items():
+        want = expected.get(frame, ([], 0))[0]
+        check.expect(events == want, tb.cycle, f"state series of frame {frame}: "
+                     f"{[describe_event(e) for e in events]} | model {[describe_event(e) for e in want]}")
+        done = [k for k, event in enumerate(seen) if event >> 60 == KIND_FRAME_DONE and event & 0xFFFFFFFF == frame]
+        check.expect(not done or done[0] > position, tb.cycle,
+                     f"frame-done event of frame {frame} left ahead of its state series")
+    missing = [frame for frame in expected if frame not in series]
+    if dropped_counter is None:
+        check.expect(not missing, tb.cycle, f"state series of frames {missing} never left")
+    else:
+        check.expect(len(missing) == dropped_counter, tb.cycle,
+                     f"{len(missing)} state series missing (frames {missing[:10]}), CNT_STATE_DROPPED {dropped_counter}")
+    return len(missing)
 
 
 async def read_counters(tb):

@@ -1,0 +1,135 @@
+"""Scripted scenes and state register values for the tracker-side state tests"""
+
+import numpy as np
+
+from env.regs import REGS
+from env.scene import frames
+
+SPECIES = 4
+KIND_ION_LOST = 3
+KIND_REORDER = 2
+KIND_STATE_REPORT = 6
+FLAG_PRESENT, FLAG_COASTING, FLAG_NEW = 1, 2, 4
+
+
+def coast_word(limits):
+    """TRACK_COAST with one limit per species."""
+    return sum(limit << REGS.TRACK_COAST_SHIFT(n) for n, limit in enumerate(limits))
+
+
+def state_writes(enable, aperture, dark, bright, weight=0x80, rate=2, band=(0x100, 0x3E80)):
+    """STATE_* register writes; aperture, dark, bright, weight and rate are per species."""
+    def four(value):
+        return tuple(value) + (value[-1],) * (SPECIES - len(value)) if isinstance(value, (tuple, list)) \
+            else (value,) * SPECIES
+
+    aperture, dark, bright, weight, rate = map(four, (aperture, dark, bright, weight, rate))
+    assert 0 <= band[0] <= band[1] <= 0xFFFF, f"band {band} outside 16 bits or reversed"
+    writes = [
+        (REGS.STATE_APERTURE, sum(a << REGS.STATE_APERTURE_SHIFT(n) for n, a in enumerate(aperture))),
+        (REGS.STATE_WEIGHT, sum(w << REGS.STATE_WEIGHT_SHIFT(n) for n, w in enumerate(weight))),
+        (REGS.STATE_RATE, sum(k << REGS.STATE_RATE_SHIFT(n) for n, k in enumerate(rate))),
+    ]
+    for n in range(SPECIES):
+        writes.append((REGS.STATE_DARK(n), dark[n] & REGS.STATE_LEVEL_MASK))
+        writes.append((REGS.STATE_BRIGHT(n), bright[n] & REGS.STATE_LEVEL_MASK))
+        writes.append((REGS.STATE_BAND(n), band[0] << REGS.STATE_BAND_LO_SHIFT | band[1] << REGS.STATE_BAND_HI_SHIFT))
+    writes.append((REGS.STATE_ENABLE, enable))
+    return tuple(writes)
+
+
+def levels_for(photons, background, sigma, side, scale=(1.0, 1.0)):
+    """Dark and bright levels in Q15.4 of an ion centred in an aperture, each scaled."""
+    fraction = frames.pixel_fractions(side // 2, side // 2, sigma, side, side).sum()
+    dark = background * side * side
+    bright = dark + photons * fraction
+    return int(round(16 * dark * scale[0])), int(round(16 * bright * scale[1]))
+
+
+def scripted(xs, ys, photons, sigmas, width, height, seed, background=4.0, jitter=0.02):
+    """Frames of ions at given sensor positions and photon counts, one row per frame.
+
+    xs and ys are in window coordinates of a window at (0, 0); origins, a list
+    of (x0, y0) per frame, is applied by the caller with shift()."""
+    rng = np.random.default_rng(seed)
+    images, truths = [], []
+    for x, y, emitted in zip(np.asarray(xs, float), np.asarray(ys, float), np.asarray(photons, float)):
+        truth = frames.Truth(x=x + rng.normal(0.0, jitter, x.size), y=y + rng.normal(0.0, jitter, y.size),
+                             photons=emitted, sigma=np.asarray(sigmas, dtype=float), background=background)
+        images.append(frames.render(truth, height, width, rng))
+        truths.append(truth)
+    return images, truths
+
+
+def entry_state(word):
+    """(count, bright, discriminated, clipped, saturated) of record entry word 0."""
+    count = (word >> 18) & 0x3FFF
+    count -= (count & 0x2000) << 1
+    return count, (word >> 50) & 1, (word >> 51) & 1, (word >> 52) & 1, (word >> 53) & 1
+
+
+def entry(words, site):
+    """Position in pixels, flags, species and coast count of one record entry."""
+    first, second = words[4 + 2 * site], words[5 + 2 * site]
+    return {
+        "x": (first & 0x3FFFF) / 256,
+        "y": ((first >> 32) & 0x3FFFF) / 256,
+        "flags": (second >> 40) & 0xFF,
+        "species": (second >> 38) & 3,
+        "coast": (second >> 48) & 0xFF,
+        "state": entry_state(first),
+    }
+
+
+def nearest_site(words, x, y):
+    """Site of the held entry nearest to (x, y) and its distance in pixels."""
+    held = (words[0] >> 40) & 0xFF
+    best = None
+    for site in range(held):
+        item = entry(words, site)
+        distance = float(np.hypot(item["x"] - x, item["y"] - y))
+        if best is None or distance < best[1]:
+            best = (site, distance)
+    return best
+
+
+def events_of(events, kind):
+    return [event for event in events if event >> 60 == kind]
+
+
+def bright_bits(model):
+    """Bright and discriminated bits of every track of every frame that the model discriminated."""
+    return [(state.frame_num, tuple((t.bright, t.discriminated) for t in state.tracks))
+            for state in model.discriminator.history]
+
+
+def replay(model, mode, ion_count, width, height, origins=None, key=None, aborted=None):
+    """Bright and discriminated bits of the model's frames, replayed with a change.
+
+    The state model is run again on the codes and jobs of model.frame_log.
+    key replaces its level key (the confirmed bit and species), and aborted
+    maps a frame number to (frame number, codes) of an aborted frame that
+    followed it, whose sums then move the levels as those of a frame that
+    completed. A test uses it to show that its scene depends on the rule it
+    checks. origins maps a frame number to its window origin."""
+    import state_model
+
+    params = state_model.StateParams.from_registers(model.live)
+    saved = state_model.site_key
+    if key is not None:
+        state_model.site_key = key
+    try:
+        discriminator = state_model.StateDiscriminator()
+        bits = []
+        for item in model.frame_log:
+            frame_num = item["frame_num"]
+            x0, y0 = (origins or {}).get(frame_num, (0, 0))
+            state = discriminator.frame(frame_num, mode, ion_count, width, height, x0, y0, item["codes"], params)
+            discriminator.take_job(item["result"].job, params, state)
+            bits.append((state.frame_num, tuple((t.bright, t.discriminated) for t in state.tracks)))
+            if aborted and frame_num in aborted:
+                number, codes = aborted[frame_num]
+                discriminator.frame(number, mode, ion_count, width, height, x0, y0, codes, params)
+    finally:
+        state_model.site_key = saved
+    return bits

@@ -163,7 +163,7 @@ fit-study:
 # dv/model/test_state_study.py)
 .PHONY: state-study
 state-study:
-	@$(PYTHON) dv/scripts/state_study.py --sequences 60 --out build/state_study
+	@$(PYTHON) dv/scripts/state_study.py --sequences 60 --out $(or $(PXT_BUILD),build)/state_study
 
 # Line and branch coverage of every test row on Verilator, report in
 # build/coverage/ (not part of CI). The line is marked recursive so that

@@ -92,6 +92,15 @@ async def reset_mid_frame_then_access(dut):
         value = await tb.read_ok(addr)
         want, _ = tb.model.read(addr)
         tb.checker.expect(value == want, tb.cycle, f"register {addr:#x} = {value} after reset, reset value {want:#x}")
+
+    # Refused writes change nothing, in the block as in the model
+    for addr, value in ((REGS.STATE_APERTURE, 0x5554), (REGS.STATE_APERTURE, 0xB555), (REGS.STATE_BAND(2), 0x00100020)):
+        await tb.write(addr, value, expect_error=True)
+    await tb.write(REGS.STATE_ENABLE, 0x1, strobe=0x1, expect_error=True)
+    for addr in (REGS.STATE_APERTURE, REGS.STATE_BAND(2), REGS.STATE_ENABLE):
+        value = await tb.read_ok(addr)
+        want, _ = tb.model.read(addr)
+        tb.checker.expect(value == want, tb.cycle, f"register {addr:#x} = {value} after a refused write, model {want:#x}")
     host.start()
     await tb.configure(WIDTH, HEIGHT, IONS, ring_slots=tb.ring_slots, cal_offset=SCENE_SETUP["cal_offset"],
                        extra=SCENE_REGISTERS + extra)

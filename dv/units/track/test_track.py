@@ -30,7 +30,6 @@ class Bench:
         self.p_state_site_ready = 0.6
         self.stall_rng = random.Random(seed + 1000)
         self.jobs = []
-        self.record_cycles = []
         self.cycle = 0
         self.first_word_cycle = None
         self.last_word_cycle = None
@@ -132,8 +131,6 @@ class Bench:
             if int(dut.rec_valid.value) and self.first_word_cycle is None:
                 self.first_word_cycle = self.cycle
             if int(dut.rec_valid.value) and int(dut.rec_ready.value):
-                if not words:
-                    self.record_cycles.append(self.cycle)
                 data = int(dut.rec_data.value)
                 words.append((data, int(dut.rec_header.value), int(dut.rec_last.value),
                               int(dut.rec_frame_num.value)))
@@ -207,7 +204,7 @@ class Bench:
         events = self.events[n_events:]
         want_events = [(EV_ION_LOST, 0, site, frame.frame_num) for site in lost]
         assert events == want_events, f"{label}: events {events}, expected {want_events}"
-        self.check_job(label, n_jobs, self.model.job, self.record_cycles[n_records])
+        self.check_job(label, n_jobs, self.model.job, self.first_word_cycle)
         latency = self.first_word_cycle - eof_cycle
         held = (words[0] >> 40) & 0xFF
         self.dut._log.info(
@@ -219,14 +216,14 @@ class Bench:
         return latency, self.last_word_cycle - eof_cycle
 
     def check_job(self, label, n_jobs, want, record_cycle):
-        """The frame's one state job, complete before its first record word, against the model."""
+        """The frame's one state job, taken before its first record word is offered, against the model."""
         assert len(self.jobs) == n_jobs + 1, (
             f"{label}: {len(self.jobs) - n_jobs} state jobs for frame {want.frame_num}")
         job = self.jobs[n_jobs]
         assert job["complete"], f"{label}: record of frame {want.frame_num} before its last site beat"
         assert job["done_cycle"] < record_cycle, (
-            f"{label}: first record word in cycle {record_cycle}, job and sites done in cycle "
-            f"{job['done_cycle']}")
+            f"{label}: first record word offered in cycle {record_cycle}, job and sites taken in "
+            f"cycle {job['done_cycle']}")
         fields = {key: job[key] for key in ("frame_num", "mode", "ion_count", "x0", "y0", "sites",
                                             "cleared")}
         want_fields = {"frame_num": want.frame_num, "mode": want.mode,
@@ -234,7 +231,7 @@ class Bench:
                        "sites": len(want.sites), "cleared": int(want.cleared)}
         assert fields == want_fields, f"{label}: job {fields}, expected {want_fields}"
         for beat, site in zip(job["beats"], want.sites):
-            want_beat = {"site": site.site, "origin": site.origin if not site.fresh else beat["origin"],
+            want_beat = {"site": site.site, "origin": site.origin,
                          "fresh": int(site.fresh), "species": site.species,
                          "confirmed": int(site.confirmed), "conf_species": site.conf_species,
                          "pred_x": site.pred_x, "pred_y": site.pred_y, "last": beat["last"]}

@@ -8,7 +8,8 @@ from env.camera import frame_beats
 from env.flow import bring_up, drain, finish
 from env.regs import REGS, REPO_ROOT
 from env.scoreboard import compare_events_exact, describe_event
-from env.state import NEVER_LOST, chain_positions, expected_levels, readout_frames, report_events, state_registers
+from env.state import (NEVER_LOST, chain_positions, expected_levels, gate_registers, readout_frames, report_events,
+                       state_registers)
 from env.tb import seed_from_env
 
 sys.path.insert(0, str(REPO_ROOT / "dv" / "model"))
@@ -17,13 +18,14 @@ from pxt_model import held_stream_outcome  # noqa: E402
 WIDTH, HEIGHT, IONS = 96, 24, 4
 
 
-def scene(seed, count, ions=IONS, width=WIDTH, height=HEIGHT, tracking=3, bright_probability=0.5):
+def scene(seed, count, ions=IONS, width=WIDTH, height=HEIGHT, bright_probability=0.5, readout=None):
     x, y = chain_positions(ions, width, height)
-    images, states, background = readout_frames(x, y, count, width, height, seed, sigma=1.2, tracking=tracking,
-                                                bright_probability=bright_probability)
-    dark, bright = expected_levels(2500.0, background, 1.2, 5, error=(0.2, -0.2))
-    registers = state_registers(aperture=5, rate=2, dark=dark, bright=bright, band=(16 * 100, 16 * 3000))
-    return images, ((REGS.TRACK_COAST, NEVER_LOST),) + registers
+    images, states, background = readout_frames(x, y, count, width, height, seed, sigma=1.2, readout=readout,
+                                                background=(2.0, 5.0), bright_probability=bright_probability)
+    photons = 140.0 if readout else 2500.0
+    dark, bright = expected_levels(photons, background, 1.2, 5, error=(0.2, -0.2))
+    registers = state_registers(aperture=5, rate=2, dark=dark, bright=bright, band=(16 * 20, 16 * 3000))
+    return images, ((REGS.TRACK_COAST, NEVER_LOST),) + gate_registers(ions) + registers
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
@@ -76,7 +78,7 @@ async def result_backpressure(dut):
     """Back-to-back frames of 8 ions while the sequencer takes events at random and holds for long"""
     seed = seed_from_env(2302)
     width, height = 128, 32
-    images, extra = scene(seed, 20, ions=8, width=width, height=height)
+    images, extra = scene(seed, 20, ions=8, width=width, height=height, readout=(80.0, 200.0))
     tb, host = await bring_up(dut, seed, width, height, 8, extra=extra, result_ready=0.4, camera_gap=0.02)
     tb.sink.long_hold = (0.001, (800, 5000))
     for number, image in enumerate(images):

@@ -9,7 +9,7 @@ from env.flow import bring_up, drain, finish
 from env.regs import REGS
 from env.scene import SCENE_REGISTERS, SCENE_SETUP
 from env.scoreboard import compare_records, describe_event, event_source
-from env.state import NEVER_LOST, chain_positions, expected_levels, readout_frames, state_registers
+from env.state import NEVER_LOST, chain_positions, expected_levels, gate_registers, readout_frames, state_registers
 from env.tb import RESET_QUIET_CYCLES, seed_from_env
 
 WIDTH, HEIGHT, IONS = 64, 16, 3
@@ -17,10 +17,11 @@ WIDTH, HEIGHT, IONS = 64, 16, 3
 
 def scene(seed, count):
     x, y = chain_positions(IONS, WIDTH, HEIGHT)
-    images, _, background = readout_frames(x, y, count, WIDTH, HEIGHT, seed, sigma=1.2)
-    dark, bright = expected_levels(2500.0, background, 1.2, 5, error=(0.3, 0.3))
-    registers = state_registers(aperture=5, rate=1, dark=dark, bright=bright, band=(16 * 100, 16 * 3000))
-    return images, ((REGS.TRACK_COAST, NEVER_LOST),) + registers
+    images, _, background = readout_frames(x, y, count, WIDTH, HEIGHT, seed, sigma=1.2, readout=(80.0, 200.0),
+                                           background=(2.0, 5.0))
+    dark, bright = expected_levels(140.0, background, 1.2, 5, error=(0.3, 0.3))
+    registers = state_registers(aperture=5, rate=1, dark=dark, bright=bright, band=(16 * 20, 16 * 300))
+    return images, ((REGS.TRACK_COAST, NEVER_LOST),) + gate_registers(IONS) + registers
 
 
 def check_before_reset(tb, host, old_model):
@@ -45,13 +46,13 @@ def check_before_reset(tb, host, old_model):
 async def reset_mid_frame_then_access(dut):
     """Reset half way through a frame whose aperture rows are being read; STATE_APERTURE read and a pixel in cycle 1"""
     seed = seed_from_env(2401)
-    images, extra = scene(seed, 9)
+    images, extra = scene(seed, 11)
     tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, IONS, extra=extra, camera_gap=0.03)
-    for image in images[:3]:
+    for image in images[:5]:
         tb.camera.send(frame_beats(image))
     await drain(tb, host)
-    tb.camera.send(frame_beats(images[3]))
-    first = 4 * WIDTH * HEIGHT
+    tb.camera.send(frame_beats(images[5]))
+    first = 6 * WIDTH * HEIGHT
     while len(tb.camera.taken) < first - WIDTH * HEIGHT // 3:
         await tb.wait_cycles(1)
 
@@ -65,7 +66,7 @@ async def reset_mid_frame_then_access(dut):
     check_before_reset(tb, host, old_model)
     first_beat = len(tb.camera.taken)
     read = tb.apb.submit(ApbTransfer(REGS.STATE_APERTURE, False))
-    tb.camera.send(frame_beats(images[4]))
+    tb.camera.send(frame_beats(images[6]))
     await RisingEdge(tb.dut.clk)
     await Timer(0.5, unit="ns")
     tb.rst_n.set(1)
@@ -104,7 +105,7 @@ async def reset_mid_frame_then_access(dut):
     host.start()
     await tb.configure(WIDTH, HEIGHT, IONS, ring_slots=tb.ring_slots, cal_offset=SCENE_SETUP["cal_offset"],
                        extra=SCENE_REGISTERS + extra)
-    for image in images[5:]:
+    for image in images[7:]:
         tb.camera.send(frame_beats(image))
     await drain(tb, host)
     await finish(tb, host)

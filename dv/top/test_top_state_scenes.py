@@ -7,13 +7,18 @@ from env.camera import frame_beats
 from env.flow import bring_up, drain, finish
 from env.regs import REGS
 from env.scene import frames, species_psf_word
-from env.state import NEVER_LOST, chain_positions, expected_levels, readout_frames, state_registers, state_summary
+from env.state import (NEVER_LOST, chain_positions, expected_levels, gate_registers, readout_frames, state_registers,
+                       state_summary)
+
+READOUT = (80.0, 200.0)
+BACKGROUND = (2.0, 5.0)
 from env.tb import seed_from_env
 
 
 async def run_readout(dut, seed, width, height, ions, images, registers, species=1, **options):
     """Send the frames back to back and compare records and events with the model."""
-    extra = ((REGS.TRACK_COAST, NEVER_LOST), (REGS.SH_PSF, species_psf_word(species))) + tuple(registers)
+    extra = ((REGS.TRACK_COAST, NEVER_LOST), (REGS.SH_PSF, species_psf_word(species))) + gate_registers(ions)
+    extra += tuple(registers)
     tb, host = await bring_up(dut, seed, width, height, ions, extra=extra, species=species, **options)
     for number, image in enumerate(images):
         tb.camera.send(frame_beats(image))
@@ -46,9 +51,10 @@ async def edge_ion_clipped_aperture(dut):
     seed = seed_from_env(2201)
     width, height = 64, 32
     x, y = [0.3, width / 2, width - 1.0], [height / 2, height / 2, height - 0.6]
-    images, states, background = readout_frames(x, y, 12, width, height, seed, sigma=1.2)
-    dark, bright = expected_levels(2500.0, background, 1.2, 9, error=(0.3, -0.3))
-    registers = state_registers(aperture=9, rate=2, dark=dark, bright=bright, band=(16 * 200, 16 * 4000))
+    images, states, background = readout_frames(x, y, 14, width, height, seed, sigma=1.2, readout=READOUT,
+                                                background=BACKGROUND)
+    dark, bright = expected_levels(140.0, background, 1.2, 9, error=(0.2, -0.2))
+    registers = state_registers(aperture=9, rate=2, dark=dark, bright=bright, band=(16 * 20, 16 * 300))
     tb, totals = await run_readout(dut, seed, width, height, 3, images, registers, camera_gap=0.02)
     tb.checker.expect(totals["clipped"] > 0 and totals["discriminated"] > totals["clipped"], tb.cycle,
                       f"scene gave {totals}: no clipped aperture or no whole one")
@@ -64,10 +70,10 @@ async def saturated_pixel_in_aperture(dut):
     seed = seed_from_env(2202)
     width, height = 96, 32
     x, y = chain_positions(4, width, height, margin=12.0)
-    images, states, background = readout_frames(x, y, 10, width, height, seed, sigma=1.2,
-                                                extra_photons={1: frames.SATURATED_PHOTONS})
-    dark, bright = expected_levels(2500.0, background, 1.2, 7, error=(-0.3, 0.3))
-    registers = state_registers(aperture=7, rate=1, dark=dark, bright=bright, band=(16 * 100, 16 * 4000))
+    images, states, background = readout_frames(x, y, 12, width, height, seed, sigma=1.2, readout=READOUT,
+                                                background=BACKGROUND, extra_photons={1: frames.SATURATED_PHOTONS})
+    dark, bright = expected_levels(140.0, background, 1.2, 7, error=(-0.2, 0.2))
+    registers = state_registers(aperture=7, rate=1, dark=dark, bright=bright, band=(16 * 20, 16 * 300))
     tb, totals = await run_readout(dut, seed, width, height, 4, images, registers)
     tb.checker.expect(totals["saturated"] > 0, tb.cycle, f"scene gave {totals}: no saturated aperture")
     tb.checker.expect(totals["bright"] > 0 and totals["dark"] > 0, tb.cycle, f"scene gave {totals}: one class only")
@@ -83,10 +89,11 @@ async def species_left_out(dut):
     width, height = 128, 32
     x, y = chain_positions(6, width, height)
     sigmas = np.array([1.2, 2.0] * 3)
-    images, states, background = readout_frames(x, y, 14, width, height, seed, sigma=sigmas, tracking=4)
-    dark, bright = expected_levels(2500.0, background, 1.2, 5, error=(0.4, -0.4))
+    images, states, background = readout_frames(x, y, 16, width, height, seed, sigma=sigmas, readout=READOUT,
+                                                background=BACKGROUND)
+    dark, bright = expected_levels(140.0, background, 1.2, 5, error=(0.3, -0.3))
     registers = state_registers(enable=0x1, aperture=(5, 7, 5, 5), rate=(2, 2, 2, 2), dark=dark, bright=bright,
-                                band=(16 * 100, 16 * 3000))
+                                band=(16 * 20, 16 * 300))
     tb, totals = await run_readout(dut, seed, width, height, 6, images, registers, species=2,
                                    sizes=(7, 9, 9, 9))
     species = [(words[5 + 2 * n] >> 38) & 3 for _, _, words in tb.model.records() for n in range(6)]

@@ -42,26 +42,35 @@ def expected_levels(photons, background, sigma, side, error=(0.0, 0.0)):
 
 
 def readout_frames(x, y, count, width, height, seed, tracking=3, photons=(1500.0, 4000.0), background=(2.0, 10.0),
-                   sigma=1.5, bright_probability=0.5, extra_photons=None, jitter=0.05):
+                   sigma=1.5, bright_probability=0.5, extra_photons=None, jitter=0.05, readout=None):
     """Frames of ions at x, y: all bright for the tracking frames, then each ion bright or dark at random.
 
-    extra_photons maps an ion to the photons it has whenever it is bright,
-    in place of its draw. Returns the frames, the states (frames x ions) and
-    the background."""
+    readout gives the range of photons of a bright ion after the tracking
+    frames (photons by default). Weak ions put the counts near the
+    thresholds, so that a wrong level shows in the state bits. extra_photons
+    maps an ion to the photons it has whenever it is bright, in place of its
+    draws. Returns the frames, the states (frames x ions) and the background."""
     rng = np.random.default_rng(seed)
     x, y = np.asarray(x, dtype=float), np.asarray(y, dtype=float)
     level = rng.uniform(*photons, x.size)
+    weak = rng.uniform(*(readout or photons), x.size)
     for ion, value in (extra_photons or {}).items():
-        level[ion] = value
+        level[ion] = weak[ion] = value
     bg = float(rng.uniform(*background))
     states = rng.random((count, x.size)) < bright_probability
     states[:tracking] = True
     images = []
     for number in range(count):
+        bright = level if number < tracking else weak
         truth = frames.Truth(x=x + rng.normal(0.0, jitter, x.size), y=y + rng.normal(0.0, jitter, y.size),
-                             photons=np.where(states[number], level, 0.0), sigma=sigma, background=bg)
+                             photons=np.where(states[number], bright, 0.0), sigma=sigma, background=bg)
         images.append(frames.render(truth, height, width, rng))
     return images, states, bg
+
+
+def gate_registers(sites, gate=0x40):
+    """Gates of the first sites, so that a noise candidate near a dark ion's track is not matched to it."""
+    return tuple((REGS.GATE(n), gate) for n in range(sites))
 
 
 def chain_positions(ions, width, height, margin=10.0):

@@ -56,6 +56,7 @@ GRID = {
     "band_high": (0.8, 0.9, 1.0),
 }
 GATE = 48
+RESET_VALUES = {"weight": 0x80, "rate": 3, "band": (0x0100, 0x3E80)}
 
 
 @dataclass
@@ -165,6 +166,8 @@ def state_params(seq, truth, choice):
     estimate = separation * (1.0 + seq.band_error)
     low = int(round(16 * choice["band_low"] * estimate))
     high = max(int(round(16 * choice["band_high"] * estimate)), low)
+    if choice.get("band") is not None:
+        low, high = choice["band"]
     side = seq.aperture
     return sm.StateParams(
         enable=1,
@@ -355,6 +358,8 @@ def main():
     parser.add_argument("--seed", type=int, default=SEED)
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "state_study"))
     parser.add_argument("--tune", action="store_true", help="rank the register choices of the grid first")
+    parser.add_argument("--reset-values", action="store_true",
+                        help="program the reset values of STATE_WEIGHT, STATE_RATE and STATE_BAND instead")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     started = time.time()
@@ -366,6 +371,8 @@ def main():
         f"seed {args.seed}, {TRACKING_FRAMES} tracking and {READOUT_FRAMES} readout frames, background doubled "
         f"from readout frame {STEP}")
     choice = dict(DEFAULTS)
+    if args.reset_values:
+        choice.update(RESET_VALUES)
     replays, outcomes = [], []
     for index in range(args.sequences):
         seq, rng = draw_sequence(index, args.seed)
@@ -390,8 +397,11 @@ def main():
         for miss in misses:
             handle.write(" ".join(str(v) for v in miss) + "\n")
 
-    log(f"registers: w {choice['weight']:#04x}, k {choice['rate']}, band {choice['band_low']} to "
-        f"{choice['band_high']} of the expected separation, aperture 5 below width 1.6 and 7 from it")
+    if choice.get("band") is not None:
+        band = f"band {choice['band'][0]:#06x} to {choice['band'][1]:#06x} (reset values)"
+    else:
+        band = f"band {choice['band_low']} to {choice['band_high']} of the expected separation"
+    log(f"registers: w {choice['weight']:#04x}, k {choice['rate']}, {band}, aperture 5 below width 1.6 and 7 from it")
     passed = True
     for name, t in totals.items():
         verdict = "met" if t["met"] else "MISSED"

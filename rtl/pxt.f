@@ -77,6 +77,8 @@ rtl/track/pxt_track_update.sv
 rtl/track/pxt_track_merge.sv
 rtl/track/pxt_track_record.sv
 rtl/track/pxt_track_search.sv
+rtl/track/pxt_track_shift.sv
+rtl/track/pxt_track_state_job.sv
 // assign:
 rtl/assign/pxt_assign_pkg.sv
 rtl/assign/pxt_assign_row.sv
@@ -92,6 +94,11 @@ rtl/regs/pxt_regs_tmpl.sv
 rtl/ingest/pxt_cal_pkg.sv
 rtl/ingest/pxt_cal_list.sv
 rtl/ingest/pxt_cal_read.sv
+// state:
+rtl/state/pxt_state_pkg.sv
+rtl/state/pxt_state_level.sv
+rtl/state/pxt_state_read.sv
+rtl/state/pxt_state_rec.sv
 
 // Unit tops
 rtl/ingest/pxt_ingest.sv
@@ -105,6 +112,7 @@ rtl/assign/pxt_assign.sv
 rtl/result/pxt_result.sv
 rtl/regs/pxt_regs.sv
 rtl/ingest/pxt_cal_fetch.sv
+rtl/state/pxt_state.sv
 
 // Block top
 rtl/top/pxt_top.sv

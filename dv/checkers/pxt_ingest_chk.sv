@@ -214,7 +214,7 @@ module pxt_ingest_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ingest_det_ctx_valid |-> !ingest_det_ctx.status.aborted &&
       !ingest_det_ctx.status.cand_overflow && !ingest_det_ctx.status.ion_overflow &&
-      !ingest_det_ctx.status.tracks_cleared && !ingest_det_ctx.status.crowded)
+      !ingest_det_ctx.status.tracks_cleared && !ingest_det_ctx.status.reserved)
   else $error("pxt_ingest_chk %m: context status other than a calibration error");
 
   a_outputs_known :

@@ -145,7 +145,7 @@ package pxt_pkg;
 
   // Frame status bits, also the record header status field
   typedef struct packed {
-    logic crowded;
+    logic reserved;
     logic tracks_cleared;
     logic ion_overflow;
     logic cand_overflow;
@@ -260,7 +260,7 @@ package pxt_pkg;
     logic unfitted;
     logic converged;
     logic clipped;
-    logic crowded;
+    logic reserved;
   } pxt_ion_flags_t;
 
   typedef struct packed {

@@ -87,7 +87,6 @@ module pxt_track
   pxt_track_frame_t                          frame_q;
   pxt_track_live_t                           live_q;
   logic             [MaxIons-1:0][CostW-1:0] gate_q;
-  logic                                      crowded_q;
   logic                                      cal_error_q;
   logic                                      cand_overflow_q;
   logic                                      in_overflow_q;
@@ -194,7 +193,6 @@ module pxt_track
       state_q         <= StIdle;
       frame_q         <= '0;
       live_q          <= '0;
-      crowded_q       <= 1'b0;
       cal_error_q     <= 1'b0;
       cand_overflow_q <= 1'b0;
       in_overflow_q   <= 1'b0;
@@ -263,7 +261,6 @@ module pxt_track
       case (state_q)
         StCollect: begin
           if (eof_fire) begin
-            crowded_q       <= fit_track_beat.ctx.status.crowded;
             cal_error_q     <= fit_track_beat.ctx.status.cal_error;
             cand_overflow_q <= fit_track_beat.ctx.status.cand_overflow;
             in_overflow_q   <= fit_track_beat.ctx.status.ion_overflow;
@@ -517,7 +514,7 @@ module pxt_track
     head.ion_count             = frame_q.ion_count;
     head.held                  = held_q;
     head.kept                  = kept_q;
-    head.status.crowded        = crowded_q;
+    head.status.reserved       = 1'b0;
     head.status.tracks_cleared = cleared_q;
     head.status.ion_overflow   = overflow_q || in_overflow_q;
     head.status.cand_overflow  = cand_overflow_q;

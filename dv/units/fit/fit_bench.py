@@ -187,9 +187,13 @@ class FitBench:
         return frames
 
 
+# Width of pxt_state_live_t, the last field of pxt_live_t
+LIVE_STATE_W = 356
+
+
 def live_word(converge_code):
     """pxt_live_t with converge_threshold set, everything else zero."""
-    return converge_code & 0xFFFF
+    return (converge_code & 0xFFFF) << LIVE_STATE_W
 
 
 def expected_frame(scene, frame_num, status=None):

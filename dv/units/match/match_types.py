@@ -63,10 +63,10 @@ SEG_RESP = Packed(("aborted", 1), ("pix_valid", 32), ("pix", 32 * 16))
 BANK_STATE = Packed(("busy", 1), ("complete", 1), ("aborted", 1), ("cal_error", 1), ("rows", 8))
 LIVE = Packed(("cal_enable", 1), ("cal_offset", 16), ("cal_gain", 16), ("box_width", 4),
               ("gauss_tap", 32), ("det_threshold", 24), ("match_threshold", 16),
-              ("track_alpha", 8), ("track_beta", 8), ("coast_limit", 8),
+              ("track_alpha", 8), ("track_beta", 8), ("coast_limit", 32),
               ("skip_site_cost", 16), ("skip_ion_cost", 16), ("acquire_margin", 16),
               ("acquire_frames", 4), ("reorder_margin", 16), ("reorder_frames", 4),
-              ("converge_threshold", 16))
+              ("converge_threshold", 16), ("state", 356))
 TMPL_REQ = Packed(("write", 1), ("set", 1), ("species", 2), ("row", 4), ("col", 4),
                   ("data", 16))
 FIT_ION = Packed(("species", 2), ("scores", 64), ("best_score", 16), ("margin", 16), ("x", 9),
@@ -74,5 +74,5 @@ FIT_ION = Packed(("species", 2), ("scores", 64), ("best_score", 16), ("margin", 
 FIT_ROW = Packed(("row", 4), ("last", 1), ("valid", 9), ("pix", 9 * 16))
 FIT_BEAT = Packed(("kind", 2), ("ctx", CTX.width), ("ion", FIT_ION.width), ("row", FIT_ROW.width))
 
-assert CTX.width == 152 and CAND_BEAT.width == 210 and LIVE.width == 221
+assert CTX.width == 152 and CAND_BEAT.width == 210 and LIVE.width == 601
 assert FIT_BEAT.width == 458 and TMPL_REQ.width == 28

@@ -67,7 +67,7 @@ class Frame:
     ion_count: int = 8
     width: int = 128
     height: int = 64
-    status: int = 0  # [0] aborted, [1] cal error, [2] cand overflow, [3] ion overflow, [5] crowded
+    status: int = 0  # [0] aborted, [1] cal error, [2] cand overflow, [3] ion overflow, [5] reserved
     x0: int = 0
     y0: int = 0
 
@@ -197,7 +197,7 @@ class TrackModel:
                         pred_y=sat(t.y + t.vy, 20))
                    for n, t in enumerate(merged)])
 
-        status = (frame.status & 0x26) | (0x8 if overflow else 0) | (0x10 if cleared else 0)
+        status = (frame.status & 0x6) | (0x8 if overflow else 0) | (0x10 if cleared else 0)
         words = [
             frame.frame_num
             | (frame.ion_count << 32)

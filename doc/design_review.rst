@@ -7,7 +7,10 @@ they could show. A second set of cases was found later by checking the
 design against the requirements, and cases 18 to 21 by a review of the built
 fitter against a float64 run of its algorithm. Cases 23 to 29 are
 weaknesses that the known issues listed before and faults that a later
-line-by-line review of the solver and the proofs found. The table keeps each failing case, its
+line-by-line review of the solver and the proofs found. Cases 30 to 35
+come from a review of two later changes of the plan: every qualifying
+neighbour subtracted in parallel lanes, and the state discriminator. The
+table keeps each failing case, its
 severity, the fix and the test or run that covers it, named by its row in the
 tests lists and its testcase.
 
@@ -158,10 +161,11 @@ tests lists and its testcase.
      - A chain at 1.5 to 2 widths with full-step rounds. The rounds
        oscillate, and four rounds end farther from the truth than one.
      - high
-     - From round 2 on, an ion with neighbours takes half its step and a
-       crowded ion keeps its round-1 parameters (:doc:`fitter`, Rounds). A
-       2D crystal at three widths and width 1.2 still gains 3 % of error
-       over four rounds (:doc:`known_issues`).
+     - From round 2 on, an ion with neighbours takes half its step
+       (:doc:`fitter`, Rounds). Since every qualifying neighbour is
+       subtracted, no ion is held at its round-1 fit, and the error no
+       longer grows with the rounds on any chain or crystal from two widths
+       up.
      - ``fit.rounds::test_rounds_against_truth``, ``make fit-study``
    * - 20
      - A dense 32-ion chain in which the new neighbour rule gives every ion
@@ -241,3 +245,60 @@ tests lists and its testcase.
      - A proof of the solver's queue and schedule with its datapath left
        out, under the row pipeline's one system a period.
      - ``pxt_review_solve``
+   * - 30
+     - A dense 32-ion chain in which every ion has six neighbours puts the
+       fitter near 8,000 cycles and the record near the 20,000-cycle limit.
+     - medium
+     - Neighbour models run in eight parallel lanes, so an ion row costs
+       one cycle for up to eight neighbours (:doc:`fitter`).
+     - ``top.measure::latency_32_ions_dense``, ``fit.review::test_cycle_formula``
+   * - 31
+     - A compact 64-ion 2D crystal in which up to 63 neighbours reach every
+       window. Made in the lanes, the nine column factors of each neighbour
+       add 54 cycles an ion-round, and the fitter needs 39,168 cycles, more
+       than the 32,768 of a 512x64 frame.
+     - medium
+     - A column-factor unit of eight table lanes runs one ion ahead into a
+       store of four sets, so an ion-round costs nine rows of
+       ``ceil(n / 8) + 1`` cycles.
+     - ``fit.review::test_cycle_formula`` (64 ions, 63 neighbours, four
+       rounds), ``fit.neighbours``, ``top.measure::throughput_compact_crystal_2d``
+   * - 32
+     - The background steps from 5 to 10 photons a pixel with 9x9
+       apertures. Every count lands above the old threshold, the bright
+       level follows, the dark level never gets a sample and the ion reads
+       bright for ever. One saturated pixel in a count lifts the bright
+       level out of reach.
+     - high
+     - The separation of the levels is clamped to a band at both ends by
+       moving the other level, and a count with a saturated pixel or a
+       clipped aperture moves no level (:doc:`state`).
+     - ``make state-study`` (background step), ``state.level``,
+       ``top.state_scenes::saturated_pixel_in_aperture``,
+       ``top.state_scenes::edge_ion_clipped_aperture``
+   * - 33
+     - Back-to-back frames in linear mode. The track table finishes frame
+       N-1 at a row of frame N that depends on N-1's content, and a short
+       line later in frame N decides by timing alone whether levels were
+       updated and a report sent for a frame that is then aborted.
+     - high
+     - Sums are made as rows arrive, but levels are written and the report
+       sent only after the end-of-frame marker, and an abort discards the
+       sums.
+     - ``top.state_track_changes::aborted_frame_under_tracker_delays``
+   * - 34
+     - A qubit ion stays dark for four frames with a coast limit of three.
+       Its track is lost, an ion-lost event goes out, and a new track starts
+       from the programmed levels when it lights again.
+     - high
+     - A coast limit per species, which may be never lost, and a coasting
+       track's velocity held at zero (:doc:`tracking`).
+     - ``top.state_track::dark_ion_beside_lost_neighbour``
+   * - 35
+     - The host moves the window origin by four pixels. The tracks stay in
+       window coordinates, every aperture misses its ion, all read dark,
+       and the predictor takes the jump for velocity.
+     - medium
+     - A change of the window origin shifts every track by the difference,
+       and the discriminator corrects its apertures the same way.
+     - ``top.state_track_changes::origin_and_mode_changes``

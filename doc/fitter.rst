@@ -390,8 +390,8 @@ frame a Poisson background of 2 to 20 photons per pixel. The initial
 estimates stand in for the matcher as in the fitter's testbench. The window
 centre is the rounded true position, the background is the true one with a
 normal scatter of 10 % plus half a photon, and the amplitude is the centre
-pixel less that background. Neighbours follow `Neighbours`_ with at most
-six. Each scene has
+pixel less that background. Every neighbour that `Neighbours`_ qualifies is
+subtracted. Each scene has
 100 frames, and the figures are the RMS position error per coordinate
 against the truth with its standard error.
 
@@ -405,7 +405,6 @@ The schemes differ only in how a round uses its steps.
      - Round
    * - Damped
      - As in `Rounds`_, with half steps for coupled ions from round 2 on
-       and crowded ions held after round 1
    * - Full-step Jacobi
      - Full steps in every round
    * - Half step
@@ -416,6 +415,12 @@ The schemes differ only in how a round uses its steps.
      - The neighbour graph, made symmetric, is coloured greedily, and the
        colours are fitted in turn with full steps, each from the newest
        parameters of the others
+   * - Quarter step, falling step
+     - Like the damped scheme, with quarter steps, or with steps of 1/2,
+       1/4 and 1/8 in rounds 2 to 4
+   * - Dense held
+     - The damped scheme, with ions of more than eight neighbours held at
+       their round-1 parameters
 
 A scheme meets the requirement on a scene when the RMS error after rounds 2,
 3 and 4 exceeds that after round 1 by at most two standard errors of the
@@ -437,9 +442,9 @@ the other schemes where they judge a scene otherwise.
      - Other schemes
    * - chain 1.5 w, sigma 1.2
      - 0.368 ± 0.008
-     - 0.425 ± 0.007
-     - 0.404 ± 0.008
-     - 0.432 ± 0.010
+     - 0.528 ± 0.007
+     - 0.452 ± 0.009
+     - 0.435 ± 0.008
      - 0.632 ± 0.020
      - not judged
      - same
@@ -516,74 +521,74 @@ the other schemes where they judge a scene otherwise.
      - meets
      - same
    * - 2D 1.5 w, sigma 1.2
-     - 0.793 ± 0.006
-     - 0.793 ± 0.006
-     - 0.793 ± 0.006
-     - 0.793 ± 0.006
+     - 0.943 ± 0.005
+     - 0.510 ± 0.008
+     - 0.867 ± 0.009
+     - 0.853 ± 0.011
      - 0.694 ± 0.013
      - not judged
      - same
    * - 2D 1.5 w, sigma 2
-     - 0.870 ± 0.005
-     - 0.870 ± 0.005
-     - 0.870 ± 0.005
-     - 0.870 ± 0.005
+     - 0.981 ± 0.004
+     - 0.620 ± 0.013
+     - 0.851 ± 0.009
+     - 0.762 ± 0.012
      - 1.472 ± 0.041
      - not judged
      - same
    * - 2D 2 w, sigma 1.2
-     - 0.573 ± 0.005
-     - 0.573 ± 0.005
-     - 0.573 ± 0.005
-     - 0.573 ± 0.005
+     - 0.655 ± 0.004
+     - 0.502 ± 0.007
+     - 0.493 ± 0.010
+     - 0.526 ± 0.013
      - 0.540 ± 0.014
      - meets
-     - Full-step Jacobi misses, half step misses, gauss-seidel misses
+     - Full-step Jacobi misses, gauss-seidel misses
    * - 2D 2 w, sigma 2
-     - 0.716 ± 0.006
-     - 0.716 ± 0.006
-     - 0.716 ± 0.006
-     - 0.716 ± 0.006
+     - 0.775 ± 0.006
+     - 0.698 ± 0.008
+     - 0.616 ± 0.009
+     - 0.577 ± 0.010
      - 0.940 ± 0.027
      - meets
-     - Full-step Jacobi misses, half step misses, gauss-seidel misses
+     - Half step misses, gauss-seidel misses, dense held misses
    * - 2D 2.5 w, sigma 1.2
-     - 0.359 ± 0.004
-     - 0.359 ± 0.004
-     - 0.359 ± 0.004
-     - 0.359 ± 0.004
+     - 0.362 ± 0.004
+     - 0.294 ± 0.004
+     - 0.259 ± 0.005
+     - 0.252 ± 0.005
      - 0.208 ± 0.006
      - meets
-     - Full-step Jacobi misses, half step misses, gauss-seidel misses
+     - Full-step Jacobi misses
    * - 2D 2.5 w, sigma 2
-     - 0.445 ± 0.005
-     - 0.436 ± 0.005
-     - 0.434 ± 0.005
-     - 0.435 ± 0.005
+     - 0.452 ± 0.005
+     - 0.342 ± 0.005
+     - 0.307 ± 0.005
+     - 0.286 ± 0.005
      - 0.355 ± 0.011
      - meets
-     - Full-step Jacobi misses, half step misses, gauss-seidel misses
+     - Half step misses
    * - 2D 3 w, sigma 1.2
-     - 0.291 ± 0.006
-     - 0.289 ± 0.006
-     - 0.294 ± 0.006
-     - 0.298 ± 0.006
+     - 0.290 ± 0.006
+     - 0.213 ± 0.006
+     - 0.199 ± 0.006
+     - 0.194 ± 0.005
      - 0.122 ± 0.003
-     - misses
-     - same
+     - meets
+     - Full-step Jacobi misses
    * - 2D 3 w, sigma 2
-     - 0.348 ± 0.007
-     - 0.309 ± 0.007
-     - 0.304 ± 0.007
-     - 0.306 ± 0.008
+     - 0.347 ± 0.007
+     - 0.243 ± 0.006
+     - 0.213 ± 0.006
+     - 0.201 ± 0.006
      - 0.175 ± 0.004
      - meets
      - same
    * - 2D 4 w, sigma 1.2
      - 0.145 ± 0.004
-     - 0.124 ± 0.004
-     - 0.120 ± 0.004
-     - 0.120 ± 0.004
+     - 0.098 ± 0.003
+     - 0.085 ± 0.002
+     - 0.081 ± 0.002
      - 0.069 ± 0.001
      - meets
      - same
@@ -596,24 +601,23 @@ the other schemes where they judge a scene otherwise.
      - meets
      - same
 
-The damped scheme, with crowded ions held after round 1, meets the
-requirement on every chain and on every crystal except the one at 3 widths
-with width 1.2. There the error rises by 0.007 pixel from round 1 to round
-4, a little more than twice its standard error. The rise comes from the
-ions that are not crowded (about one in ten), because the held ions do not
-move after round 1. On the crystals
-below 3 widths nearly every ion is crowded, so the error stays at its
-round-1 value. Full steps miss on the chain at two widths and width 1.2,
-where the error grows from round 1 to round 4, and the schemes without the
-hold miss on every crystal from 2 to 3 widths, where the error grows every
-round.
+The damped scheme meets the requirement on every chain and every crystal
+from 2 widths up, and so do the quarter and falling steps. Full steps miss
+on the chain at 2 widths and width 1.2 and on the crystals from 2 to 3
+widths at width 1.2, where the error grows from round 1 to round 4. Half
+steps in every round miss at width 2.0, and Gauss-Seidel misses on the
+crystals at 2 widths. The damped scheme is kept, because it meets on every
+judged scene and needs no change of the round control. With every neighbour subtracted, the crystal at 3 widths and width
+1.2, which missed while ions with more than six neighbours were held, now
+falls from 0.290 to 0.194 pixel over four rounds.
 
-The hold trades the later rounds of a crowded crystal for stability. With
-the limit of six neighbours lifted (``dv/scripts/fit_study.py --geometry
-crystal --max-neighbours 64``, 40 frames a scene), no ion is crowded, the
-damped scheme meets the requirement on every crystal from 2 widths up and
-the error at 3 widths and width 1.2 falls from 0.278 to 0.178 pixel over
-four rounds.
+A larger crystal of 8 x 8 ions at 2 widths and width 2.0 (``python3
+dv/scripts/fit_study.py --crystal 8x8``) is missed by every scheme studied:
+the damped scheme goes from 0.681 to 0.847 pixel over four rounds, and
+holding ions with more than eight neighbours from 0.681 to 0.688. The
+separate fits head for a poor joint optimum there (the joint fit gives
+1.171 pixel), so the rounds do not oscillate but drift. :doc:`known_issues`
+lists it.
 
 On the densest scenes the joint fit lies above the separate fits. Its least
 squares solution is poorly determined along a dense chain, while four

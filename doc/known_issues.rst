@@ -14,16 +14,8 @@ or ``ID::testcase`` for one testcase.
 
    * - Test id
      - Reason
-   * - ``fit.rounds::test_rounds_against_truth``
-     - On the 5 x 4 crystal at three widths spacing and width 1.2, the RMS
-       error against the truth rises from 0.2724 pixel after round 1 to
-       0.2805 after round 4, 2.05 standard errors, where the row allows 2.
-       Most ions of that crystal are crowded and keep their round-1 fit, and
-       the others settle against those fits. ``make fit-study`` predicts the
-       rise (0.2906 to 0.2980 pixel on 100 frames), and lifting the
-       six-neighbour limit removes it. The fitter agrees with the float64
-       model on all 1,056 ions of the row. Every chain and every other
-       crystal from two widths up meets the requirement.
+   * - (none)
+     - Every test passes.
 
 .. list-table:: Checks not run or not finished
    :header-rows: 1
@@ -58,20 +50,36 @@ or ``ID::testcase`` for one testcase.
        RTL before the fitter's symmetric product rounding and its
        convergence rule at the 32-pixel step limit, and were not rerun. See
        :doc:`synthesis`, Layout.
-   * - Crowded 2D crystals
-     - Below about 3.5 widths a 9x9 window qualifies 12 to 18 neighbours in
-       a 2D crystal, and only the nearest six are subtracted. Such ions keep
-       their round-1 fit (0.57 pixel RMS at two widths and width 1.2, where
-       the joint least-squares fit gives 0.54). A limit above six would need
-       the neighbour models in parallel lanes.
    * - Dense top-level latency row
-     - The detector resolves too few ions of a 32-ion chain at three to five
-       pixels pitch, so ``top.measure::latency_32_ions_dense`` fits 26 ions
-       with one to four neighbours each (13,487 cycles) instead of 32 ions
-       with six. By the fitter's cycle formula, 32 ions with six neighbours
-       and four rounds take 8,918 fitter cycles, about 4,400 more than that
-       row, which puts the record near 17,900 cycles (estimated, not
-       measured).
+     - No 32-ion chain that the detector resolves in full gives every ion
+       six neighbours. With the default registers and 2,000 to 5,000
+       photons, all 32 ions are resolved only from about 5 widths (6
+       pixels), where each ion has two neighbours, and
+       ``top.measure::latency_32_ions_dense`` measures that chain at 8,580
+       cycles. At 4 widths the detector resolves 20 to 26 ions, at 3 widths
+       10 to 12. The fitter's worst case of 63 neighbours an ion is measured
+       on the fitter alone (``make test-fit.review``, 21,690 cycles for 64
+       ions and four rounds).
+   * - Compact crystal at the top level
+     - In ``top.measure::throughput_compact_crystal_2d`` (64 ions at two
+       widths, width 1.2) the detector resolves 3 of the 64 ions, so the
+       test shows that the camera is never held but does not load the
+       fitter's lanes. The fitter bench measures the full load.
+   * - Rounds on an 8 x 8 crystal at two widths
+     - With width 2.0 the RMS error against the truth rises from 0.681 to
+       0.847 pixel over four rounds (``python3 dv/scripts/fit_study.py
+       --crystal 8x8``). Every round scheme studied misses there, including
+       a hold of ions with more than eight neighbours (0.681 to 0.688). The
+       5 x 4 crystals of ``make fit-study`` and the chains meet the
+       requirement from two widths up.
+   * - Fitter difference from the model on a clamped amplitude
+     - In ``make accuracy`` one ion of a 64-ion crystal at two widths
+       (width 1.2, 500 photons), whose amplitude is clamped to 1 after
+       round 1, differs from the float64 model by 0.0179 and 0.0195 pixel
+       after rounds 2 and 3 and by 0.0152 pixel after round 4, the reported
+       result. About 40 % of it comes from the interpolated exponential
+       table. Every other reported coordinate of the run is within 0.0053
+       pixel, and all 6,012 ions are within 1/64 pixel.
    * - Round-3 neighbours of the saturation scenes
      - In ``fit.unit::test_residual_saturation`` and
        ``test_residual_sum_saturation`` the neighbours restart at amplitude 1
@@ -86,14 +94,11 @@ or ``ID::testcase`` for one testcase.
        of a few percent. ``make fit-study`` measures the rounds on 100
        frames a scene.
    * - Fitter timing before layout
-     - ``make synth-pxt_fitter`` meets the layout estimate by 17 ps and
-       ``make synth-pxt_top`` by 64 ps. Their ideal-clock slacks are -167 ps
-       and -468 ps, from the round counter of the solver through the operand
-       select of a shared multiply unit into its 40x14 slice products
-       (``pxt_fit_mac``). Synthesized alone, the solver misses by 196 ps
-       there and by 142 ps in the sum of the slices. Slicing the operand to
-       16 bits, or registering the selected operands a cycle ahead, would
-       mend it and was not done.
+     - ``make synth-pxt_fitter`` meets the layout estimate by 1 ps. Its
+       ideal-clock slack is -227 ps, on the operand select of the solver's
+       shared multiply unit (``pxt_fit_mac``) into its slice products.
+       Slicing the operand to 16 bits, or registering the selected operands
+       a cycle ahead, would mend it and was not done.
    * - Stray read beats at the calibration fetch
      - A read beat that arrives while an accepted burst still owes beats
        cannot be told from that burst's data, because every read uses ID 0.
@@ -132,3 +137,33 @@ or ``ID::testcase`` for one testcase.
        its own. The ``ENABLE`` and ``RING_TAIL`` meetings of
        :doc:`interface` are pinned in the unit benches, not through APB at
        the top level.
+   * - Default state discriminator settings
+     - The reset values of ``STATE_RATE`` (k = 3) and ``STATE_BAND`` (16 to
+       1,000 photoelectrons) miss the misclassification targets of
+       :doc:`state` (5.3 % misread from frame 20 and 25.7 % after the
+       background step, on the sequences of ``make state-study``). The
+       targets are met with k = 2 and a band of 0.25 to 0.9 times the
+       expected bright-dark separation, which depends on the aperture, the
+       photon number and the background, so no reset value fits every use.
+   * - Power of the state study in CI
+     - The CI subset (``dv/model/test_state_study.py``, 8 sequences) checks
+       the study's mechanics but not the misclassification target, because
+       subsets of 6 and 12 sequences fall on both sides of the limit. Only
+       the 60 sequences of ``make state-study`` judge it. The study runs on
+       the reference model, not on the RTL, whose agreement with the model
+       is checked bit for bit by the top-level tests.
+   * - Levels at the top level
+     - The levels are not visible at the ports, so the top-level tests see
+       them only through the state bits. A band clamp that moves one
+       photoelectron too late was not caught at the top level, and a wrong
+       level move at the upper band end by one of three scenes. The level
+       bench (``state.level``) checks the level arithmetic bit for bit.
+   * - State report series at the top level
+     - A series of two or more events that meets a partly full queue needs
+       more than 10 tracks, past the 8-ion size of the top-level tests, and
+       a drop because a pending register is occupied is not provoked at the
+       top level. Both are checked by ``result.state`` and the model's own
+       tests.
+   * - Seeds of the new tests
+     - The state and neighbour-lane tests were run at seed 1 only.
+

@@ -4,11 +4,13 @@ Verification
 The block is verified against one transaction-level reference model, written
 from this specification by verifiers who did not read the RTL. The model
 (``dv/model/pxt_model.py``) is bit-exact for conversion, detection, tracking,
-the assignment, records, events, counters and the register file. Its own
-checks (``dv/model/test_model.py``) compare it with independent
-implementations: SciPy filters for the detector, a brute-force search of
-order-preserving matchings for the assignment, and direct formulas for the
-conversion and the PSF integral. The synthetic frames
+the assignment, state discrimination, records, events, counters and the
+register file. Its own checks (``dv/model/test_model.py`` and the other
+``test_*.py`` files beside it) compare it with independent implementations:
+SciPy filters for the detector, a brute-force search of order-preserving
+matchings for the assignment, direct formulas for the conversion and the
+PSF integral, and pixel loops and brute-force level sweeps for the state
+discriminator. The synthetic frames
 (``dv/model/frames.py``) are made with NumPy at fixed named seeds: Gaussian
 PSF width 1.2 to 2.0 pixels, 500 to 5,000 photons per ion and Poisson
 background of 2 to 20 photons per pixel.
@@ -17,9 +19,12 @@ Every test runs with the bound checker modules of ``dv/checkers`` compiled
 in. They carry the handshake rules of every valid/ready interface, the AXI4
 write, AXI4-Stream and APB protocol rules, FIFO overflow and underflow, and
 the frame invariants: one record or one counted overflow per accepted frame
-in frame order, no bank written while a reader holds it, a watermark that
-never goes back, and a partial, order-preserving matching in every
-assignment. A failed assertion fails the run.
+in frame order, no bank written while any of its three readers holds it, a
+watermark that never goes back, a partial, order-preserving matching in
+every assignment, at most two frames in the state discriminator, a state
+report only for the last complete frame, and record words that the
+discriminator changes only in their state bits. A failed assertion fails
+the run.
 
 Running the tests
 -----------------
@@ -38,6 +43,9 @@ named seeds of its own. A failing test that is listed in
 Unit tests
 ----------
 
+Each unit folder of ``dv/units`` has a README with the bench, the model it
+compares with and every testcase. The rows are these:
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
@@ -53,6 +61,9 @@ Unit tests
        no free bank, commit capture at the last line, at an abort and while
        idle, enable, reset in mid-frame, frames calibrated from maps and a
        bad-pixel list while the memory sends read beats that no burst owes
+   * - ``ingest.same_cycle``
+     - ``ENABLE`` set and cleared in the cycle of a start pixel and in the
+       cycle before it
    * - ``ingest.corners``
      - Full-width windows at every origin phase, whose rows need a map word
        past the row buffer, a failed row 0 in a frame started by the pixel
@@ -61,9 +72,11 @@ Unit tests
        at once, a listed first pixel after a row cut by an abort, and failed
        list words across a 128-byte boundary
    * - ``store``
-     - Random aligned and unaligned reads against a model, read and write
-       collisions, watermark waits, an abort while a matcher read waits
-       followed by two frames, bank alternation and release order, reset in
+     - Random aligned and unaligned reads of the detector, matcher and state
+       discriminator ports against a model, reads against full-rate writes
+       and the three readers against each other, watermark waits, an abort
+       while a matcher read waits followed by two frames, bank alternation
+       with a bank freed only after all three readers release it, reset in
        mid-frame
    * - ``detect.unit``
      - Candidate lists bit-exact with a model on Poisson frames, edge and
@@ -73,14 +86,20 @@ Unit tests
    * - ``detect.edges``
      - Local maxima on the last column below zero, found with a negative
        threshold
+   * - ``detect.limits``
+     - Pixel minus background above +32767 and below -32768 at every box
+       width
    * - ``track.table``
      - Predictor update, coasting and loss, gates, new tracks, clears on mode
        and ion-count changes, ion overflow, aborted frames, random record
        streams with backpressure, site beats to the search taken one cycle in
-       five, and the 32 by 32 latency
+       five, the 32 by 32 latency, a coast limit per species, the velocity
+       held at zero on coast, the window origin shift (not on a clear or an
+       abort), and the jobs and site beats to the state discriminator, taken
+       with rare ready and compared with the model's job
    * - ``track.mutants``
-     - One track driven past both ends of the position range in x and y,
-       with saturated velocity
+     - One track driven past both ends of the position range in x and y
+       through the window origin shift
    * - ``track.review``
      - A coast limit of 255, which never loses a track
    * - ``assign.dp``
@@ -93,9 +112,26 @@ Unit tests
    * - ``result.review``
      - Record outcome in the cycle after the last response, errors on the
        first and last of nine bursts, late responses and a two-slot ring
+   * - ``result.same_cycle``
+     - A ``RING_TAIL`` change in the cycle of a fullness test and in the
+       cycle before it, events of every source in one cycle, and an order
+       report in the cycle after an event
+   * - ``result.state``
+     - State report series of one to seven events taken whole, a series
+       dropped whole and counted behind queued events and behind the events
+       of its own cycle, a drop while a pending register is occupied, the
+       place of a series among the events and order reports of its cycle,
+       and a random mix with every source under backpressure
    * - ``regs``
-     - Reset values, every register, refusals, interrupt, counters, commit
-       capture including the same-cycle cases, APB in and after reset
+     - Reset values, every register including the ``STATE_*`` registers and
+       the per-species limits of ``TRACK_COAST``, refusals (an aperture
+       other than 1, 3, 5, 7 or 9, a band with ``LO`` above ``HI``),
+       interrupt, counters including ``CNT_STATE_DROPPED``, commit capture
+       including the same-cycle cases, APB in and after reset
+   * - ``regs.same_cycle``
+     - ``ENABLE`` and ``RING_TAIL`` at their outputs in the cycle after the
+       access phase, and register and template accesses under way through
+       reset
    * - ``regs.tables``
      - Calibration registers (reset, read-back, refused values and strobes),
        template reads and writes through a matcher stand-in with held ready
@@ -115,23 +151,39 @@ Unit tests
    * - ``match.cycles``
      - Cycles per candidate for every size and species count, and per
        64-candidate frame with clean, edge and saturated windows
+   * - ``match.fifos``
+     - Results of four windows waiting while the fit stream holds a SOF
+       beat, none lost
+   * - ``match.limits``
+     - Amplitudes past both ends of the 16-bit field
    * - ``fit.unit``
      - The fitter against the float64 model on random frames, close pairs,
-       edge ions, saturated pixels, crowded ions, 1 to 4 rounds, singular
-       systems, aborted frames, back-to-back frames, reset in mid-frame, the
-       64-ion limit, a long output hold, the convergence threshold, negative
-       amplitude fields, residual saturation and the edges of the neighbour
-       rule
+       edge ions, saturated pixels, an ion with eight neighbours that are all
+       subtracted, 1 to 4 rounds, singular systems, aborted frames,
+       back-to-back frames, reset in mid-frame, the 64-ion limit, a long
+       output hold, the convergence threshold, negative amplitude fields,
+       residual saturation and the edges of the neighbour rule
    * - ``fit.random_start``
      - ``fit.unit`` with every flop starting from a random value
    * - ``fit.review``
      - Chains of 1, 2 and 32 ions at two-width spacing with and without
-       backpressure, a bright narrow ion and edge ions, and the cycle formula
+       backpressure, a bright narrow ion and edge ions, and the frame cycles
+       of the lane schedule, exactly, with up to 63 neighbours an ion
+   * - ``fit.neighbours``
+     - Neighbour counts at the edges of the eight model lanes and drawn from
+       0 to 63, each frame kept only when leaving out one of the neighbours
+       at a lane edge moves the probe's fit, 64-ion triangular crystals,
+       neighbours at the reach of the window box and one pixel past it, a
+       probe on the corners of the frame window, and saturated pixels in a
+       neighbour's light
+   * - ``fit.review_solver``
+     - Steps of hundreds of pixels, which must not be marked converged at
+       thresholds up to 256 pixels
    * - ``fit.rounds``
-     - Chains and a 2D crystal fitted with 1 to 4 rounds against the model,
+     - Chains and 2D crystals fitted with 1 to 4 rounds against the model,
        and the RMS error against the truth round by round
    * - ``fit.accuracy_ci``
-     - The position-accuracy target on a subset of about 1,000 ions
+     - The position-accuracy target on a subset of about 900 ions
    * - ``perm.unit``
      - Every frame's answer, events and order reports against a brute-force
        search of up to 8 sites, linear and 2D, acquisition, site edits,
@@ -139,6 +191,24 @@ Unit tests
        merged reorders and order-report series, reset in mid-frame
    * - ``perm.reorder``
      - The reorder-detection target on 400 score sequences
+   * - ``perm.limits``
+     - Eighteen reorders held behind an owed series, which leave as one
+       event with a merged count of 15
+   * - ``state.level``
+     - The level pipeline alone against a model of its own: hand-worked
+       cases, both ends of the band, rates 0 and 15 and the hold flag, levels
+       and counts at the 20-bit limits, weights 0 to 255 around the
+       threshold, a bright level below the dark one, 20,000 random cases and
+       reset with cases in flight
+   * - ``state.unit``
+     - The whole discriminator against a direct reading of its chapter, with
+       a frame store and a track table in the bench: random tracks,
+       apertures, parameters, window moves and aborts over 40 frames, and
+       every species enabled with up to 64 tracks
+   * - ``state.cov``
+     - Aperture sums at and past the 20-bit count and record field limits,
+       with saturated pixels, and jobs of 59 to 64 sites that send report
+       series of six and seven events, against the reference model
 
 Top-level tests
 ---------------
@@ -148,8 +218,11 @@ Top-level tests drive ``pxt_top`` with a camera model that honours
 response latency and error injection, an APB driver that takes every address
 from ``include/pxt_regs.h`` and a result-stream sink with random and long
 backpressure. Records are read from the memory as ``RING_HEAD`` advances and
-compared word for word with the model. Windows are 64x16 to 128x32 with 2 to
-8 ions, except in the throughput run.
+compared word for word with the model, state bits included, and every
+state report series must equal the model's and leave whole, ahead of its
+frame-done event. Windows are 64x16 to 128x32 with 2 to 8 ions, except in
+the measurement rows and ``top.trace``. The module README in ``dv/top``
+lists every testcase.
 
 .. list-table::
    :header-rows: 1
@@ -159,7 +232,7 @@ compared word for word with the model. Windows are 64x16 to 128x32 with 2 to
      - Covers
    * - ``top.clean``
      - Linear chains of 4 and 8 ions over 32 frames, a 64-site record,
-       saturated ions, crowded frames
+       saturated ions, frames with candidate and ion overflow
    * - ``top.clean_random``
      - ``top.clean`` with every flop starting from a random value
    * - ``top.malformed``
@@ -177,11 +250,13 @@ compared word for word with the model. Windows are 64x16 to 128x32 with 2 to
      - Result stream held throughout and in long random holds
    * - ``top.tracking``
      - A dark ion that coasts while its neighbour stays, and one that is lost
+       past the coast limit of its species
    * - ``top.perf``
      - Record latency on 128x32 frames, and back-to-back 512x64 frames with
        ``tready`` high throughout
    * - ``top.regs``
-     - Register access at the top level
+     - Register access at the top level, the ``STATE_*`` registers, and
+       ``VERSION`` read as release 1.1
    * - ``top.random``
      - Constrained-random regression over many frames with malformed frames,
        commits, and random backpressure on every port
@@ -216,8 +291,11 @@ compared word for word with the model. Windows are 64x16 to 128x32 with 2 to
        at an abort and in the last row, reset with reads outstanding, map
        enable and base changes
    * - ``top.measure``
-     - The 32-ion latency on 512x64 frames in linear mode and the 64-ion
-       throughput on back-to-back 512x64 frames in 2D mode
+     - The 32-ion record latency on 512x64 frames in linear mode, for a
+       chain on the last rows, a dense chain at five widths and two
+       staggered rows, and the 64-ion throughput on back-to-back 512x64
+       frames in 2D mode, for a 4x16 crystal and a compact crystal at two
+       widths
    * - ``top.trace``
      - The smallest window (16x8, one ion, every 9x9 template clipped) and
        the largest (512x128, ions on the last rows), a chain of about 64
@@ -230,6 +308,39 @@ compared word for word with the model. Windows are 64x16 to 128x32 with 2 to
        while the block holds ``tready`` low, and a reset with events queued
        on a held stream, with a commit pending and in a template write,
        each followed by an access in the first cycle
+   * - ``top.gate_random``
+     - The short runs of the gate-level test (control outputs known after
+       reset, a linear and a 2D run of 64x16 frames) on the RTL with every
+       flop starting from a random value
+   * - ``top.state_scenes``
+     - State discrimination of ions on the window edges with clipped 9x9
+       apertures, of an ion that saturates the camera whenever it is bright
+       (flagged, levels held), and of two species with only one enabled
+   * - ``top.state_events``
+     - State report series that meet a full queue while the stream is held,
+       dropped whole and counted in ``CNT_STATE_DROPPED``, and back-to-back
+       frames of 8 ions under random and long holds
+   * - ``top.state_reset``
+     - Reset in mid-frame while aperture rows are read, then a
+       ``STATE_APERTURE`` read and a pixel in the first cycle, and the reset
+       values and refused writes of the state registers
+   * - ``top.state_measure``
+     - With discrimination on: the state report of 32 ions within 1,000
+       cycles of the last pixel on back-to-back 512x64 frames, the 64-ion
+       throughput in 2D mode, and the 32-ion record latency
+   * - ``top.state_track``
+     - A species-1 ion dark for twelve frames beside a neighbour that is
+       lost, a track made, dark and lost, and a reorder that restarts both
+       sites from the programmed levels
+   * - ``top.state_track_changes``
+     - The window origin moved twice, then ``MODE`` and ``ION_COUNT``
+       changed between frames, and frames aborted on their last line after
+       their aperture rows, with the frame before tracked early or late
+
+``top.state_track`` and ``top.state_track_changes`` also replay the model
+without the reorder restart or with the aborted frames' level updates, and
+require the state bits to differ, so that a block that missed either would
+fail the test.
 
 Mutation testing
 ----------------
@@ -258,8 +369,10 @@ a random source made from a fixed seed, orders the lines of each kind once
 and then picks the operator of each drawn line. The main-path draw took 8
 control and 7 data lines out of 820 candidate lines. The matcher
 (``match``), fitter (``fit``), Kuhn-Munkres solver (``km``), permutation
-search (``perm``) and calibration fetch (``cal``) each have a draw of their
-own, which leaves reset branches (the ``if (!rst_n)`` line and everything
+search (``perm``), calibration fetch (``cal``), time-shared solver
+(``solver``), register counters (``ring``), the fitter's neighbour lanes
+(``lanes``) and the state discriminator (``state``) each have a draw of
+their own, which leaves reset branches (the ``if (!rst_n)`` line and everything
 under it) out of the pool, because every test catches a fault there. Rows
 are only ever added, and a row leaves the table only when it does not build
 or its line is gone (``mutants.py drop ID``). A testcase that
@@ -345,7 +458,7 @@ The proof reads the module that holds the line, with everything below it,
 once as it is and once with the fault, and passes only when every partition
 is proved. The job and its log are in ``build/mutants/<id>-eqy/``.
 
-.. list-table:: Rows, measured by ``make mutants``
+.. list-table:: Rows and their status in ``mutants.tsv``
    :header-rows: 1
    :widths: 40 12 12 12 12 12
 
@@ -403,8 +516,20 @@ is proved. The job and its log are in ``build/mutants/<id>-eqy/``.
      - 1
      - 0
      - 0
+   * - ``lanes`` (2, 2)
+     - 4
+     - 0
+     - 4
+     - 0
+     - 0
+   * - ``state`` (2, 2)
+     - 4
+     - 0
+     - 4
+     - 0
+     - 0
 
-The table holds 32 rows: 30 killed, 15 of them control and 15 data, and two
+The table holds 40 rows: 38 killed, 19 of them control and 19 data, and two
 waived as equivalent, each proved by eqy. The main-path row ``m08`` left
 the table when a bug fix rewrote its line. The fitter row ``m29`` inverted
 the condition of an elaboration-time width check, so its copy did not
@@ -413,10 +538,24 @@ its line. The fitter rows ``m28`` and ``m30`` were followed to the lines
 that now hold the same statements (``m28`` to the solver's scaling stage in
 ``pxt_fit_scale.sv``), and ``m26``, ``m27`` and ``m32`` to the lines their
 statements moved to when the calibration fetch and the solver's update were
-mended (``m27`` with the spacing that formatting gave its line). The ``solver`` draw takes its lines from the files of
-the time-shared solver, and the ``ring`` draw one control line from the
-register counters. No id is used twice, so the first row of a later draw
-follows the highest id that ever stood in the table.
+mended (``m27`` with the spacing that formatting gave its line). When the
+neighbour lanes and the state discriminator landed, ``m28``, ``m30``,
+``m33`` and ``m34`` in the fitter, ``m02`` and ``m12`` in the track table
+and ``m35`` in the register counters were followed in the same way to the
+lines their unchanged statements moved to. The ``solver`` draw takes its
+lines from the files of the time-shared solver, and the ``ring`` draw one
+control line from the register counters. No id is used twice, so the first
+row of a later draw follows the highest id that ever stood in the table.
+
+The ``lanes`` draw takes its lines from the neighbour mask
+(``pxt_fit_nbr.sv``), the column-factor unit (``pxt_fit_prep.sv``) and the
+model lane (``pxt_fit_lane.sv``). Its rows ``m36`` to ``m39`` are caught by
+``fit.unit``. The ``state`` draw takes its lines from ``rtl/state``, and its
+rows ``m40`` to ``m43`` are caught by ``state.unit``, the smoke test against
+a direct reading of the chapter. ``state.level`` is the catching test of a
+row in ``pxt_state_level.sv``, and none was drawn there. The status of these
+eight rows is the one that ``mutants.py`` wrote into the table. This guide
+has no record of a complete ``make mutants`` run since they were drawn.
 
 ``m26`` turns ``<`` into ``<=`` in a select that takes the smaller of two
 values, and when they are equal both arms give the same value (3,963
@@ -442,10 +581,14 @@ Formal proofs
 a time, work folders in ``build/formal``, and prints one line per proof with
 its result, its kind and its depth, then a closing ``N passed, N failed``
 line. A failed proof, a proof still open after 1,800 s and an undecided
-k-induction all count as failures, and so does an unreached cover. The whole
-run had 34 proofs and 1,619 s of proof time, split over two processes on a
-machine that also ran a coverage run. The Kuhn-Munkres proof at four ions
-took 714 s of it. CI runs it as part of ``make check``.
+k-induction all count as failures, and so does an unreached cover. CI runs
+it as part of ``make check``. The last complete run recorded in this guide
+had 34 proofs and 1,619 s of proof time, split over two processes on a
+machine that also ran a coverage run, and the Kuhn-Munkres proof at four
+ions took 714 s of it. That run predates the neighbour lanes and the state
+discriminator. The proofs of the frame store, the event queue, the result
+writer, the fitter and the fitter's row pipeline have changed since, and
+their results on the present tree are not recorded here.
 
 Each unit has its own ``.sby`` file, with one task per proof and one for
 its covers, and a property module (``dv/formal/<unit>_prop.sv``) that is
@@ -470,8 +613,9 @@ Where a unit is too large to prove whole, its property module states the
 control that matters and the script cuts the rest: ``cutpoint`` gives the
 outputs of a cut block, or a cut register, a free value in every cycle. The
 calibration fetch cuts its row reader, the matcher's window load cuts its
-candidate table, and the fitter cuts its neighbour search, parameter
-preparation, row pipeline and solver, which it reads as black boxes. The
+candidate table, and the fitter cuts its column-factor unit (with the
+neighbour mask inside it), row pipeline and solver, which it reads as black
+boxes. The
 Kuhn-Munkres solver is proved at two and four ions. Its package constants
 come from ``dv/formal/pxt_pkg_km_small.sv`` and its argmin tree, which needs
 16 inputs or more, from a behavioural model with the same latency and tie
@@ -488,7 +632,7 @@ value of its own. A free pick that is read in more than one place must
 therefore be registered first, as the event queue properties do, or its
 reads disagree and the proof fails on a trace that cannot happen.
 
-.. list-table::
+.. list-table:: Proofs, with results of the last complete ``make formal`` run
    :header-rows: 1
    :widths: 22 26 18 34
 
@@ -554,7 +698,9 @@ reads disagree and the proof fails on a trace that cannot happen.
 The cover runs show that the assumptions leave the interesting cases
 reachable: a full buffer, a beat that waited behind a full one, a freed and
 an aborted bank, a held and an early row read, a published, a failed and a
-discarded record. The new units reach eight bursts outstanding, a 16-beat
+discarded record, a state discriminator read accepted before its frame is complete,
+a bank that only the state port still holds, and a state report series
+taken beside an order report. The other units reach eight bursts outstanding, a 16-beat
 burst and one that ends at a page boundary, a four-ion job with every site
 matched and one with an ion on another site, a reorder held while a report
 waits, a pending event that drains while the result stream is held, both
@@ -576,14 +722,16 @@ cover run.
        so a push is never accepted when full. ``out_valid`` is high exactly
        when a beat is held, and a stalled output keeps its data.
    * - ``pxt_frame_store``
-     - A bank is never allocated while busy. A bank is freed only after both
-       readers have released it. Within a frame ``rows`` never decreases and
+     - A bank is never allocated while busy, nor while any of the three
+       readers (detector, matcher and state discriminator) holds it, a
+       reader holding a bank from its first accepted request to its release.
+       A bank is freed only after all three readers have released it. Within a frame ``rows`` never decreases and
        ``complete`` and ``aborted`` never clear. A free bank keeps no frame
        state. A read of row r inside the window is accepted only when
        ``rows`` > r or the bank is complete or aborted, and only for a busy
        bank. A write goes only to a busy bank that is neither complete nor
        aborted, and each bank sees at most one access a cycle. Every response
-       comes exactly four cycles after its request.
+       of every reader comes exactly four cycles after its request.
    * - ``pxt_result_writer``
      - ``RING_HEAD`` moves only by one slot (wrapping at ``RING_SLOTS``), or
        to 0 after a clear. It moves only when no burst is outstanding, at
@@ -619,8 +767,10 @@ cover run.
        report taken, enters the queue or the pending register of its kind.
        A pending register stays occupied until its event enters the queue,
        and an event leaves the queue in its turn with its own kind, whether
-       ``m_axis_res_tready`` is held low or not. Only frame-done events are
-       dropped, and the queue never holds more than eight.
+       ``m_axis_res_tready`` is held low or not, with the events of a state
+       report series taken in the same cycle counted ahead of it. Apart from
+       state report series, which the proof does not follow, only frame-done
+       events are dropped, and the queue never holds more than eight.
    * - ``pxt_fitter``
      - The engine works only on a full window half and the input side writes
        only the half it fills. With both halves full the input waits on the
@@ -653,8 +803,9 @@ PDR or k-induction closes. They are proof aids and are not in the checker.
 The environment is restricted by these assumptions:
 
 * Frame store: a sof beat only while ``store_ingest_bank_free`` is high, a
-  row number that never decreases within a frame, and each reader releases a
-  bank once and only after it is complete.
+  row number that never decreases within a frame, each of the three readers
+  releases a bank once and only after it is complete, and no reader asks
+  for a bank that it has released or releases in the same cycle.
 * Result writer: a record of at most 132 words, a fixed ``RING_SLOTS`` of 2
   or more, and a write response only for a burst whose address was
   accepted. The last rule is looser than AXI, which also waits for the data.
@@ -669,8 +820,9 @@ The environment is restricted by these assumptions:
   asserts this of the RTL (``a_slots_order``).
 * Permutation events: frames end at least two cycles apart, which
   ``pxt_perm_chk`` asserts (``a_frame_spacing``).
-* Event queue: event kinds up to order report, and an order report offered
-  until it is taken.
+* Event queue: event kinds up to order report, an order report offered
+  until it is taken, and state report series of one to seven events.
+  ``pxt_result_chk`` asserts the length (``a_series_beats``).
 * Fitter: solver results only inside a round, at most one an ion, which
   ``pxt_fitter_chk`` asserts (``a_update_in_round``).
 * Matcher tag FIFO: a response exactly four cycles after each accepted read
@@ -698,14 +850,25 @@ The following is not proved, and only simulation checks it:
   the order of events against each other. The proof follows one event
   through the queue, so it shows that none is lost and that each leaves in
   its turn, but not what a merged message holds.
+* The state report series in the event queue: the rule that takes a series
+  whole or drops it whole, the drop count and the events of a taken series.
+  ``pxt_result_chk`` asserts them (``a_series_rule``, ``a_series_counted``,
+  ``a_series_queued``, ``a_series_beat``).
+* The state discriminator, which has no proof. ``pxt_state_chk`` asserts its
+  handshakes, frames in flight, releases, reports and record words in every
+  test that builds it.
+* The neighbour store of the fitter, which lies in the cut blocks.
+  ``pxt_fitter_chk`` asserts that the row pipeline reads only sets that it
+  has taken and that the column-factor unit writes only sets that the
+  pipeline has not taken (``a_store_read``, ``a_store_write``).
 * The Kuhn-Munkres solver at 64 ions and beyond the bounded depth. The
   checker asserts the same property at full size in every assignment test.
 * The window writes of the matcher (the slot each response row is written
   to) and the reads of the MAC array and the fit output. They depend on the
   response tag FIFO and on the search, and the checker asserts them in the
   matcher tests (``a_slot_write``, ``a_slots_held``).
-* The fit computation of the fitter: neighbour search, parameter
-  preparation, row pipeline and solver, which the proof cuts.
+* The fit computation of the fitter: neighbour mask, column factors, row
+  pipeline and solver, which the proof cuts.
 * A read beat that arrives while an accepted burst still owes beats. The
   fetch cannot tell it from that burst's data, because every read uses ID 0.
   Beats that no accepted burst owes are proved never taken.
@@ -790,7 +953,8 @@ cover modules of their own, which are bound like the checkers and compiled
 into every run of ``make test`` and ``make coverage``. ``pxt_top_cov`` is
 bound into ``pxt_top`` and holds the cases that need the whole block. Each
 of ``pxt_detector_cov``, ``pxt_matcher_cov``, ``pxt_fitter_cov``,
-``pxt_track_cov`` and ``pxt_result_cov`` is bound into its unit, so that the
+``pxt_track_cov``, ``pxt_state_cov`` and ``pxt_result_cov`` is bound into
+its unit, so that the
 unit rows and the top-level rows both count towards its points. Their binds
 are in ``dv/checkers/binds/*_cov_binds.sv``. ``make coverage`` reads the
 points from the coverage data of every row, adds up the hits of each point
@@ -933,8 +1097,88 @@ the position of every track, coasting tracks included:
      - ``result``
 
 The last column names rows that hit each point. The complete run of
-``make coverage`` below hit all 22 reachable points, and its
+``make coverage`` below hit all 22 reachable points of this table, and its
 ``summary.txt`` lists every row and instance that hit each one.
+
+The neighbour lanes and the state discriminator added the points below.
+The last column names the rows written to reach each one. No complete
+``make coverage`` run of the present tree is recorded in this guide, so
+none of them has yet been seen hit there.
+
+.. list-table:: Cover points added with the neighbour lanes and the state discriminator
+   :header-rows: 1
+   :widths: 28 20 34 18
+
+   * - Point
+     - Module
+     - Case
+     - Aimed at by
+   * - ``c_no_pass``, ``c_one_pass``, ``c_eight_passes``
+     - ``pxt_fitter_cov``
+     - An ion-round with no neighbour pass, with one and with eight
+     - ``fit.neighbours``, ``fit.review``
+   * - ``c_partial_pass``, ``c_full_pass``
+     - ``pxt_fitter_cov``
+     - A neighbour pass with fewer than eight lanes on, and one with all
+       eight
+     - ``fit.neighbours``
+   * - ``c_sets_ahead``
+     - ``pxt_fitter_cov``
+     - The column-factor unit holding its next ion while the store set it
+       needs is still in use
+     - No row aims at it alone
+   * - ``c_state_job_stall``, ``c_state_site_stall``
+     - ``pxt_track_cov``
+     - A state job and a state site beat held by the discriminator
+     - ``track.table``
+   * - ``c_aperture_clipped``, ``c_aperture_saturated``
+     - ``pxt_state_cov``
+     - An aperture clipped by the window, and one with a saturated pixel
+     - ``state.unit``, ``top.state_scenes``
+   * - ``c_hold_rate_zero``, ``c_hold_flag``
+     - ``pxt_state_cov``
+     - Levels held by a rate of 0, and by a clipped or saturated count
+     - ``state.unit``, ``top.state_scenes``
+   * - ``c_band_high``, ``c_band_low``
+     - ``pxt_state_cov``
+     - The level separation clamped at the upper and at the lower end of
+       the band
+     - ``state.unit``, ``state.cov``
+   * - ``c_level_key_reset``, ``c_level_fresh``
+     - ``pxt_state_cov``
+     - Levels of a known site reset because its key changed, and a fresh
+       site
+     - ``state.unit``, ``top.state_track``
+   * - ``c_report_seven``
+     - ``pxt_state_cov``
+     - A report series of seven events
+     - ``state.cov``
+   * - ``c_report_during_abort``
+     - ``pxt_state_cov``
+     - A report offered while a bank is aborted
+     - ``state.unit``
+   * - ``c_record_held``
+     - ``pxt_state_cov``
+     - Record words held until their state fields are made
+     - ``state.unit``
+   * - ``c_state_series_taken``, ``c_state_series_seven``
+     - ``pxt_result_cov``
+     - A state report series taken into the event queue, and one of seven
+       events
+     - ``result.state``
+   * - ``c_state_series_dropped``, ``c_state_series_pending``
+     - ``pxt_result_cov``
+     - A series dropped, and one dropped with room in the queue because a
+       pending register is occupied
+     - ``result.state``
+   * - ``c_state_report_dropped``
+     - ``pxt_top_cov``
+     - A state report series dropped and counted at the top level
+     - ``top.state_events``
+   * - ``c_state_report_under_backpressure``
+     - ``pxt_top_cov``
+     - A state report offered while the result stream is held
+     - ``top.state_events``
 
 Of the tests checked, only the two slow tests of ``top.order``
 (``swap_followed_by_tracks`` and ``zigzag_followed_by_tracks``) hit the
@@ -972,7 +1216,15 @@ are scored, as ``match.fifos`` shows. No result is lost, because a load
 starts only while fewer than four windows are held, so at most four results
 wait (``a_result_fifo_room``).
 
-.. list-table:: Coverage of the RTL, measured by ``make coverage``
+The figures below come from the last complete run of ``make coverage``
+recorded in this guide, which was made before the neighbour lanes and the
+state discriminator. They do not describe the present ``rtl/fit``,
+``rtl/track``, ``rtl/store``, ``rtl/result`` and ``rtl/regs``, and the
+summary now has a ``rtl/state`` folder, for which no figure is recorded.
+The rows ``state.*``, ``result.state``, ``fit.neighbours`` and
+``top.state_*`` were not part of that run.
+
+.. list-table:: Coverage of the RTL, measured by ``make coverage`` before the neighbour lanes and the state discriminator
    :header-rows: 1
    :widths: 22 13 13 13 13
 
@@ -1059,8 +1311,9 @@ merged the two result testbenches into one and shared the held-reorder scene
 of the search tests. Both change no RTL and their rows were run again in
 ``make test``.
 
-``summary.txt`` lists every uncovered line and arm. The larger gaps are
-these:
+``summary.txt`` lists every uncovered line and arm. The larger gaps of that
+run are these, less the neighbour search's start while busy, whose line the
+neighbour lanes removed:
 
 .. list-table::
    :header-rows: 1
@@ -1072,8 +1325,6 @@ these:
        ``pxt_fit_scale``
      - An argument, product, residual sum or scaled value past its
        fixed-point range
-   * - ``pxt_fit_nbr.sv``, start while busy
-     - A new fit job while the neighbour search of the last one still runs
    * - ``pxt_track_cost.sv``, ``build_full_q``
      - A finished cost row waiting in the build buffer for the output
        register, which the track bench cannot cause because it cannot hold
@@ -1125,3 +1376,14 @@ past an hour. It runs every row of the test lists, so where ``make test``
 passes it can fail only on a coverage figure, a cover point or a fault that
 shows on Verilator alone. The gate-level runs and the layouts are described in
 :doc:`synthesis`.
+
+The studies are not part of CI either. ``make accuracy`` runs the fitter's
+accuracy test on 6,000 ions, ``make fit-study`` compares the fitter's round
+schemes with a joint least-squares fit in float64, and ``make state-study``
+measures the discrimination targets of :doc:`state` on 60 synthetic readout
+sequences with the reference model alone, writing its results to
+``state_study`` in the build folder. CI runs smaller parts of them:
+``fit.accuracy_ci`` on about 900 ions, and ``dv/model/test_state_study.py``
+on eight sequences, which checks the study's mechanics and that the float64
+levels agree with the exact ones but does not judge the misclassification
+targets.

@@ -72,18 +72,10 @@ module pxt_regs_tmpl
       (ingest_regs_frame_start && ingest_regs_frame_set == !tmpl_set);
   assign refused = addr_tmpl && pwrite && pstrb == StrbAll && set_busy;
 
-  // Look up whether the row of the access was written since reset. Unmapped
-  // rows select past the last bit and read as not written.
+  // Look up whether the row of the access was written since reset. An index
+  // past the last row reads as not written.
   assign row_idx = row_index(!tmpl_set, paddr[11:10], paddr[9:6]);
-
-  always_comb begin
-    row_written = 1'b0;
-    for (int unsigned r = 0; r < NumRows; r++) begin
-      if (32'(row_idx) == r) begin
-        row_written = row_written_q[r];
-      end
-    end
-  end
+  assign row_written = (row_idx < RowIdxW'(NumRows)) && row_written_q[row_idx];
 
   // Request one coefficient of the inactive set and wait for the matcher. The
   // first write to a row after reset writes all of its columns, zero except the

@@ -33,6 +33,10 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
+# Close the open strip between macro pins and their power rails, see
+# macro_edge_blockage.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)/macro_edge_blockage.tcl
+
 # Timing repair
 export HOLD_SLACK_MARGIN  ?= 20
 export SETUP_SLACK_MARGIN ?= 0

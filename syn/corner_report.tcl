@@ -50,6 +50,22 @@ foreach net [$block getNets] {
 }
 puts $out "unrouted_nets $unrouted"
 
+# Count ports without a delay and endpoints without a check
+with_output_to_variable unconstrained_text {
+  check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay
+}
+set unconstrained 0
+foreach {match number} [regexp -all -inline {There (?:is|are) ([0-9]+) } $unconstrained_text] {
+  incr unconstrained $number
+}
+if {$unconstrained == 0 && [string trim $unconstrained_text] ne ""} {
+  error "cannot read the constraint check: $unconstrained_text"
+}
+set constraint_file [open $::env(REPORTS_DIR)/6_constraints.rpt w]
+puts -nonewline $constraint_file $unconstrained_text
+close $constraint_file
+puts $out "unconstrained_items $unconstrained"
+
 # Sum the slack of the failing endpoints of one scene
 proc scene_slack {scene delay} {
   set worst ""

@@ -10,6 +10,7 @@ NUMBER = r"-?[0-9]+(?:\.[0-9]+)?(?:[eE][-+]?[0-9]+)?"
 
 CORNER_KEYS = (
     "die_area_um2", "die_size_um", "core_area_um2", "cells", "macros", "physical_cells", "unrouted_nets",
+    "unconstrained_items",
     "setup_wns_ps_WC", "setup_tns_ps_WC", "setup_failing_endpoints_WC",
     "hold_wns_ps_BC", "hold_tns_ps_BC", "hold_failing_endpoints_BC",
     "hold_wns_ps_WC", "setup_wns_ps_BC",
@@ -147,6 +148,7 @@ def main(argv):
         return corners[key][0]
 
     unrouted = int(one("unrouted_nets"))
+    unconstrained = int(one("unconstrained_items"))
     setup_ok = float(one("setup_wns_ps_WC")) >= 0
     hold_ok = float(one("hold_wns_ps_BC")) >= 0
     rows = [
@@ -165,6 +167,7 @@ def main(argv):
         ("hold_failing_BC", one("hold_failing_endpoints_BC")),
         ("drc_faults", str(faults)),
         ("unrouted_nets", str(unrouted)),
+        ("unconstrained", str(unconstrained)),
         ("power_mw_WC", f"{watts['WC'] * 1e3:.2f}"),
         ("power_mw_BC", f"{watts['BC'] * 1e3:.2f}"),
         ("flow_time_s", f"{seconds:.0f} ({steps} steps)"),
@@ -173,10 +176,11 @@ def main(argv):
         ("hold", "met" if hold_ok else "missed"),
         ("drc", "clean" if faults == 0 else "faults"),
         ("routing", "complete" if unrouted == 0 else "unrouted nets"),
+        ("constraints", "complete" if unconstrained == 0 else "unconstrained ports or endpoints"),
     ]
     for key, value in rows:
         print(f"{key:18s} {value}")
-    return 0 if setup_ok and hold_ok and faults == 0 and unrouted == 0 else 1
+    return 0 if setup_ok and hold_ok and faults == 0 and unrouted == 0 and unconstrained == 0 else 1
 
 
 if __name__ == "__main__":

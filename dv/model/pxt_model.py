@@ -5,6 +5,7 @@ from dataclasses import dataclass
 import numpy as np
 
 import cal_model
+import state_model
 
 MASK32 = 0xFFFFFFFF
 
@@ -47,6 +48,13 @@ RING_BASE = 0x0C0
 RING_SLOTS = 0x0C4
 RING_HEAD = 0x0C8
 RING_TAIL = 0x0CC
+STATE_ENABLE = state_model.STATE_ENABLE
+STATE_APERTURE = state_model.STATE_APERTURE
+STATE_WEIGHT = state_model.STATE_WEIGHT
+STATE_RATE = state_model.STATE_RATE
+STATE_DARK_BASE = state_model.STATE_DARK_BASE
+STATE_BRIGHT_BASE = state_model.STATE_BRIGHT_BASE
+STATE_BAND_BASE = state_model.STATE_BAND_BASE
 GATE_BASE = 0x400
 GATE_COUNT = 64
 TMPL_BASE = 0x1000
@@ -58,7 +66,7 @@ MAX_SPECIES = 4
 
 ID_VALUE = 0x50585431
 VERSION_MAJOR = 1
-VERSION_MINOR = 0
+VERSION_MINOR = 1
 VERSION_VALUE = VERSION_MAJOR << 16 | VERSION_MINOR
 CTRL_ENABLE = 1 << 0
 CTRL_COMMIT = 1 << 1
@@ -86,6 +94,7 @@ COUNTER_NAMES = [
     "CNT_IONS_LOST",
     "CNT_REORDERS",
     "CNT_TMPL_REFUSED",
+    "CNT_STATE_DROPPED",
 ]
 COUNTER_BASE = 0x100
 COUNTER_ADDRESSES = {COUNTER_BASE + 4 * k: name for k, name in enumerate(COUNTER_NAMES)}
@@ -111,6 +120,7 @@ EV_REORDER = 2
 EV_ION_LOST = 3
 EV_ERROR = 4
 EV_ORDER_REPORT = 5
+EV_STATE_REPORT = 6
 
 ERR_SHORT_LINE = 0
 ERR_LONG_LINE = 1
@@ -424,16 +434,57 @@ class TrackConfig:
     ion_count: int = 1
     width: int = 128
     height: int = 64
+    x0: int = 0
+    y0: int = 0
+
+
+def coast_limits(value):
+    """Per-species coast limits of a TRACK_COAST word."""
+    return tuple(value >> (8 * species) & 0xFF for species in range(MAX_SPECIES))
 
 
 @dataclass
 class TrackParams:
     alpha: int = 0x80
     beta: int = 0x40
-    coast_limit: int = 3
+    coast_limit: object = 3
     skip_site: int = 0x100
     skip_ion: int = 0x100
     gates: tuple = (0xFFFF,) * GATE_COUNT
+
+    def limit_of(self, species):
+        """Coast limit of a species; an int coast_limit holds for every species."""
+        if isinstance(self.coast_limit, int):
+            return self.coast_limit
+        return self.coast_limit[species]
+
+
+@dataclass
+class StateSite:
+    site: int
+    origin: int
+    fresh: bool
+    species: int
+    confirmed: bool
+    conf_species: int
+    pred_x: int
+    pred_y: int
+
+
+
+@dataclass
+class StateJob:
+    frame_num: int
+    mode: int
+    ion_count: int
+    x0: int
+    y0: int
+    cleared: bool
+    sites: list
+
+    @property
+    def sites_held(self):
+        return len(self.sites)
 
 
 @dataclass
@@ -447,6 +498,7 @@ class TrackResult:
     ions: list
     costs: list
     answer: object = None
+    job: StateJob = None
 
 
 def ions_from_candidates(candidates):
@@ -480,6 +532,8 @@ class Tracker:
 
         self.tracks = []
         self.previous_key = None
+        self.previous_origin = None
+        self.job = None
         self.search = perm_model.PermSearch()
 
     def search_frame(self, frame_num, config, search, cleared):
@@ -517,6 +571,16 @@ class Tracker:
             self.tracks = []
             status |= STATUS_TRACKS_CLEARED
         self.previous_key = key
+
+        # Shift every track by a move of the window origin
+        origin = (config.x0, config.y0)
+        if self.previous_origin is not None and origin != self.previous_origin:
+            shift_x = (config.x0 - self.previous_origin[0]) * 256
+            shift_y = (config.y0 - self.previous_origin[1]) * 256
+            for track in self.tracks:
+                track.x = _saturate(track.x - shift_x, 20)
+                track.y = _saturate(track.y - shift_y, 20)
+        self.previous_origin = origin
 
         # Predict
         predictions = [
@@ -561,9 +625,11 @@ class Tracker:
                 continue
             track.x = px
             track.y = py
+            track.vx = 0
+            track.vy = 0
             track.coast = min(track.coast + 1, 255)
             track.ion = None
-            if track.coast > params.coast_limit:
+            if track.coast > params.limit_of(track.species):
                 lost_sites.append(i)
             else:
                 survivors.append(track)
@@ -593,9 +659,28 @@ class Tracker:
         answer = self.search_frame(frame_num, config, search or SearchParams(),
                                    bool(status & STATUS_TRACKS_CLEARED))
         words = self.record_words(frame_num, config, status, len(ions), matched, total_cost, answer)
+        self.job = self.state_job(frame_num, config, bool(status & STATUS_TRACKS_CLEARED), answer)
         return TrackResult(words=words, lost_sites=lost_sites, match=match,
                            total_cost=total_cost, matched=matched, status=status,
-                           ions=ions, costs=costs, answer=answer)
+                           ions=ions, costs=costs, answer=answer, job=self.job)
+
+    def state_job(self, frame_num, config, cleared, answer=None):
+        """Job and site beats that the track table sends the state discriminator."""
+        sites = []
+        for site, track in enumerate(self.tracks):
+            confirmed, conf_species = answer.site_flags(site) if answer else (0, 0)
+            sites.append(StateSite(
+                site=site,
+                origin=0 if track.origin is None else track.origin,
+                fresh=track.origin is None,
+                species=track.species,
+                confirmed=bool(confirmed),
+                conf_species=conf_species if confirmed else 0,
+                pred_x=_saturate(track.x + track.vx, 20),
+                pred_y=_saturate(track.y + track.vy, 20),
+            ))
+        return StateJob(frame_num=frame_num, mode=config.mode, ion_count=config.ion_count,
+                        x0=config.x0, y0=config.y0, cleared=cleared, sites=sites)
 
     def record_words(self, frame_num, config, status, ion_total, matched, total_cost, answer=None):
         """Record words; answer is the permutation search's answer for the frame."""
@@ -945,9 +1030,10 @@ def decode_event(event):
 class EventQueue:
     """Event queue with pending registers, for a result stream that is held.
 
-    Call raise_event() for each event in the order the block raises it and
-    pop() for each beat the sequencer takes. The queue is tested for room
-    after pending registers have moved in, before the new event.
+    Call raise_event() for each event in the order the block raises it,
+    raise_series() for a state report series and pop() for each beat the
+    sequencer takes. The queue is tested for room after pending registers
+    have moved in, before the new event.
     """
 
     def __init__(self, depth=EVENT_QUEUE_DEPTH):
@@ -955,6 +1041,7 @@ class EventQueue:
         self.queue = []
         self.pending = []
         self.dropped = 0
+        self.state_dropped = 0
 
     def _refill(self):
         while self.pending and len(self.queue) < self.depth:
@@ -981,6 +1068,15 @@ class EventQueue:
         self.pending.append((kind, 1, event))
         return True
 
+    def raise_series(self, events):
+        """Take a state report series whole behind the queue, or drop and count it."""
+        self._refill()
+        if not self.pending and len(self.queue) + len(events) <= self.depth:
+            self.queue.extend(events)
+            return True
+        self.state_dropped += 1
+        return False
+
     def pop(self):
         self._refill()
         if not self.queue:
@@ -998,33 +1094,71 @@ class EventQueue:
             out.append(event)
 
 
-def scheduled_events(raised, taken_before, depth=EVENT_QUEUE_DEPTH):
-    """Beats seen for a given drain schedule.
+def offers(raised):
+    """Raised events grouped as the queue is offered them: (first index, [events]).
+
+    A state report series is one offer, every other event one of its own."""
+    groups = []
+    open_series = False
+    for index, event in enumerate(raised):
+        series = event >> 60 & 0xF == EV_STATE_REPORT
+        if series and open_series:
+            groups[-1][1].append(event)
+        else:
+            groups.append((index, [event]))
+        open_series = series and not event >> 55 & 1
+    return groups
+
+
+def _offer(queue, events):
+    if events[0] >> 60 & 0xF == EV_STATE_REPORT:
+        queue.raise_series(events)
+    else:
+        queue.raise_event(events[0])
+
+
+def scheduled_outcome(raised, taken_before, depth=EVENT_QUEUE_DEPTH):
+    """Beats seen for a given drain schedule, frame-done and state series drops.
 
     taken_before[k] is the number of beats the sequencer takes just before
-    raised[k] is raised. Whatever is left drains at the end. Returns the
-    beats in order and the number of frame-done events dropped.
+    raised[k] is raised. A series is offered in one cycle, so the beats taken
+    before any of its events are taken before the whole series. Whatever is
+    left drains at the end. Returns the beats in order, the number of
+    frame-done events dropped and the number of state series dropped.
     """
     queue = EventQueue(depth)
     beats = []
-    for event, taken in zip(raised, taken_before):
-        for _ in range(taken):
+    for first, events in offers(raised):
+        for _ in range(sum(taken_before[first:first + len(events)])):
             beat = queue.pop()
             if beat is not None:
                 beats.append(beat)
-        queue.raise_event(event)
-    return beats + queue.drain(), queue.dropped
+        _offer(queue, events)
+    return beats + queue.drain(), queue.dropped, queue.state_dropped
+
+
+def scheduled_events(raised, taken_before, depth=EVENT_QUEUE_DEPTH):
+    """Beats seen for a given drain schedule and the number of frame-done events dropped."""
+    beats, dropped, _ = scheduled_outcome(raised, taken_before, depth)
+    return beats, dropped
+
+
+def held_stream_outcome(raised, depth=EVENT_QUEUE_DEPTH):
+    """Beats seen when every event in raised is raised while the stream is held.
+
+    Returns the beats in order, the number of frame-done events dropped and
+    the number of state report series dropped.
+    """
+    queue = EventQueue(depth)
+    for _, events in offers(raised):
+        _offer(queue, events)
+    return queue.drain(), queue.dropped, queue.state_dropped
 
 
 def held_stream_events(raised, depth=EVENT_QUEUE_DEPTH):
-    """Beats seen when every event in raised is raised while the stream is held.
-
-    Returns the beats in order and the number of frame-done events dropped.
-    """
-    queue = EventQueue(depth)
-    for event in raised:
-        queue.raise_event(event)
-    return queue.drain(), queue.dropped
+    """Beats seen on a stream held throughout and the number of frame-done events dropped."""
+    beats, dropped, _ = held_stream_outcome(raised, depth)
+    return beats, dropped
 
 
 # Registers
@@ -1070,7 +1204,7 @@ LIVE_REGISTERS = {
     DET_THRESHOLD: (0x000400, 0xFFFFFF, None),
     MATCH_THRESHOLD: (0x4000, 0xFFFF, None),
     TRACK_GAIN: (0x4080, 0xFFFF, None),
-    TRACK_COAST: (3, 0xFF, None),
+    TRACK_COAST: (0x03030303, MASK32, None),
     ASSIGN_SKIP: (0x01000100, MASK32, None),
     ACQUIRE: (0x00030800, 0xFFFFF, None),
     REORDER: (0x00020800, 0xFFFFF, None),
@@ -1081,6 +1215,7 @@ LIVE_REGISTERS = {
     CAL_BAD_BASE: (0, MASK32, _aligned8),
     CAL_BAD_COUNT: (0, 0xFFFF, None),
 }
+LIVE_REGISTERS.update(state_model.STATE_REGISTERS)
 ACTIVE_OFFSET = ACT_MODE - SH_MODE
 
 # Framing states
@@ -1116,6 +1251,9 @@ class FrameContext:
     reorder_frames: int = 2
     accept_key: tuple = (0, 0, 0)
     cal: object = None
+    x0: int = 0
+    y0: int = 0
+    state: object = None
 
 
 def template_location(addr):
@@ -1152,6 +1290,7 @@ class PxtModel:
         self.count = {name: 0 for name in COUNTER_NAMES}
         self.write_errors_to_inject = 0
         self.tracker = Tracker()
+        self.discriminator = state_model.StateDiscriminator()
         self.search = None
         self.frame_log = []
         self._records = []
@@ -1411,7 +1550,7 @@ class PxtModel:
         params = TrackParams(
             alpha=live[TRACK_GAIN] & 0xFF,
             beta=live[TRACK_GAIN] >> 8 & 0xFF,
-            coast_limit=live[TRACK_COAST] & 0xFF,
+            coast_limit=coast_limits(live[TRACK_COAST]),
             skip_site=skip & 0xFFFF,
             skip_ion=skip >> 16 & 0xFFFF,
             gates=tuple(self.gates),
@@ -1443,6 +1582,9 @@ class PxtModel:
             reorder_margin=live[REORDER] & 0xFFFF,
             reorder_frames=live[REORDER] >> 16 & 0xF,
             cal=cal_model.prepare(live, self.active, self.cal_memory),
+            x0=self.active[SH_WIN_ORIGIN] & 0xFFFF,
+            y0=self.active[SH_WIN_ORIGIN] >> 16 & 0xFFFF,
+            state=state_model.StateParams.from_registers(live),
         )
         self.next_frame_num = (self.next_frame_num + 1) & MASK32
         self._bump("CNT_FRAMES_SEEN")
@@ -1580,14 +1722,26 @@ class PxtModel:
         if ion_overflow or len(ions) > MAX_IONS:
             self._bump("CNT_ION_OVERFLOW")
         config = TrackConfig(mode=context.mode, ion_count=context.ion_count,
-                             width=context.width, height=context.height)
+                             width=context.width, height=context.height,
+                             x0=context.x0, y0=context.y0)
         search = SearchParams(acquire_margin=context.acquire_margin,
                               acquire_frames=context.acquire_frames,
                               reorder_margin=context.reorder_margin,
                               reorder_frames=context.reorder_frames)
+
+        # Discriminate on the tracks of the last job, before the track table takes the frame
+        state_params = context.state or state_model.StateParams()
+        state = self.discriminator.frame(context.frame_num, context.mode, context.ion_count,
+                                         context.width, context.height, context.x0, context.y0,
+                                         codes, state_params)
         result = self.tracker.process(context.frame_num, config, context.params, ions, status,
                                       search)
+        fields = self.discriminator.take_job(result.job, state_params, state)
         base, sequence, _ = context.accept_key
+
+        # The state report goes ahead of the frame's other events
+        for number, payload in enumerate(state.report or []):
+            self._event(EV_STATE_REPORT, payload, context.frame_num, key=(base, sequence, 0, number))
         for number, site in enumerate(result.lost_sites):
             self._bump("CNT_IONS_LOST")
             self._raise_irq(IRQ_ION_LOST)
@@ -1599,7 +1753,10 @@ class PxtModel:
             elif kind == EV_ORDER_ACQUIRED:
                 self._raise_irq(IRQ_ORDER_ACQUIRED)
             self._event(kind, payload, context.frame_num, key=(base, sequence, 100 + number))
-        holder["words"] = list(result.words)
+        words = list(result.words)
+        for site, bits in enumerate(fields):
+            words[4 + 2 * site] |= bits
+        holder["words"] = words
         self.frame_log.append({
             "frame_num": context.frame_num,
             "codes": codes,
@@ -1608,6 +1765,7 @@ class PxtModel:
             "fitted": fitted,
             "ions": ions,
             "result": result,
+            "state": state,
         })
 
     def _publish(self, context, holder):

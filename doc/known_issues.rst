@@ -60,11 +60,17 @@ or ``ID::testcase`` for one testcase.
        10 to 12. The fitter's worst case of 63 neighbours an ion is measured
        on the fitter alone (``make test-fit.review``, 21,690 cycles for 64
        ions and four rounds).
-   * - Compact crystal at the top level
-     - In ``top.measure::throughput_compact_crystal_2d`` (64 ions at two
-       widths, width 1.2) the detector resolves 3 of the 64 ions, so the
-       test shows that the camera is never held but does not load the
-       fitter's lanes. The fitter bench measures the full load.
+   * - Dense crystal at the top level
+     - The detector resolves a 64-ion crystal in full only from about 6.5
+       pixels at width 2.0 (5.5 at width 1.2), so no top-level scene gives
+       an ion more than eight neighbours. In
+       ``top.measure::throughput_compact_crystal_2d`` (two widths, width
+       1.2) it resolves 3 of the 64 ions.
+       ``top.measure_dense::throughput_dense_crystal_2d`` (8 x 8 square
+       crystal at 6.5 pixels, width 2.0, 5,000 photons) fits all 64 ions
+       with 6.56 neighbours on average and 8 at most, one lane pass an ion.
+       The fitter's worst case of 63 neighbours is measured on the fitter
+       alone (``make test-fit.review``).
    * - Rounds on an 8 x 8 crystal at two widths
      - With width 2.0 the RMS error against the truth rises from 0.681 to
        0.847 pixel over four rounds (``python3 dv/scripts/fit_study.py

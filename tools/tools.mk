@@ -200,9 +200,13 @@ EQ_ALL = failed=""; \
 
 # Routed netlist against the RTL. The router writes one flat netlist, so a
 # unit is checked on the layout of its own top (make pnr-<unit>); the
-# reference is written from the sources that its synthesis read. No hints
-# are given, as the synthesis that fed the layout kept no stages.
+# reference is written from the sources that its synthesis read. The
+# synthesis that fed the layout kept no stages, so no hints are given,
+# unless EQ_ROUTED_HINTS=1 takes the stages of make equiv-<unit>. Those
+# hints are used only when that run wrote the very netlist that was laid out.
+EQ_ROUTED_HINTS ?= 0
 pnr_netlist = $(call pnr_results,$(1))/6_final.v
+eq_routed_hints = $(if $(filter 1,$(EQ_ROUTED_HINTS)),out/st)
 
 define EQ_ROUTED_RULES
 equiv-routed-$(1):
@@ -211,10 +215,16 @@ equiv-routed-$(1):
 	@rm -rf $(SYN_DIR)/equiv-routed/$(1)
 	@mkdir -p $(SYN_DIR)/equiv-routed/$(1)/out
 	@cp $$(call pnr_netlist,$(1)) $(SYN_DIR)/equiv-routed/$(1)/out/$(1).v
+	@if [ "$(EQ_ROUTED_HINTS)" = 1 ]; then \
+	  cmp -s $(SYN_DIR)/equiv/$(1)/out/$(1).v $(SYN_DIR)/$(1)/$(1).v || \
+	    { echo "the netlist of make equiv-$(1) is not the one laid out, so its stages do not apply"; exit 1; }; \
+	  cp -r $(SYN_DIR)/equiv/$(1)/out/st $(SYN_DIR)/equiv-routed/$(1)/out/st; \
+	  echo "hints: the stages of make equiv-$(1), whose netlist was laid out"; \
+	fi
 	@$(GATESYN) ref --top $(1) $$(addprefix --lib ,$$(EQ_LIBS)) -o $(SYN_DIR)/equiv-routed/$(1)/out/ref.v \
 	  --findings $(SYN_DIR)/equiv-routed/$(1)/out/findings.txt -f $(SYN_DIR)/$(1)/sources.f \
 	  > $(SYN_DIR)/equiv-routed/$(1)/ref.log 2>&1 || { echo "reference of $(1) failed"; exit 1; }
-	@$$(call EQ_JOB,$(1),$(SYN_DIR)/equiv-routed/$(1))
+	@$$(call EQ_JOB,$(1),$(SYN_DIR)/equiv-routed/$(1),$(eq_routed_hints))
 	@echo "checking the routed $(1), up to $(EQ_WALL_S) s"
 	@cd $$$$(realpath $(SYN_DIR)/equiv-routed/$(1)) && $(EQCHECK) --config job.yaml > run.log 2>&1; \
 	  status=$$$$?; grep -h 'Verdict' run.log || tail -3 run.log; \

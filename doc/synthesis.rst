@@ -358,12 +358,13 @@ Every run starts afresh in ``build/pnr/<top>/``, with the flow's log in
 ``time.log``. ``PNR_CORES`` sets the threads (default 2). At the end,
 ``syn/pnr_report.py`` reads the flow's reports and writes ``summary.txt``.
 The target fails when setup misses at WC, hold misses at BC, the router
-leaves a DRC fault or a signal net of two or more pins has no routed wire,
-and also when a report or one of its sections is missing or holds a line
-that the script cannot read. The unrouted-net count was added after the
-unit layouts of the table below. Its commands were run alone on the routed
-``pxt_ingest`` (no unrouted net of 6,450) and on its placed design (all
-5,671 unrouted), but not yet inside a whole ``make pnr-<unit>`` run.
+leaves a DRC fault, a signal net of two or more pins has no routed wire, or
+an input or output lacks its delay or an endpoint is not timed. It also
+fails when a report or one of its sections is missing or holds a line that
+the script cannot read. The ports and endpoints without a constraint are
+listed in ``6_constraints.rpt``, which is empty when every one is
+constrained. Both counts were added after the layouts of the earlier
+release, so the table below gives them only for the layouts of this one.
 
 Set-up
 ~~~~~~
@@ -393,19 +394,328 @@ output), with three differences:
   lifts that exception before clock tree synthesis, so recovery and removal
   are timed from then on and in every report of the routed design.
 
+Before global routing, ``syn/macro_edge_blockage.tcl`` extends the M4
+obstruction of the register-file macros to their outline, as described in
+`Routing at the register-file macros`_ below. It changes only the
+abstract that the router sees, and it leaves the macros of the other
+kinds, whose obstructions already reach their outline, as they are.
+
 ``syn/corner_report.tcl`` runs after the flow's final report. It writes the
-die and core size, the cell and macro counts, setup slack at WC and hold
-slack at BC to ``6_corners.rpt``, with the worst path of each beside it.
+die and core size, the cell and macro counts, the unrouted nets, the
+unconstrained ports and endpoints, setup slack at WC and hold slack at BC
+to ``6_corners.rpt``, with the worst path of each beside it.
 
 Results
 ~~~~~~~
 
+The whole design is far past 40,000 cells, so every unit is laid out on
+its own with the same configuration and constraints, each as a flat block
+of its own size. Every figure of a routed layout below is measured after
+detailed routing with extracted parasitics. Setup is at WC and hold at BC.
+
+.. list-table:: Unit layouts
+   :header-rows: 1
+   :widths: 13 9 6 11 8 8 5 8 14 18
+
+   * - Top
+     - Cells
+     - Macros
+     - Die (um)
+     - Setup WNS (ps)
+     - Hold WNS (ps)
+     - DRC
+     - Unrouted nets
+     - RTL
+     - Measured by
+   * - ``pxt_ingest``
+     - 6,218
+     - 0
+     - 44.1 x 44.1
+     - +729.1
+     - +19.6
+     - 0
+     - 0
+     - final
+     - ``make pnr-pxt_ingest``
+   * - ``pxt_cal_fetch``
+     - 18,955
+     - 4
+     - 90.7 x 90.7
+     - +737.4
+     - +19.6
+     - 0
+     - 0
+     - final
+     - ``make pnr-pxt_cal_fetch``
+   * - ``pxt_frame_store``
+     - 27,037
+     - 32
+     - 500.6 x 500.6
+     - +31.7
+     - +9.1
+     - 0
+     - 0
+     - final
+     - ``make pnr-pxt_frame_store``
+   * - ``pxt_detector``
+     - 62,500
+     - 37
+     - 198.6 x 198.6
+     - +904.6
+     - +14.7
+     - 0
+     - 0
+     - final
+     - ``make pnr-pxt_detector``
+   * - ``pxt_matcher``
+     - 237,345
+     - 8
+     - 255.4 x 255.4
+     - +552.0
+     - +17.0
+     - 0
+     - 0
+     - final
+     - ``make pnr-pxt_matcher``
+   * - ``pxt_fitter``
+     - 421,265
+     - 52
+     - 408.1 x 408.1
+     - +221.8
+     - +15.1
+     - 0
+     - 0
+     - final
+     - ``make pnr-pxt_fitter PNR_SYNTH=0``
+   * - ``pxt_state``
+     - 44,003
+     - 1
+     - 112.0 x 112.0
+     - +893.1
+     - +18.0
+     - 0
+     - 0
+     - final
+     - ``make pnr-pxt_state PNR_SYNTH=0``
+   * - ``pxt_track``
+     - 190,686
+     - 0
+     - 218.6 x 218.6
+     - +558.9
+     - +16.6
+     - 0
+     - 0
+     - final
+     - ``make pnr-pxt_track PNR_SYNTH=0``
+   * - ``pxt_assign``
+     - 163,078
+     - 18
+     - 222.4 x 222.4
+     - +855.2
+     - +17.4
+     - 0
+     - 0
+     - final
+     - ``make pnr-pxt_assign``
+   * - ``pxt_perm``
+     - 77,128
+     - 0
+     - 151.8 x 151.8
+     - +1,094.6
+     - +19.1
+     - 0
+     - 0
+     - final
+     - ``make pnr-pxt_perm``
+   * - ``pxt_result``
+     - 15,569
+     - 3
+     - 76.0 x 76.0
+     - +623.7
+     - +20.2
+     - 0
+     - 0
+     - final
+     - ``make pnr-pxt_result``
+   * - ``pxt_regs``
+     - 14,839
+     - 0
+     - 68.4 x 68.4
+     - +692.2
+     - +22.3
+     - 0
+     - 0
+     - final
+     - ``make pnr-pxt_regs``
+
+Setup TNS is 0 at WC in every unit. The cell counts include the buffers
+and hold cells of the layout, but no tap or fill cells. Every layout of
+the final RTL also found no port without its delay and no endpoint without
+a check. Where the table names ``PNR_SYNTH=0``, the netlist came from
+``make synth-<unit>`` of the same tree just before.
+
+The RTL files of ``pxt_matcher``, ``pxt_assign``, ``pxt_perm`` and
+``pxt_ingest`` did not change in this release. Only the port struct
+``pxt_live_t`` of ``pxt_pkg`` grew, which the matcher and the ingest unit
+take as an input. All four were laid out again on the final tree, with
+the macro obstruction of `Routing at the register-file macros`_ and the
+new counts.
+
+.. list-table:: Utilization, power and run time of the unit layouts
+   :header-rows: 1
+   :widths: 22 10 16 12 12 28
+
+   * - Top
+     - Util.
+     - Power WC (mW)
+     - Wall time
+     - Peak memory
+     - Measured by
+   * - ``pxt_ingest``
+     - 54%
+     - 0.59
+     - 1:40
+     - 0.4 GB
+     - ``make pnr-pxt_ingest``
+   * - ``pxt_cal_fetch``
+     - 50%
+     - 9.61
+     - 1:33
+     - 0.5 GB
+     - ``make pnr-pxt_cal_fetch``
+   * - ``pxt_frame_store``
+     - 46%
+     - 36.0
+     - 1:41
+     - 1.5 GB
+     - ``make pnr-pxt_frame_store``
+   * - ``pxt_detector``
+     - 50%
+     - 79.4
+     - 2:45
+     - 1.2 GB
+     - ``make pnr-pxt_detector``
+   * - ``pxt_matcher``
+     - 53%
+     - 38.7
+     - 6:10
+     - 3.1 GB
+     - ``make pnr-pxt_matcher``
+   * - ``pxt_fitter``
+     - 48%
+     - 152
+     - 6:07
+     - 6.0 GB
+     - ``make pnr-pxt_fitter PNR_SYNTH=0``
+   * - ``pxt_state``
+     - 54%
+     - 7.42
+     - 2:06
+     - 0.8 GB
+     - ``make pnr-pxt_state PNR_SYNTH=0``
+   * - ``pxt_track``
+     - 56%
+     - 15.2
+     - 4:03
+     - 2.8 GB
+     - ``make pnr-pxt_track PNR_SYNTH=0``
+   * - ``pxt_assign``
+     - 51%
+     - 42.5
+     - 7:02
+     - 2.4 GB
+     - ``make pnr-pxt_assign``
+   * - ``pxt_perm``
+     - 49%
+     - 8.45
+     - 3:36
+     - 1.4 GB
+     - ``make pnr-pxt_perm``
+   * - ``pxt_result``
+     - 55%
+     - 7.46
+     - 1:03
+     - 0.5 GB
+     - ``make pnr-pxt_result``
+   * - ``pxt_regs``
+     - 53%
+     - 1.72
+     - 1:01
+     - 0.5 GB
+     - ``make pnr-pxt_regs``
+
+Power is that of the flow's final report, with its default switching
+activity. Wall time and peak memory are those of the flow in the make
+call, on 8 threads of a machine shared with other jobs.
+
+Routing at the register-file macros
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the change described here, the fitter did not close its routing.
+Two runs on an earlier fitter RTL left 289 router faults at 45%
+utilization and 340 at 35% utilization with a placement density of 0.50,
+all on M4. A third run, on the fitter RTL before its neighbour lanes and
+at the usual 45%, left 861 faults after four rounds of the router and
+stopped at extraction (``make pnr-pxt_fitter PNR_SYNTH=0``, 258,068 cells
+in synthesis). Lower density did not help, because the faults do not come
+from congestion.
+
+The router's report of that third run puts every fault at the pin edge of
+a register-file macro (``fakeregfile_128x64``), at five of its six
+instances, and none at the six ``fakeram7_256x256`` macros of the window
+rows. Of the 861 faults, 502 lie between a pin connection and a VDD or VSS
+rail of the macro itself on M4 (shorts, metal and corner spacing,
+end-of-line rules), 271 between a pin connection and the macro's M4
+obstruction, and 88 between the connections of neighbouring pins on M5
+and M6 and their vias.
+
+The cause is the abstract of the register-file macros. Their signal pins
+lie on M4 along one edge, from 0 to 0.024 um inside it, at a pitch of 0.144
+um. Their M4 power rails, 0.096 um wide, run across the macro from 0.048 um
+inside that edge, 24 nm from the pins. The M4 obstruction starts only 0.1
+um inside the edge, so the router takes the strip between the pins and the
+obstruction as free. Where the load of a pin lies above or below the macro,
+the router leaves the pin by a via to M5 placed on the pin. The M4
+enclosure of that via and the patch that gives the pin's M4 its minimum
+area then reach into the strip, onto the rail ends or within their spacing,
+and the M5 ends of such vias crowd each other along the pin column. Neither
+the halo nor the channel width is the cause, because an edge that faced
+open rows had 89 faults, while the others faced a neighbouring macro across
+the 2 um halo. The power grid's own straps on M5 and M6 take no part,
+because every power shape in the report is a rail of the macro. The
+single-port RAM macros (``fakeram7_*``) obstruct M4 over their whole
+outline, pins included, and none of their pins had a fault, so the RAM
+wrapper's choice of the 256-bit macro for the 153-bit window rows was left
+as it is.
+
+``syn/macro_edge_blockage.tcl`` therefore adds M4 obstructions to the
+register-file masters from the outline to their existing obstruction, on
+both sides, before global routing. In general it extends every routing
+obstruction of a macro that stops less than 1 um short of the outline.
+The pins are then reached from outside the macro only.
+
+Detailed routing alone (the flow's ``do-5_2_route`` step), run again on the
+global route of the third fitter run, left the same 861 faults without the
+change and none with it. The whole flow with the change then routed that
+fitter with no fault and no unrouted net, setup met at WC by 222.2 ps and
+hold at BC by 15.1 ps (311,978 cells, 12 macros, 356.5 um square, ``make
+pnr-pxt_fitter PNR_SYNTH=0``). The detector, with 37 register-file macros,
+left 4,408 faults after 21 rounds without the change, on its RTL before the
+port struct grew (``make pnr-pxt_detector PNR_SYNTH=0
+PRE_GLOBAL_ROUTE_TCL=``) and none with it. The matcher and the assignment
+unit, with eight and 18 smaller register-file macros of the same abstract,
+routed without a fault both before the change and with it.
+
+Whole design
+~~~~~~~~~~~~
+
 The whole design did not reach routing on the shared machine. ``make pnr``
-on the 1,143,278-cell netlist of ``pxt_top`` ran on 2 threads of an
-eight-core machine that other jobs kept at a load of about 30. The steps
+on the 1,143,278-cell netlist of an earlier ``pxt_top`` ran on 2 threads of
+an eight-core machine that other jobs kept at a load of about 30. The steps
 that finished are listed below. It was stopped in timing-driven global
 placement (iteration 60, overflow 0.36), after about 39 minutes in the
-flow, when that step held 7.5 GB and the machine had 2 GB left.
+flow, when that step held 7.5 GB and the machine had 2 GB left. It was not
+tried again on the final RTL.
 
 .. list-table:: ``make pnr`` on ``pxt_top``, steps reached
    :header-rows: 1
@@ -437,132 +747,77 @@ synthesis leaves nets of high fan-out unbuffered and with cells of low
 drive. Resizing and buffering in the same step brought the worst slack to
 +627 ps, so these are not long paths of the RTL.
 
-Because the whole design does not finish here, the largest units are laid
-out on their own with the same configuration and constraints, each as a
-flat block of its own size. Every figure of a routed layout below is
-measured after detailed routing with extracted parasitics.
-
-.. list-table:: Routed units, setup at WC and hold at BC
-   :header-rows: 1
-   :widths: 13 10 11 6 8 8 6 7 8 8 15
-
-   * - Top
-     - Cells, macros
-     - Die (um)
-     - Util.
-     - Setup WNS (ps)
-     - Hold WNS (ps)
-     - DRC
-     - Power WC (mW)
-     - Wall time
-     - Peak memory
-     - Measured by
-   * - ``pxt_matcher``
-     - 233,371, 8
-     - 255.6 x 255.6
-     - 52%
-     - +507.9
-     - +14.8
-     - 0
-     - 36.9
-     - 30:28
-     - 3.1 GB
-     - ``make pnr-pxt_matcher``
-   * - ``pxt_assign``
-     - 163,098, 18
-     - 222.4 x 222.4
-     - 51%
-     - +849.9
-     - +16.7
-     - 0
-     - 42.5
-     - 19:42
-     - 2.4 GB
-     - ``make pnr-pxt_assign``
-   * - ``pxt_track``
-     - 179,595, 0
-     - 212.3 x 212.3
-     - 55%
-     - +607.4
-     - +19.4
-     - 0
-     - 15.5
-     - 23:03
-     - 2.5 GB
-     - ``make pnr-pxt_track``
-   * - ``pxt_perm``
-     - 77,128, 0
-     - 151.8 x 151.8
-     - 49%
-     - +1,094.6
-     - +19.1
-     - 0
-     - 8.45
-     - 8:37
-     - 1.3 GB
-     - ``make pnr-pxt_perm``
-   * - ``pxt_ingest``
-     - 6,135, 0
-     - 44.1 x 44.1
-     - 54%
-     - +738.3
-     - +19.5
-     - 0
-     - 0.54
-     - 1:43
-     - 0.4 GB
-     - ``make pnr-pxt_ingest PNR_SYNTH=0``
-
-The fitter with its time-shared solver was laid out twice and does not
-close its routing. At the settings above (45% utilization) the router left
-289 faults and the flow stopped at extraction after 23:30 on 2 threads
-(4.3 GB). At 35% utilization and a placement density of 0.50
-(``make pnr-pxt_fitter PNR_SYNTH=0 CORE_UTILIZATION=35 PLACE_DENSITY=0.50``)
-it ran to the end in 11:07 on 4 threads (4.6 GB) on a die of 401.3 um
-square, with 305,356 cells and 12 macros at 38% utilization, setup met at
-WC (+201.6 ps, TNS 0), hold met at BC (+16.3 ps) and 44.6 mW at WC, but
-with 340 router faults, all on M4 against the power straps (metal and
-corner spacing, end-of-line rules) in a band beside the 256-bit-wide
-macros. :doc:`known_issues` lists the miss. These fitter figures are of
-the RTL before products were rounded to nearest with ties away from zero
-and before a position step held at its 32-pixel limit stopped counting as
-converged. The layout of the fitter was not run again on the current RTL.
-
-The layout of ``pxt_ingest`` was run on the netlist of
-``make synth-pxt_ingest`` from the current RTL. Note that the target counts
-the router's faults but does not look for unrouted nets. For this run the
-final database was read once more by hand, and every signal net with two or
-more pins had its wires.
-
-Setup TNS is 0 at WC in every routed unit above. The cell counts include
-the buffers and hold cells of the layout, but no tap or fill cells. Power
-is that of the flow's final report, with its default switching activity.
-Wall time and peak memory are those of the whole make call, on 2 threads
-of the loaded machine.
-
 The routed netlist is flat, so ``make equiv-routed-<top>`` checks a unit
 on a layout of its own, against a reference written from the sources that
-its synthesis read. No hints are given to the checker here.
+its synthesis read. No hints are given to the checker unless the table
+says so.
 
 .. list-table:: Equivalence of routed netlist and RTL
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 22 22 20 36
 
    * - Top
      - Result
+     - Unknown values
      - Measured by
-   * - ``pxt_matcher``
-     - equivalent
-     - ``make equiv-routed-pxt_matcher``
-   * - ``pxt_assign``
-     - equivalent
-     - ``make equiv-routed-pxt_assign``
-   * - ``pxt_track``
-     - equivalent
-     - ``make equiv-routed-pxt_track``
    * - ``pxt_ingest``
      - equivalent
+     - none
      - ``make equiv-routed-pxt_ingest``
+   * - ``pxt_cal_fetch``
+     - equivalent
+     - don't-care
+     - ``make equiv-routed-pxt_cal_fetch``
+   * - ``pxt_frame_store``
+     - equivalent
+     - none
+     - ``make equiv-routed-pxt_frame_store``
+   * - ``pxt_detector``
+     - equivalent
+     - don't-care
+     - ``make equiv-routed-pxt_detector``
+   * - ``pxt_matcher``
+     - equivalent
+     - don't-care
+     - ``make equiv-routed-pxt_matcher``
+   * - ``pxt_fitter``
+     - equivalent, with hints
+     - don't-care
+     - ``make equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1``
+   * - ``pxt_state``
+     - equivalent
+     - don't-care
+     - ``make equiv-routed-pxt_state``
+   * - ``pxt_track``
+     - equivalent
+     - don't-care
+     - ``make equiv-routed-pxt_track``
+   * - ``pxt_assign``
+     - equivalent
+     - don't-care
+     - ``make equiv-routed-pxt_assign``
+   * - ``pxt_perm``
+     - equivalent, with hints
+     - don't-care
+     - ``make equiv-routed-pxt_perm EQ_ROUTED_HINTS=1``
+   * - ``pxt_result``
+     - equivalent
+     - don't-care
+     - ``make equiv-routed-pxt_result``
+   * - ``pxt_regs``
+     - equivalent
+     - don't-care
+     - ``make equiv-routed-pxt_regs``
+
+Without hints, the checks of the routed fitter and the routed permutation
+unit ended without an answer, which counts as a failure. The fitter's
+stopped after 28 minutes with 9,723 registers that found no partner, and
+the permutation unit's used up its 1,800 s with five compare points
+undecided. ``EQ_ROUTED_HINTS=1`` gives the checker the stages of
+``make equiv-<unit>`` as hints. For both units that run wrote the same
+netlist, byte for byte, as the synthesis that fed the layout, and with its
+hints the check passed in about 10 minutes for the fitter and 5 for the
+permutation unit, on 4 threads.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -632,12 +887,9 @@ Not run
 
 The following was not run or did not finish, so no figure above covers it:
 
-* Place and route of ``pxt_top`` past global placement, and with it the
-  equivalence check of its routed netlist (``make equiv-routed``) and a
-  gate-level run of a routed netlist.
-* Layout of the units ``pxt_detector``, ``pxt_frame_store``,
-  ``pxt_cal_fetch``, ``pxt_regs`` and ``pxt_result`` on their own, and a
-  layout of ``pxt_fitter`` without router faults or on the current RTL.
+* Place and route of ``pxt_top`` past global placement, on any RTL, and
+  with it the equivalence check of its routed netlist
+  (``make equiv-routed``) and a gate-level run of a routed netlist.
 * KLayout's DRC deck on the GDS (the flow's ``make drc``). The DRC count
   above is the router's own check.
 * Power with the switching activity of a test. The power figures use the

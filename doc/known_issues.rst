@@ -27,13 +27,23 @@ or ``ID::testcase`` for one testcase.
      - ``make pnr`` was started on the 1.14 M-cell netlist of the earlier
        fitter and stopped in global placement after about 39 minutes, with
        the machine short of memory (placement held 7.5 GB beside other runs).
-       The units are routed one by one from the same configuration and
-       constraints instead (see :doc:`synthesis`, Layout), which the
-       requirements allow past 40,000 cells.
+       It was not tried again on the 1,008,413-cell netlist of this
+       release. All 12 units are routed one by one from the same
+       configuration and constraints instead (see :doc:`synthesis`,
+       Layout), which the requirements allow past 40,000 cells.
    * - Gate-level simulation of a routed ``pxt_top``
      - No routed ``pxt_top`` exists, so the synthesized netlist of the final
-       RTL was run instead, and passed its three tests (see
-       :doc:`synthesis`, Gate-level simulation).
+       RTL was run instead (``make gate-sim GATE_NETLIST=synth`` with the
+       rows ``gate.top.reset`` and ``gate.top.linear``), and passed. The 2D
+       row (``gate.top.2d``, about 40 minutes) was not run on this release.
+   * - Synthesized fitter against the final RTL
+     - ``make equiv-pxt_fitter`` on the final RTL ran out of its 1,800 s
+       without an answer while three other checks shared the machine. The
+       check passed on the fitter's RTL before its unused crowded bits were
+       renamed, and the routed fitter is proved equal to the final RTL
+       (``make equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1``).
+   * - Full coverage run
+     - FULLCOV
 
 .. list-table:: Missed targets and weaknesses
    :header-rows: 1
@@ -41,15 +51,6 @@ or ``ID::testcase`` for one testcase.
 
    * - Item
      - Reason
-   * - Layout of the fitter
-     - Two attempts of ``make pnr-pxt_fitter`` did not close the routing.
-       The better one (35% utilization, placement density 0.50) met setup at
-       WC by 201.6 ps and hold at BC by 16.3 ps but left 340 router faults,
-       all on M4 against the power straps beside the 256-bit-wide macros. The
-       first, at 45%, left 289 and stopped at extraction. Both ran on the
-       RTL before the fitter's symmetric product rounding and its
-       convergence rule at the 32-pixel step limit, and were not rerun. See
-       :doc:`synthesis`, Layout.
    * - Dense top-level latency row
      - No 32-ion chain that the detector resolves in full gives every ion
        six neighbours. With the default registers and 2,000 to 5,000

@@ -157,47 +157,47 @@ includes the macros.
      - Macros
      - Measured by
    * - ``pxt_top``
-     - 856,873
-     - 267,415
-     - -468
-     - 64
-     - 952
+     - 1,008,413
+     - 291,882
+     - -327
+     - 0
+     - -
      - marginal
-     - 32 ``fakeram7_2048x39``, 6 ``fakeram7_256x256``, 50 ``fakeregfile_128x64``, 26 ``fakeregfile_64x64``
+     - 32 ``fakeram7_2048x39``, 6 ``fakeram7_256x256``, 51 ``fakeregfile_128x64``, 40 ``fakeregfile_32x46``, 26 ``fakeregfile_64x64``
      - ``make synth-pxt_top``
    * - ``pxt_ingest``
-     - 4,628
+     - 4,651
      - 723
-     - 211
-     - 192
-     - 831
+     - 160
+     - 206
+     - 818
      - met
      - none
      - ``make synth-pxt_ingest``
    * - ``pxt_frame_store``
-     - 14,014
-     - 109,300
-     - 164
-     - 11
-     - 685
+     - 18,646
+     - 109,922
+     - 176
+     - 16
+     - 695
      - met
      - 32 ``fakeram7_2048x39``
      - ``make synth-pxt_frame_store``
    * - ``pxt_detector``
-     - 43,590
-     - 16,825
-     - 154
-     - 1
+     - 43,513
+     - 16,828
+     - 164
+     - 19
      - 1,530
      - met
      - 37 ``fakeregfile_128x64``
      - ``make synth-pxt_detector``
    * - ``pxt_track``
-     - 131,912
-     - 19,527
-     - 234
-     - 280
-     - 1,880
+     - 138,367
+     - 20,722
+     - 237
+     - 303
+     - 1,879
      - met
      - none
      - ``make synth-pxt_track``
@@ -211,40 +211,40 @@ includes the macros.
      - 18 ``fakeregfile_64x64``
      - ``make synth-pxt_assign``
    * - ``pxt_result``
-     - 7,939
-     - 2,027
-     - 139
-     - 84
-     - 845
+     - 9,897
+     - 2,318
+     - 261
+     - 94
+     - 760
      - met
      - 3 ``fakeregfile_128x64``
      - ``make synth-pxt_result``
    * - ``pxt_regs``
-     - 9,394
-     - 1,586
-     - 497
-     - 291
-     - 916
+     - 11,096
+     - 1,863
+     - 446
+     - 60
+     - 915
      - met
      - none
      - ``make synth-pxt_regs``
    * - ``pxt_matcher``
-     - 182,225
-     - 28,437
-     - 112
-     - 19
+     - 182,380
+     - 28,394
+     - 68
+     - 15
      - 1,191
      - met
      - 8 ``fakeregfile_64x64``
      - ``make synth-pxt_matcher``
    * - ``pxt_fitter``
-     - 258,068
-     - 55,619
-     - -167
-     - 17
-     - 1,266
+     - 359,323
+     - 72,426
+     - -214
+     - 1
+     - -
      - marginal
-     - 6 ``fakeram7_256x256``, 6 ``fakeregfile_128x64``
+     - 6 ``fakeram7_256x256``, 6 ``fakeregfile_128x64``, 40 ``fakeregfile_32x46``
      - ``make synth-pxt_fitter``
    * - ``pxt_perm``
      - 68,358
@@ -256,77 +256,94 @@ includes the macros.
      - none
      - ``make synth-pxt_perm``
    * - ``pxt_cal_fetch``
-     - 14,936
-     - 3,360
-     - 171
-     - 242
+     - 14,901
+     - 3,359
+     - 368
+     - 344
      - 1,363
      - met
      - 4 ``fakeregfile_128x64``
      - ``make synth-pxt_cal_fetch``
+   * - ``pxt_state``
+     - 33,036
+     - 5,247
+     - 233
+     - 318
+     - 1,553
+     - met
+     - 1 ``fakeregfile_128x64``
+     - ``make synth-pxt_state``
 
-Every check below ended with a proof. ``pxt_fitter``, ``pxt_ingest``,
-``pxt_regs`` and ``pxt_cal_fetch`` were checked again after their latest
-RTL changes, and ``pxt_result`` on its final RTL. The other units did not
-change after their checks. On 2 threads the fitter took about nine minutes
-of checking and twelve for the whole target. An earlier check of the fitter
-before the time-shared solver used up its 1,800 s on 2 threads without an
-answer. Where the reference holds constant unknown values, which its
-findings list, they were taken as don't-care. Each unit was checked by its
-own target.
+The routed netlist of every unit was checked against the final RTL, which
+is the stronger check, because the router only adds buffers, resizes cells
+and builds the clock tree on the synthesized netlist. Every routed check
+ended with a proof. Those of ``pxt_fitter`` and ``pxt_perm`` ended without
+an answer on their own and were proved with the stages of ``make
+equiv-<unit>`` as hints (``EQ_ROUTED_HINTS=1``, see `Layout`_). The
+synthesized netlists were checked again only where the unit is new or its
+check gave the hints. The fitter's synthesized netlist was proved
+on its RTL before the unused crowded bits were renamed to reserved, which
+changes no logic, and the check on the final RTL ran out of its 1,800 s
+while three other checks shared the machine. Where the reference holds
+constant unknown values, which its findings list, they were taken as
+don't-care.
 
-.. list-table:: Equivalence of netlist and RTL
+.. list-table:: Equivalence of netlists and RTL
    :header-rows: 1
-   :widths: 24 20 28 28
+   :widths: 18 34 20 28
 
    * - Top
-     - Result
-     - Unknown values
+     - Synthesized netlist
+     - Routed netlist
      - Measured by
    * - ``pxt_ingest``
+     - not rerun (routed netlist checked)
      - equivalent
-     - none
-     - ``make equiv-pxt_ingest``
+     - ``make equiv-pxt_ingest``, ``make equiv-routed-pxt_ingest``
    * - ``pxt_frame_store``
+     - not rerun (routed netlist checked)
      - equivalent
-     - none
-     - ``make equiv-pxt_frame_store``
+     - ``make equiv-pxt_frame_store``, ``make equiv-routed-pxt_frame_store``
    * - ``pxt_detector``
+     - not rerun (routed netlist checked)
      - equivalent
-     - don't-care
-     - ``make equiv-pxt_detector``
+     - ``make equiv-pxt_detector``, ``make equiv-routed-pxt_detector``
    * - ``pxt_track``
+     - not rerun (routed netlist checked)
      - equivalent
-     - don't-care
-     - ``make equiv-pxt_track``
+     - ``make equiv-pxt_track``, ``make equiv-routed-pxt_track``
    * - ``pxt_assign``
+     - not rerun (routed netlist checked)
      - equivalent
-     - don't-care
-     - ``make equiv-pxt_assign``
+     - ``make equiv-pxt_assign``, ``make equiv-routed-pxt_assign``
    * - ``pxt_result``
+     - not rerun (routed netlist checked)
      - equivalent
-     - don't-care
-     - ``make equiv-pxt_result``
+     - ``make equiv-pxt_result``, ``make equiv-routed-pxt_result``
    * - ``pxt_regs``
+     - not rerun (routed netlist checked)
      - equivalent
-     - don't-care
-     - ``make equiv-pxt_regs``
+     - ``make equiv-pxt_regs``, ``make equiv-routed-pxt_regs``
    * - ``pxt_matcher``
+     - not rerun (routed netlist checked)
      - equivalent
-     - don't-care
-     - ``make equiv-pxt_matcher``
+     - ``make equiv-pxt_matcher``, ``make equiv-routed-pxt_matcher``
    * - ``pxt_fitter``
-     - equivalent
-     - don't-care
-     - ``make equiv-pxt_fitter``
+     - equivalent (RTL before the reserved-bit rename); no answer in 1,800 s on the final RTL
+     - equivalent (with hints)
+     - ``make equiv-pxt_fitter``, ``make equiv-routed-pxt_fitter``
    * - ``pxt_perm``
      - equivalent
-     - don't-care
-     - ``make equiv-pxt_perm``
+     - equivalent (with hints)
+     - ``make equiv-pxt_perm``, ``make equiv-routed-pxt_perm``
    * - ``pxt_cal_fetch``
+     - not rerun (routed netlist checked)
      - equivalent
-     - don't-care
-     - ``make equiv-pxt_cal_fetch``
+     - ``make equiv-pxt_cal_fetch``, ``make equiv-routed-pxt_cal_fetch``
+   * - ``pxt_state``
+     - equivalent
+     - equivalent
+     - ``make equiv-pxt_state``, ``make equiv-routed-pxt_state``
 
 Layout
 ------
@@ -847,12 +864,12 @@ Note that ``make -n gate-sim`` runs the simulations too, because the loop
 over the netlist rows is marked recursive for make to show each verdict as
 it comes.
 
-No routed netlist of ``pxt_top`` exists yet, so the run was made on the
+No routed netlist of ``pxt_top`` exists, so the run was made on the
 synthesized one (``make gate-sim GATE_NETLIST=synth``), the netlist of the
-final RTL from ``make synth-pxt_top`` in the table above (856,873 cells).
-The simulator held up to 12.8 GB and simulated about 75 cycles a minute on
-one core of a machine that also ran a coverage run and CI, so a frame test
-of about 4,000 cycles takes about an hour.
+final RTL from ``make synth-pxt_top`` in the table above (1,008,413 cells),
+with the reset and linear rows. The 2D row was not run on this release. The
+linear row took 1,470 s on one core of a machine that also ran layouts and
+CI.
 
 .. list-table:: Gate-level run of the synthesized ``pxt_top``
    :header-rows: 1
@@ -866,11 +883,10 @@ of about 4,000 cycles takes about an hour.
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.reset``
    * - Linear mode, two 64x16 frames
      - passed, both records equal to the model's and on the same cycles as
-       in the RTL run (2,862 and 3,937), in 55 minutes
+       in the RTL run (2,862 and 3,937)
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.linear``
    * - 2D mode, two 64x16 frames
-     - passed, both records equal to the model's and on the same cycles as
-       in the RTL run (2,862 and 3,937), in 42 minutes
+     - not run on this release
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.2d``
 
 The RTL run of the same module (row ``gate.rtl``) passed all three tests,

@@ -296,6 +296,11 @@ lists every testcase.
        staggered rows, and the 64-ion throughput on back-to-back 512x64
        frames in 2D mode, for a 4x16 crystal and a compact crystal at two
        widths
+   * - ``top.measure_dense``
+     - The 64-ion throughput on back-to-back 512x64 frames in 2D mode for
+       the densest 8 x 8 crystal that the detector resolves in full (6.5
+       pixels, width 2.0), with every ion fitted and its neighbour count
+       checked
    * - ``top.trace``
      - The smallest window (16x8, one ion, every 9x9 template clipped) and
        the largest (512x128, ions on the last rows), a chain of about 64

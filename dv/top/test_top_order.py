@@ -164,6 +164,24 @@ async def swap_followed_by_tracks(dut):
     await finish(tb, host)
 
 
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def swap_through_close_pass(dut):
+    """A slower swap whose coasting site stays within one PSF width of its partner: one swap"""
+    seed = seed_from_env(1307)
+    images, truths = scene("swap", transit=24, n_frames=34, seed=seed)
+    tb, host = await run_order(dut, seed, images, 5, coast=6, skip=0x04000400)
+    swaps, transit = truths[-1].notes["swaps"]
+    left, first = swaps[0]
+    reorders = reorder_frames(tb)
+    dut._log.info("swap complete in frame %d, reorders %s", first + transit, reorders)
+    tb.checker.expect(len(reorders) == 1 and reorders[0][1:3] == (KIND_SWAP, left), tb.cycle,
+                      f"reorders {reorders}, expected one swap at site {left}")
+    last = confirmed_species(host.records[-1][2], 5)
+    tb.checker.expect(last == truths[-1].notes["species"], tb.cycle,
+                      f"confirmed order {last}, the chain is {truths[-1].notes['species']}")
+    await finish(tb, host)
+
+
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def zigzag_followed_by_tracks(dut):
     """A slow zig-zag transition with skip costs that let the sites follow the closing pair: no reorder"""

@@ -43,7 +43,12 @@ or ``ID::testcase`` for one testcase.
        renamed, and the routed fitter is proved equal to the final RTL
        (``make equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1``).
    * - Full coverage run
-     - FULLCOV
+     - The last complete ``make coverage`` ran on the tree before
+       ``top.measure_dense`` and ``top.order::swap_through_close_pass``
+       were added, and failed on one cover point, ``c_close_pair_swap``,
+       which the new testcase was written to reach. That testcase was run
+       for coverage on its own row (``python3 dv/scripts/coverage.py
+       top.order``), not in a complete run.
 
 .. list-table:: Missed targets and weaknesses
    :header-rows: 1

@@ -1004,11 +1004,11 @@ the position of every track, coasting tracks included:
    * - ``c_close_pair_swap``
      - ``pxt_top_cov``
      - Two ions within one PSF width during a swap
-     - ``top.order``
+     - ``top.order`` (``swap_through_close_pass``)
    * - ``c_close_pair_zigzag``
      - ``pxt_top_cov``
      - Two ions within one PSF width during a zig-zag transition
-     - ``top.order``
+     - ``top.clean``, ``top.clean_random``
    * - ``c_edge_clipped_template``
      - ``pxt_top_cov``
      - An ion at the window edge whose template is clipped (a fit-window
@@ -1185,9 +1185,10 @@ none of them has yet been seen hit there.
      - A state report offered while the result stream is held
      - ``top.state_events``
 
-Of the tests checked, only the two slow tests of ``top.order``
-(``swap_followed_by_tracks`` and ``zigzag_followed_by_tracks``) hit the
-close-pair points. In the records of ``swap_in_linear_chain`` the x positions
+In the last complete run the zig-zag point was hit by ``top.clean`` and
+``top.clean_random``, and the swap point by no row. The swap point is hit
+by ``top.order::swap_through_close_pass``, added after that run and run for
+coverage on its own row. In the records of ``swap_in_linear_chain`` the x positions
 of any two tracks stay at least 25.7 pixels apart in every frame, and in
 ``zigzag_transition_close_pair`` at least 20 pixels, although the scenes of
 ``dv/model/frames.py`` move the two ions past each other in x (swap) or to
@@ -1197,9 +1198,13 @@ pixels in one frame, as in the first frame of the transit, costs 655, while
 leaving the site and the ion unmatched costs 512 with the reset value of
 ``ASSIGN_SKIP``, so the two sites coast through the transit and never move
 towards each other. The slow tests spread the swap and the zig-zag transition
-over eight frames each, with ``ASSIGN_SKIP`` at 0x04000400. Their tracks come
-to 0.3 pixels (swap) and 1.9 pixels (zig-zag) of each other, the swap is still
-declared once at the right site, and the zig-zag declares no reorder.
+over eight frames each, with ``ASSIGN_SKIP`` at 0x04000400, and the
+zig-zag declares no reorder. Since a
+coasting track stands still, the coasting site of the eight-frame swap stays
+2.71 pixels from its partner, above the 2.0-pixel PSF width, so
+``swap_through_close_pass`` spreads the swap over 24 frames with a coast
+limit of 6. Its tracks come to 0.53 pixel of each other, and the swap is
+still declared once at the right site.
 
 Two points cannot be reached and are listed in ``UNREACHABLE_COVERS`` of
 ``dv/scripts/coverage.py`` with their proofs, so that they do not fail the
@@ -1221,15 +1226,14 @@ are scored, as ``match.fifos`` shows. No result is lost, because a load
 starts only while fewer than four windows are held, so at most four results
 wait (``a_result_fifo_room``).
 
-The figures below come from the last complete run of ``make coverage``
-recorded in this guide, which was made before the neighbour lanes and the
-state discriminator. They do not describe the present ``rtl/fit``,
-``rtl/track``, ``rtl/store``, ``rtl/result`` and ``rtl/regs``, and the
-summary now has a ``rtl/state`` folder, for which no figure is recorded.
-The rows ``state.*``, ``result.state``, ``fit.neighbours`` and
-``top.state_*`` were not part of that run.
+The figures below come from ``make coverage`` on the tree with the neighbour
+lanes and the state discriminator (all 80 rows of that tree, every testcase
+passed; the later row ``top.measure_dense`` was not part of it). The cover
+point ``c_close_pair_swap`` was not hit in that run, which predates
+``top.order::swap_through_close_pass``. That test hits it (``python3
+dv/scripts/coverage.py top.order``).
 
-.. list-table:: Coverage of the RTL, measured by ``make coverage`` before the neighbour lanes and the state discriminator
+.. list-table:: Coverage of the RTL, measured by ``make coverage``
    :header-rows: 1
    :widths: 22 13 13 13 13
 
@@ -1244,9 +1248,9 @@ The rows ``state.*``, ``result.state``, ``fit.neighbours`` and
      - 300
      - 100.0%
    * - ``rtl/store``
-     - 175
+     - 182
      - 100.0%
-     - 71
+     - 74
      - 100.0%
    * - ``rtl/detect``
      - 779
@@ -1259,15 +1263,15 @@ The rows ``state.*``, ``result.state``, ``fit.neighbours`` and
      - 293
      - 99.3%
    * - ``rtl/fit``
-     - 1,147
-     - 98.6%
-     - 532
-     - 96.1%
-   * - ``rtl/track``
-     - 673
-     - 99.4%
-     - 233
+     - 1,191
+     - 99.3%
+     - 540
      - 97.4%
+   * - ``rtl/track``
+     - 805
+     - 99.1%
+     - 285
+     - 97.2%
    * - ``rtl/assign``
      - 453
      - 99.6%
@@ -1278,15 +1282,20 @@ The rows ``state.*``, ``result.state``, ``fit.neighbours`` and
      - 99.4%
      - 264
      - 98.1%
+   * - ``rtl/state``
+     - 491
+     - 99.6%
+     - 174
+     - 99.4%
    * - ``rtl/result``
-     - 227
+     - 253
      - 100.0%
-     - 94
-     - 98.9%
+     - 104
+     - 99.0%
    * - ``rtl/regs``
-     - 359
+     - 389
      - 100.0%
-     - 161
+     - 185
      - 100.0%
    * - ``rtl/common``
      - 249
@@ -1294,15 +1303,15 @@ The rows ``state.*``, ``result.state``, ``fit.neighbours`` and
      - 118
      - 100.0%
    * - ``rtl/top``
-     - 16
+     - 17
      - 100.0%
      - 0
      - n/a
    * - Total
-     - 6,195
-     - 99.6%
-     - 2,536
-     - 98.5%
+     - 6,926
+     - 99.7%
+     - 2,807
+     - 98.8%
 
 Both totals and every unit folder are above the threshold. The figures
 merge the unit tests with the top-level tests, and every unit of the block

@@ -60,7 +60,6 @@ SYNTH = $(GATESYN) tools/synth.tcl -top $(1) -out $(2) -flist $(SYN_FLIST) \
 
 # $(call SYNTH_NOTES,folder): clock verdict and warning count from the log
 SYNTH_NOTES = { sed -n \
-      -e 's/.*\[FLOW-040\].*met with \([0-9]*\) ps to spare.*/clock           met by the layout estimate with \1 ps to spare/p' \
       -e 's/.*build for speed would have some \([0-9]*\) ps.*/clock           loose, a build for speed would have \1 ps to spare/p' \
       -e 's/.*\[FLOW-042\].*/clock           out of reach (missed by over 15%)/p' $(1)/synth.log; \
     printf 'warnings        %s (see synth.log)\n' $$(grep -c '^Warning' $(1)/synth.log); }

@@ -252,6 +252,116 @@ A singular last round therefore reports the previous round's position with
 most ``(W - 1) * 256``), and ``species``, ``scores``, ``best_score`` and
 ``margin`` as received.
 
+Width rounds
+------------
+
+The width rounds estimate each ion's micromotion. An ion driven with
+amplitude ``a`` along a direction ``u`` is smeared over the exposure into the
+PSF convolved with an arcsine distribution along ``u``, whose variance is
+``a^2 / 2``, so the image's second-moment matrix grows by
+``(a^2 / 2) u u^T``. The fitter measures that growth along the window axes
+by fitting one squared width per axis. The estimate is a model fit, so a
+clipped window or a flagged pixel costs precision but adds no bias. A
+diagonal motion shows in both axes, and its sign is not measured.
+
+The fitter samples ``MOTION_CTRL``, ``MOTION_BASE`` and ``MOTION_CONVERGE``
+(``regs_fit_live.motion``) with ``converge_threshold`` when it starts a
+frame. The estimator is on for species ``s`` when ``W = ROUNDS`` is 1 or 2
+and ``ENABLE[s]`` is set. After the ``R`` position rounds the fitter runs
+``W`` width rounds over the ions whose species has the estimator on. The
+other ions skip them and take no pipeline time in them.
+
+Width round ``w`` (1 to ``W``) takes one Gauss-Newton step on
+``theta = (sx, sy, A, B)``, where ``sx`` and ``sy`` are the squared widths
+along x and y in px², with ``x`` and ``y`` held at their round ``R``
+values. Round ``w`` uses only the results of round ``w - 1``, where round 0
+of the width rounds is position round ``R`` with ``sx = sy = sigma_i^2``:
+
+1. Subtract the neighbours (the same lists as the position rounds) at
+   their parameters after round ``w - 1``: position of round ``R``,
+   amplitude of their latest round, and widths ``sx_j``, ``sy_j`` of width
+   round ``w - 1`` when their species has the estimator on, otherwise
+   ``sigma_j^2`` on both axes. The model of ion ``j`` is
+
+   .. code-block:: text
+
+      G_j(X, Y) = exp(-(X - x_j)^2 / (2 sx_j)) * exp(-(Y - y_j)^2 / (2 sy_j))
+
+   and the residual ``e`` is formed as in `Rounds`_, with the ion's own
+   model at its round ``w - 1`` parameters.
+
+2. The Jacobian of the ion's own model, with ``dx = X - x`` and
+   ``dy = Y - y``, is
+
+   .. code-block:: text
+
+      J = ( A * G * dx^2 / (2 * sx^2),  A * G * dy^2 / (2 * sy^2),  G,  1 )
+
+3. ``H`` and ``b`` are accumulated over the window as in `Rounds`_ and
+   solved by the same LDL-transpose solver, under the same rule of one
+   system every five cycles. The singular test is the one of `Rounds`_.
+
+4. The step is not damped: ``s = d``. When the system is singular,
+   ``theta(w) = theta(w - 1)``. Otherwise
+
+   .. code-block:: text
+
+      cx = clamp(s[0], -C, C)                  cy = clamp(s[1], -C, C)
+      sx(w) = clamp(sx + cx, L_i, U_i)         sy(w) = clamp(sy + cy, L_i, U_i)
+      A(w) = clamp(A + s[2], 1, A_max)         B(w) = clamp(B + s[3], -2048, B_max)
+
+   with the step clip ``C = 2`` px² and the band ``L_i = sigma_i^2 / 2``,
+   ``U_i = sigma_i^2 + 5/2`` px². Positions are never changed.
+
+The band holds the largest motion that the estimator must report. A
+Gaussian fitted to a smeared image reads more than ``a^2 / 2``: at width
+1.2 and ``a = 1.5`` it reads 1.44 px² without noise, so the upper end lies
+2.5 px² above ``sigma^2``. The step clip, the band and the absence of
+damping rest on the float64 study of `Micromotion study`_.
+
+Per ion the fitter reports, with ``b_s = MOTION_BASE[s] / 4096`` px²:
+
+.. code-block:: text
+
+   vx = clamp(floor(512 * (sx(W) - b_s) + 1/2), -8192, 8191) / 512
+   vy = clamp(floor(512 * (sy(W) - b_s) + 1/2), -8192, 8191) / 512
+
+that is signed Q5.9 px² (``pxt_motion_est_t``, field ``motion`` of the ion
+beat). Software calibrates ``b_s`` from still ions, so that it also takes
+up a programmed width that differs from the true one (a still ion of width
+2.03 programmed as 2.0 reads 0.24 px² above ``sigma^2``) and the pixel
+integration of the camera. A baseline of 0 reports the squared widths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Flag
+     - Set when
+   * - ``estimated``
+     - The estimator is on for the ion's species. When it is clear, ``vx``,
+       ``vy`` and every other motion flag are 0.
+   * - ``converged``
+     - The last width round was not singular and ``|s[0]| < T_w`` and
+       ``|s[1]| < T_w``, with ``T_w = MOTION_CONVERGE / 4096`` px². It is
+       information only, and the track table does not use it.
+   * - ``clipped``
+     - In any width round of the ion, not singular, ``|s[0]| > C`` or
+       ``|s[1]| > C``, or ``sx + cx`` or ``sy + cy`` lay outside the band
+       and was clamped
+   * - ``singular``
+     - Any width round of the ion was singular
+   * - ``saturated``
+     - A pixel of the ion's window that lies inside the frame window is
+       invalid. The matcher marks only flagged pixels (codes 0x7FFF and
+       0x8000) invalid there.
+
+The position, position flags, species and scores of the ion beat do not
+depend on ``W``. The width rounds of a frame cost what position rounds cost
+for the ions that they take: with every ion estimated, a frame of ``R``
+position and ``W`` width rounds takes ``T_1 + ... + T_{R+W} + N + 6``
+cycles (see `Timing`_).
+
 Aborts, backpressure and reset
 ------------------------------
 

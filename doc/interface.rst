@@ -264,10 +264,10 @@ testbench.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010001
+     - 0x00010002
      - [31:16] ``MAJOR``, [15:0] ``MINOR``, release of the register map
        (release 1.0 read 0x00010000; 0x00010001 adds the state
-       discriminator)
+       discriminator, 0x00010002 the micromotion estimator)
    * - 0x008
      - ``CTRL``
      - RW
@@ -496,6 +496,36 @@ testbench.
      - [15:0] ``LO`` and [31:16] ``HI``, least and greatest separation of
        the bright and dark levels of species n, unsigned Q12.4. Refused
        when ``LO`` is above ``HI``.
+   * - 0x1C0 to 0x1CC
+     - ``MOTION_BASE[0..3]``
+     - RW
+     - 0
+     - [15:0] baseline of species n, unsigned Q4.12 px², subtracted from
+       the fitted squared widths (see :doc:`fitter`, Width rounds)
+   * - 0x1D0
+     - ``MOTION_CTRL``
+     - RW
+     - 0
+     - [1:0] ``ROUNDS``, width rounds after the position rounds, 0 (off),
+       1 or 2; 3 is refused. [11:8] ``ENABLE``, estimator enabled for
+       species 0 to 3
+   * - 0x1D4
+     - ``MOTION_RATE``
+     - RW
+     - 0x00003333
+     - Averaging rate k of species n in bits [4n+3:4n], 0 to 7, the
+       average moves by 2^-k of the difference. Values above 7 are refused.
+   * - 0x1D8
+     - ``MOTION_CONVERGE``
+     - RW
+     - 0x0040
+     - [15:0] width convergence threshold, unsigned Q4.12 px²
+   * - 0x1E0 to 0x1EC
+     - ``MOTION_LIMIT[0..3]``
+     - RW
+     - 0x0040
+     - [14:0] alarm limit of species n, unsigned Q6.9 px² (see
+       :doc:`tracking`, Micromotion averages)
    * - 0x400 to 0x4FC
      - ``GATE[0..63]``
      - RW
@@ -781,9 +811,12 @@ Record format
 -------------
 
 A record is a 32-byte header followed by one 16-byte entry per programmed ion
-(``ION_COUNT`` of the frame), written as little-endian 64-bit words from the
-start of its slot. Word ``k`` lies at slot address plus ``8k``. A record of 64
-ions is 132 words. Reserved bits are written as 0.
+(``ION_COUNT`` of the frame, ``N`` below) and then a motion section of one
+8-byte word per programmed ion, written as little-endian 64-bit words from
+the start of its slot. Word ``k`` lies at slot address plus ``8k``. Entry
+``n`` is words ``4 + 2n`` and ``5 + 2n``, and its motion word is word
+``4 + 2N + n``. A record of 64 ions is 196 words (1,568 bytes), inside the
+2 KiB slot. Reserved bits are written as 0.
 
 .. list-table:: Header
    :header-rows: 1
@@ -894,6 +927,33 @@ the number of tracks held have only the empty flag and the track index set.
 The entry stays 16 bytes and the slot stride 2 KiB. The state fields are 0
 for a site that was not discriminated in the frame.
 
+.. list-table:: Motion word of entry n (word 4 + 2N + n)
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Bits
+     - Field
+   * - 13:0
+     - Average vx of the track, signed Q5.9 px²
+   * - 27:14
+     - Average vy of the track, signed Q5.9 px²
+   * - 41:28
+     - vx of the track's ion in this frame, signed Q5.9 px²
+   * - 55:42
+     - vy of the track's ion in this frame, signed Q5.9 px²
+   * - 60:56
+     - Estimate flags of the track's ion in this frame: [56] saturated,
+       [57] singular, [58] clipped, [59] converged, [60] estimated
+   * - 61
+     - Alarm of the track after this frame
+   * - 63:62
+     - Reserved
+
+The track table fills these words as :doc:`tracking` (Micromotion
+averages) describes. The word of an entry past the tracks held, and of a
+track whose species has the estimator off in the frame, is 0. The frame
+fields and flags are 0 for a track without an ion in this frame.
+
 Events
 ------
 
@@ -907,7 +967,7 @@ Every event is one 64-bit beat with ``tlast``.
      - Field
    * - 63:60
      - Kind: 0 frame done, 1 order acquired, 2 reorder, 3 ion lost, 4 error,
-       5 order report, 6 state report
+       5 order report, 6 state report, 7 motion
    * - 59:56
      - Merged count: 0 for an event that went through the queue directly,
        otherwise the number of events that its pending register collected
@@ -927,6 +987,9 @@ Every event is one 64-bit beat with ``tlast``.
      - [15:0] slot index of the published record
    * - Ion lost
      - [5:0] site (linear) or track (2D) that was lost
+   * - Motion
+     - [5:0] site (linear) or track (2D) whose alarm changed, its index in
+       the frame's record. [6] 1 when the alarm rose, 0 when it fell
    * - Error
      - [3:0] cause: 0 short line, 1 long line, 2 missing start, 3 start in
        mid-line, 4 line count, 5 record write error, 6 calibration error.
@@ -1004,8 +1067,9 @@ Where requests meet
        write one cycle earlier is seen by the pixel.
    * - Events raised by several units in one cycle
      - They enter the queue in this order: frame done or record write
-       error, ion lost, the errors of the pixel stream and calibration,
-       order acquired or reorder. When the queue has room for only some of
+       error, ion lost or motion, the errors of the pixel stream and
+       calibration, order acquired or reorder. The track table raises at
+       most one ion-lost or motion event a cycle. When the queue has room for only some of
        them, the earlier ones take it. An order report taken by the queue in
        that cycle goes behind the events of earlier cycles and ahead of
        these.
@@ -1014,6 +1078,12 @@ Where requests meet
        only when all of its events fit and no pending register is
        occupied. Otherwise it is dropped whole and ``CNT_STATE_DROPPED``
        rises.
+   * - ``MOTION_*`` write while frames are in flight
+     - The fitter samples ``MOTION_CTRL``, ``MOTION_BASE`` and
+       ``MOTION_CONVERGE`` when it starts to fit a frame, and the track
+       table samples ``MOTION_CTRL``, ``MOTION_RATE`` and ``MOTION_LIMIT``
+       at the frame's start beat. Which frame first sees a write is not
+       defined, so change them between frames, when no frame is in flight.
    * - ``STATE_*`` write while frames are in flight
      - The discriminator uses the values it sampled when it took the frame's
        context. The programmed levels of the job that follows the frame

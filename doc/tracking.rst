@@ -247,6 +247,63 @@ gives the values that the track table puts in them.
    * - Header words 2 and 3
      - From the search's answer
 
+Micromotion averages
+--------------------
+
+Each track keeps, beside its position and velocity, a running average of
+its ions' micromotion estimates ``vx`` and ``vy`` (see :doc:`fitter`, Width
+rounds), a count of the estimates taken and an alarm. They live in the
+track table, so they move with their track whenever sites are removed,
+inserted or renumbered, and a declared reorder, which changes only species,
+leaves them with their tracks.
+
+The track table samples ``MOTION_CTRL``, ``MOTION_RATE`` and
+``MOTION_LIMIT`` with the other live parameters at the start beat. The
+estimator is on for a track when ``ROUNDS`` is not 0 and ``ENABLE`` is set
+for the track's species after steps 6 and 7. With ``k`` the rate of that
+species and ``v`` the ion's ``vx`` (likewise ``vy``) as a signed Q5.9
+integer, each track keeps ``M``, a signed 21-bit average with 16 fraction
+bits, and a count ``c`` of 0 to 255. After steps 6 and 7, for every track
+held:
+
+1. A track whose estimator is off has ``M = 0``, ``c = 0`` and its alarm
+   clear, without an event.
+
+2. A track with an ion in this frame (matched in step 5 or started in step
+   7) whose ion's motion flags have ``estimated`` set and ``clipped``,
+   ``singular`` and ``saturated`` clear takes the estimate, per axis:
+
+   .. code-block:: text
+
+      M = v * 128                      if c = 0
+      M = M + ((v * 128 - M) >>> k)    otherwise
+      c = min(c + 1, 255)
+
+   Every other track keeps ``M`` and ``c``. ``converged`` does not gate
+   the average.
+
+3. The reported average is ``avg = M >>> 7`` per axis (signed Q5.9). With
+   ``L`` the ``MOTION_LIMIT`` of the species and the sum taken exactly, the
+   alarm rises when it is clear, ``c >= 2^k`` and ``avg_x + avg_y >= L``,
+   and falls when it is set and ``4 * (avg_x + avg_y) < 3 * L``.
+
+A new track starts with ``M = 0``, ``c = 0`` and its alarm clear, and its
+first estimate starts the average. A lost track, and every track of a
+cleared table, takes its average and alarm with it and sends no motion
+event.
+
+Each change of an alarm in step 3 sends a motion event (kind 7) with the
+track's site index after step 8 and bit 6 set for a rise. Motion events
+leave after the frame's ion-lost events, in site order, one a cycle at
+most, and a frame's events all leave before its first record word.
+
+The motion section of the record (see :doc:`interface`, Record format)
+holds one word per entry ``0`` to ``ION_COUNT - 1``. For a held track whose
+estimator is on it carries ``avg`` per axis, the alarm, and, when the track
+has an ion in this frame, that ion's ``vx``, ``vy`` and motion flags as the
+fitter sent them (0 otherwise). The word is 0 for a track whose estimator
+is off and for an entry past the tracks held.
+
 State discriminator interface
 -----------------------------
 

@@ -69,6 +69,19 @@ package pxt_pkg;
   localparam int unsigned StateMaxEvents = 7;
   localparam int unsigned StateBeatsW = 3;
 
+  // Micromotion estimator: values in signed Q5.9 px^2, baseline and width
+  // threshold in unsigned Q4.12 px^2, alarm limit in unsigned Q6.9 px^2
+  localparam int unsigned MotionRoundsW = 2;
+  localparam int unsigned MaxMotionRounds = 2;
+  localparam int unsigned MotionW = 14;
+  localparam int unsigned MotionFrac = 9;
+  localparam int unsigned MotionBaseW = 16;
+  localparam int unsigned MotionBaseFrac = 12;
+  localparam int unsigned MotionConvW = 16;
+  localparam int unsigned MotionRateW = 3;
+  localparam int unsigned MotionLimitW = 15;
+  localparam int unsigned MotionCountW = 8;
+
   // Bus widths
   localparam int unsigned AxiAddrW = 32;
   localparam int unsigned AxiDataW = 64;
@@ -84,6 +97,7 @@ package pxt_pkg;
   localparam int unsigned SlotIdxW = 16;
   localparam int unsigned RecHeaderWords = 4;
   localparam int unsigned RecEntryWords = 2;
+  localparam int unsigned RecMotionWords = 1;
   localparam int unsigned MaxBurstBeats = 16;
 
   // Counters
@@ -121,8 +135,20 @@ package pxt_pkg;
     logic [MaxSpecies-1:0][StateBandW-1:0]          band_high;
   } pxt_state_live_t;
 
-  // Live parameters, sampled by each unit when it starts a frame
+  // Live micromotion parameters
   typedef struct packed {
+    logic [MotionRoundsW-1:0]                       rounds;
+    logic [MaxSpecies-1:0]                          enable;
+    logic [MaxSpecies-1:0][MotionBaseW-1:0]         base;
+    logic [MotionConvW-1:0]                         converge;
+    logic [MaxSpecies-1:0][MotionRateW-1:0]         rate;
+    logic [MaxSpecies-1:0][MotionLimitW-1:0]        limit;
+  } pxt_motion_live_t;
+
+  // Live parameters, sampled by each unit when it starts a frame. The
+  // motion fields lead, so that the fields below keep their bit offsets.
+  typedef struct packed {
+    pxt_motion_live_t                   motion;
     logic                               cal_enable;
     logic [PixW-1:0]                    cal_offset;
     logic [GainW-1:0]                   cal_gain;
@@ -263,6 +289,21 @@ package pxt_pkg;
     logic reserved;
   } pxt_ion_flags_t;
 
+  // Micromotion estimate of one ion
+  typedef struct packed {
+    logic estimated;
+    logic converged;
+    logic clipped;
+    logic singular;
+    logic saturated;
+  } pxt_motion_flags_t;
+
+  typedef struct packed {
+    logic signed [MotionW-1:0] vx;
+    logic signed [MotionW-1:0] vy;
+    pxt_motion_flags_t         flags;
+  } pxt_motion_est_t;
+
   typedef struct packed {
     logic [PosW-1:0]         x;
     logic [PosW-1:0]         y;
@@ -271,6 +312,7 @@ package pxt_pkg;
     logic [ScoreW-1:0]       margin;
     pxt_scores_t             scores;
     pxt_ion_flags_t          flags;
+    pxt_motion_est_t         motion;
   } pxt_ion_t;
 
   typedef struct packed {
@@ -374,6 +416,17 @@ package pxt_pkg;
     logic                             saturated;
   } pxt_state_fields_t;
 
+  // Motion section word of one record entry
+  typedef struct packed {
+    logic [1:0]                reserved;
+    logic                      alarm;
+    pxt_motion_flags_t         flags;
+    logic signed [MotionW-1:0] frame_vy;
+    logic signed [MotionW-1:0] frame_vx;
+    logic signed [MotionW-1:0] avg_vy;
+    logic signed [MotionW-1:0] avg_vx;
+  } pxt_motion_word_t;
+
   // Record words, track table to result writer
   typedef struct packed {
     logic [FrameNumW-1:0]       frame_num;
@@ -390,7 +443,8 @@ package pxt_pkg;
     EvIonLost       = 4'd3,
     EvError         = 4'd4,
     EvOrderReport   = 4'd5,
-    EvStateReport   = 4'd6
+    EvStateReport   = 4'd6,
+    EvMotion        = 4'd7
   } pxt_event_e;
 
   localparam int unsigned EvMergeW = 4;

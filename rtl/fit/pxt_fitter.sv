@@ -495,6 +495,7 @@ module pxt_fitter
       out_entry.ion.flags.converged = converged_q[out_rd_ion_q];
       out_entry.ion.flags.clipped   = clipped_q[out_rd_ion_q];
       out_entry.ion.flags.reserved  = 1'b0;
+      out_entry.ion.motion          = '0;
     end
   end
 

@@ -161,7 +161,17 @@ module pxt_regs
       band_high: {MaxSpecies{StateBandW'(16'h3E80)}}
   };
 
+  localparam pxt_motion_live_t MotionReset = '{
+      rounds: '0,
+      enable: '0,
+      base: '0,
+      converge: 16'h0040,
+      rate: {MaxSpecies{MotionRateW'(3)}},
+      limit: {MaxSpecies{MotionLimitW'(15'h0040)}}
+  };
+
   localparam pxt_live_t LiveReset = '{
+      motion: MotionReset,
       cal_enable: 1'b0,
       cal_offset: '0,
       cal_gain: 16'h1000,

@@ -36,6 +36,15 @@ FLAG_FIELDS = (
     ("clipped", 1),
     ("crowded", 1),
 )
+MOTION_FIELDS = (
+    ("vx", 14),
+    ("vy", 14),
+    ("estimated", 1),
+    ("converged", 1),
+    ("clipped", 1),
+    ("singular", 1),
+    ("saturated", 1),
+)
 ION_FIELDS = (
     ("x", 18),
     ("y", 18),
@@ -44,6 +53,7 @@ ION_FIELDS = (
     ("margin", 16),
     ("scores", (4, 16)),
     ("flags", FLAG_FIELDS),
+    ("motion", MOTION_FIELDS),
 )
 ION_BEAT_FIELDS = (
     ("kind", 2),

@@ -20,8 +20,10 @@ FIT_BEAT_FIELDS = [("kind", 2), ("ctx", CTX_BITS),
                    ("ion", sum(w for _, w in FIT_ION_FIELDS)),
                    ("row", sum(w for _, w in FIT_ROW_FIELDS))]
 FLAG_FIELDS = [("unfitted", 1), ("converged", 1), ("clipped", 1), ("reserved", 1)]
+MOTION_FIELDS = [("vx", 14), ("vy", 14), ("estimated", 1), ("converged", 1), ("clipped", 1),
+                 ("singular", 1), ("saturated", 1)]
 ION_FIELDS = [("x", 18), ("y", 18), ("species", 2), ("best_score", 16), ("margin", 16),
-              ("scores", 64), ("flags", 4)]
+              ("scores", 64), ("flags", 4), ("motion", sum(w for _, w in MOTION_FIELDS))]
 ION_BEAT_FIELDS = [("kind", 2), ("ctx", CTX_BITS), ("ion", sum(w for _, w in ION_FIELDS))]
 FIT_BEAT_BITS = sum(w for _, w in FIT_BEAT_FIELDS)
 ION_BEAT_BITS = sum(w for _, w in ION_BEAT_FIELDS)
@@ -125,5 +127,6 @@ def decode_ion_beat(word):
     ion = unpack(ION_FIELDS, beat["ion"])
     ion["scores"] = tuple(unpack_array(ion["scores"], 16, 4))
     ion["flags"] = unpack(FLAG_FIELDS, ion["flags"])
+    ion["motion"] = unpack(MOTION_FIELDS, ion["motion"])
     beat["ion"] = ion
     return beat

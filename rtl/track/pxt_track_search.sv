@@ -27,17 +27,12 @@ module pxt_track_search
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned FifoCntW = $clog2(FifoDepth + 1);
 
-  typedef enum logic [1:0] {
-    StIdle,
-    StJob,
-    StSites,
-    StAnswer
-  } pxt_track_search_state_e;
-
-  pxt_track_search_state_e                  state_q;
   pxt_perm_job_t                            job_q;
-  logic                    [ IonCntW-1:0]   next_q;
   logic                                     issue;
+  logic                    [ IonIdxW-1:0]   issue_site;
+  logic                                     issue_last;
+  logic                                     issue_sent;
+  logic                                     waiting_q;
   logic                                     done_q;
   pxt_perm_answer_t                         answer_q;
 
@@ -58,63 +53,52 @@ module pxt_track_search
   logic                                     fifo_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign issue = (state_q == StSites) && (next_q != job_q.sites) &&
-      (FifoCntW'(fifo_count) + FifoCntW'(valid_s1) + FifoCntW'(valid_s2) < FifoCntW'(FifoDepth));
+  pxt_track_issue #(
+      .FifoDepth(FifoDepth),
+      .Latency  (2)
+  ) u_issue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .issue_start     (search_start),
+      .issue_sites     (search_job.sites),
+      .issue_job_valid (track_perm_job_valid),
+      .issue_job_ready (track_perm_job_ready),
+      .issue_fifo_count(fifo_count),
+      .issue_valid     (issue),
+      .issue_site      (issue_site),
+      .issue_last      (issue_last),
+      .issue_sent      (issue_sent)
+  );
 
+  // Wait for the answer once the job and every site are issued
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q  <= StIdle;
-      job_q    <= '0;
-      next_q   <= '0;
-      done_q   <= 1'b0;
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
+      job_q     <= '0;
+      waiting_q <= 1'b0;
+      done_q    <= 1'b0;
+      valid_s1  <= 1'b0;
+      valid_s2  <= 1'b0;
     end else begin
-      done_q   <= 1'b0;
       valid_s1 <= issue;
       valid_s2 <= valid_s1;
-      case (state_q)
-        StIdle: begin
-          if (search_start) begin
-            job_q   <= search_job;
-            next_q  <= '0;
-            state_q <= StJob;
-          end
-        end
-
-        StJob: begin
-          if (track_perm_job_ready) begin
-            state_q <= (job_q.sites == '0) ? StAnswer : StSites;
-          end
-        end
-
-        StSites: begin
-          if (issue) begin
-            next_q <= next_q + 1'b1;
-            if (next_q + 1'b1 == job_q.sites) begin
-              state_q <= StAnswer;
-            end
-          end
-        end
-
-        StAnswer: begin
-          if (perm_track_answer_valid) begin
-            done_q  <= 1'b1;
-            state_q <= StIdle;
-          end
-        end
-
-        default: state_q <= StIdle;
-      endcase
+      done_q   <= waiting_q && perm_track_answer_valid;
+      if (search_start) begin
+        job_q <= search_job;
+      end
+      if (issue_sent) begin
+        waiting_q <= 1'b1;
+      end else if (perm_track_answer_valid) begin
+        waiting_q <= 1'b0;
+      end
     end
   end
 
   // Fetch the site
   always_ff @(posedge clk) begin
     if (issue) begin
-      site_s1  <= IonIdxW'(next_q);
-      state_s1 <= search_track_state[IonIdxW'(next_q)];
-      last_s1  <= (next_q + 1'b1 == job_q.sites);
+      site_s1  <= issue_site;
+      state_s1 <= search_track_state[issue_site];
+      last_s1  <= issue_last;
     end
   end
 
@@ -160,14 +144,13 @@ module pxt_track_search
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       answer_q <= '0;
-    end else if (state_q == StAnswer && perm_track_answer_valid) begin
+    end else if (waiting_q && perm_track_answer_valid) begin
       answer_q <= perm_track_answer;
     end
   end
 
-  assign track_perm_job_valid    = (state_q == StJob);
   assign track_perm_job          = job_q;
-  assign perm_track_answer_ready = (state_q == StAnswer);
+  assign perm_track_answer_ready = waiting_q;
   assign search_done             = done_q;
   assign search_answer           = answer_q;
 

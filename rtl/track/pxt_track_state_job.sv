@@ -24,17 +24,11 @@ module pxt_track_state_job
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned FifoCntW = $clog2(FifoDepth + 1);
 
-  typedef enum logic [1:0] {
-    StIdle,
-    StJob,
-    StSites,
-    StDrain
-  } pxt_track_state_job_e;
-
-  pxt_track_state_job_e                state_q;
   pxt_state_job_t                      job_q;
-  logic                 [ IonCntW-1:0] next_q;
   logic                                issue;
+  logic                 [ IonIdxW-1:0] issue_site;
+  logic                                issue_last;
+  logic                                issue_sent;
   logic                                site_fire;
   logic                                done_q;
 
@@ -58,71 +52,50 @@ module pxt_track_state_job
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign site_fire = track_state_site_valid && track_state_site_ready;
-  assign issue = (state_q == StSites) && (next_q != job_q.sites) &&
-      (FifoCntW'(fifo_count) + FifoCntW'(valid_s1) + FifoCntW'(valid_s2) < FifoCntW'(FifoDepth));
 
+  pxt_track_issue #(
+      .FifoDepth(FifoDepth),
+      .Latency  (2)
+  ) u_issue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .issue_start     (job_start),
+      .issue_sites     (job_fields.sites),
+      .issue_job_valid (track_state_job_valid),
+      .issue_job_ready (track_state_job_ready),
+      .issue_fifo_count(fifo_count),
+      .issue_valid     (issue),
+      .issue_site      (issue_site),
+      .issue_last      (issue_last),
+      .issue_sent      (issue_sent)
+  );
+
+  // Finish on the job of an empty table or on the last site beat taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q  <= StIdle;
       job_q    <= '0;
-      next_q   <= '0;
       done_q   <= 1'b0;
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
     end else begin
-      done_q   <= 1'b0;
       valid_s1 <= issue;
       valid_s2 <= valid_s1;
-      case (state_q)
-        StIdle: begin
-          if (job_start) begin
-            job_q   <= job_fields;
-            next_q  <= '0;
-            state_q <= StJob;
-          end
-        end
-
-        StJob: begin
-          if (track_state_job_ready) begin
-            if (job_q.sites == '0) begin
-              done_q  <= 1'b1;
-              state_q <= StIdle;
-            end else begin
-              state_q <= StSites;
-            end
-          end
-        end
-
-        StSites: begin
-          if (issue) begin
-            next_q <= next_q + 1'b1;
-            if (next_q + 1'b1 == job_q.sites) begin
-              state_q <= StDrain;
-            end
-          end
-        end
-
-        StDrain: begin
-          if (site_fire && track_state_site.last) begin
-            done_q  <= 1'b1;
-            state_q <= StIdle;
-          end
-        end
-
-        default: state_q <= StIdle;
-      endcase
+      done_q   <= (issue_sent && job_q.sites == '0) || (site_fire && track_state_site.last);
+      if (job_start) begin
+        job_q <= job_fields;
+      end
     end
   end
 
   // Fetch the site and its answer
   always_ff @(posedge clk) begin
     if (issue) begin
-      site_s1         <= IonIdxW'(next_q);
-      pos_s1          <= job_track_pos[IonIdxW'(next_q)];
-      state_s1        <= job_track_state[IonIdxW'(next_q)];
-      conf_s1         <= job_conf[IonIdxW'(next_q)];
-      conf_species_s1 <= job_conf_species[IonIdxW'(next_q)];
-      last_s1         <= (next_q + 1'b1 == job_q.sites);
+      site_s1         <= issue_site;
+      pos_s1          <= job_track_pos[issue_site];
+      state_s1        <= job_track_state[issue_site];
+      conf_s1         <= job_conf[issue_site];
+      conf_species_s1 <= job_conf_species[issue_site];
+      last_s1         <= issue_last;
     end
   end
 
@@ -156,8 +129,7 @@ module pxt_track_state_job
       .count    (fifo_count)
   );
 
-  assign track_state_job_valid = (state_q == StJob);
-  assign track_state_job       = job_q;
-  assign job_done              = done_q;
+  assign track_state_job = job_q;
+  assign job_done        = done_q;
 
 endmodule

@@ -40,7 +40,8 @@ The assignment ports are described in `Assignment interface`_.
    * - ``regs_track_live``
      - in
      - Live parameters, of which the track table uses ``TRACK_GAIN``,
-       ``TRACK_COAST`` (one limit per species) and ``ASSIGN_SKIP``
+       ``TRACK_COAST`` (one limit per species), ``ASSIGN_SKIP``,
+       ``MOTION_CTRL``, ``MOTION_RATE`` and ``MOTION_LIMIT``
    * - ``regs_track_gate``
      - in
      - The gate table, one 16-bit gate per site or track
@@ -66,7 +67,7 @@ The assignment ports are described in `Assignment interface`_.
      - One beat per held site (``pxt_state_site_t``)
    * - ``track_result_event_valid``, ``_event``
      - out
-     - Ion-lost events, one-cycle valid, never stalled
+     - Ion-lost and motion events, one-cycle valid, never stalled
    * - ``track_count_ion_lost``, ``track_count_ion_overflow``
      - out
      - One-cycle counter increments
@@ -100,6 +101,15 @@ Formats
    * - Coast count
      - unsigned 8 bits
      - Saturates at 255
+   * - Micromotion estimate ``v``
+     - signed Q5.9, 14 bits
+     - As received from the fitter, px²
+   * - Micromotion mean ``M``
+     - signed Q5.16, 21 bits
+     - Never leaves the range of ``v * 128``
+   * - Estimate count ``c``
+     - unsigned 8 bits
+     - Saturates at 255
    * - Cost
      - unsigned 16 bits
      - Squared distance in units of 1/16 pixel squared, 0xFFFF forbidden
@@ -116,8 +126,8 @@ Frame steps
 The track table takes a frame's ions between the frame's start and end
 beats. It keeps the first 64 ions to arrive and sets the ion overflow status
 of a frame that had more. The live parameters (``TRACK_GAIN``,
-``TRACK_COAST``, ``ASSIGN_SKIP`` and the gate table) are sampled when the
-start beat arrives. A frame whose end beat carries the aborted status is
+``TRACK_COAST``, ``ASSIGN_SKIP``, the gate table and the three motion
+registers) are sampled when the start beat arrives. A frame whose end beat carries the aborted status is
 discarded with its ions. It changes no track, writes no record and does not
 count as a processed frame for step 1.
 
@@ -198,7 +208,8 @@ count as a processed frame for step 1.
 10. Record. The track table sends the state discriminator the frame's job
     and site beats (see `State discriminator interface`_), and then the
     record. The record holds one entry per site ``0`` to ``ION_COUNT - 1``
-    (see :doc:`interface`, Record format). The reported position is the
+    and then one motion word per site ``0`` to ``ION_COUNT - 1``, so it is
+    ``4 + 3 * ION_COUNT`` words long (see :doc:`interface`, Record format). The reported position is the
     updated track position clamped to ``0`` to ``WIDTH * 256 - 1`` in x and
     ``0`` to ``HEIGHT * 256 - 1`` in y. The state fields of entry word 0
     are written as 0, and the state discriminator fills them in.
@@ -290,12 +301,18 @@ held:
 A new track starts with ``M = 0``, ``c = 0`` and its alarm clear, and its
 first estimate starts the average. A lost track, and every track of a
 cleared table, takes its average and alarm with it and sends no motion
-event.
+event. An aborted frame changes no average, count or alarm. The count ``c``
+is not reported. It is kept across changes of ``MOTION_RATE`` and
+``MOTION_LIMIT``, so a frame with a new limit can raise or drop the alarm
+of a track that has no ion in it.
 
 Each change of an alarm in step 3 sends a motion event (kind 7) with the
 track's site index after step 8 and bit 6 set for a rise. Motion events
 leave after the frame's ion-lost events, in site order, one a cycle at
-most, and a frame's events all leave before its first record word.
+most, and a frame's events all leave before its first record word. A track
+whose estimator is switched off loses its alarm without an event, and its
+first estimate after the estimator is switched on again starts a new
+average.
 
 The motion section of the record (see :doc:`interface`, Record format)
 holds one word per entry ``0`` to ``ION_COUNT - 1``. For a held track whose
@@ -440,11 +457,13 @@ cycle, one row a time, in lanes with one stage for the differences, one for
 the squares, one for the sum and one for the gate. The update handles one
 site a cycle as the match beats arrive, and the merge writes one site a cycle.
 The origin shift of step 1 moves one site a cycle and adds ``sites + 3``
-cycles to a frame whose window moved. The state job and its site beats take
+cycles to a frame whose window moved. The averages of a site are updated in
+a pipeline of five stages behind the merge, which writes them beside the
+merged site and raises its motion event. The state job and its site beats take
 ``sites + 6`` cycles ahead of the first record word when the state
 discriminator takes them at once. With 32 sites and 32 ions and every output
-always ready, the first record word leaves 464 cycles after the end beat is
-taken and the last of the 68 words 531 cycles after it (``make
+always ready, the first record word leaves 469 cycles after the end beat is
+taken and the last of the 100 words 568 cycles after it (``make
 test-track.table``, test ``test_latency``).
 
 The track table takes no ion beat from the end beat of a frame until the last

@@ -28,8 +28,12 @@ module pxt_track_chk
     input pxt_rec_word_t   track_result_rec,
     input logic            track_result_event_valid,
     input pxt_event_t      track_result_event,
-    input logic            track_count_ion_lost
+    input logic            track_count_ion_lost,
+    input logic [MaxSpecies-1:0] motion_on
 );
+
+  localparam int unsigned RisingBit = IonIdxW;
+  localparam int unsigned AlarmBit = 61;
 
   logic rec_fire;
   logic state_job_fire;
@@ -122,14 +126,21 @@ module pxt_track_chk
 
   a_event_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_result_event_valid |->
+      track_result_event_valid && track_result_event.kind != EvMotion |->
       track_result_event.kind == EvIonLost && track_result_event.merged == '0 &&
       track_result_event.payload[EvPayloadW-1:IonIdxW] == '0)
   else $error("pxt_track_chk %m: malformed ion-lost event");
 
+  a_motion_event_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_result_event_valid && track_result_event.kind == EvMotion |->
+      track_result_event.merged == '0 &&
+      track_result_event.payload[EvPayloadW-1:RisingBit+1] == '0)
+  else $error("pxt_track_chk %m: malformed motion event");
+
   a_lost_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_count_ion_lost == track_result_event_valid)
+      track_count_ion_lost == (track_result_event_valid && track_result_event.kind == EvIonLost))
   else $error("pxt_track_chk %m: lost counter pulse without its event");
 
   int unsigned                 words_seen;
@@ -188,7 +199,152 @@ module pxt_track_chk
     end
   end
 
-  // Record framing: four header words, two words a site, last on the final one
+  // Event order of a frame: ion-lost events, then motion events in site order,
+  // all before the frame's first record word
+  logic                        motion_seen;
+  int unsigned                 motion_last_site;
+  logic                        rec_frame_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      motion_seen      <= 1'b0;
+      motion_last_site <= 0;
+      rec_frame_valid  <= 1'b0;
+    end else begin
+      if (track_result_event_valid) begin
+        if (rec_frame_valid && track_result_event.frame_num == rec_frame) begin
+          $error("pxt_track_chk %m: event of frame %0d after its first record word",
+                 track_result_event.frame_num);
+        end
+        if (track_result_event.kind == EvMotion) begin
+          if (motion_seen && int'(track_result_event.payload[IonIdxW-1:0]) <= motion_last_site) begin
+            $error("pxt_track_chk %m: motion event of site %0d after site %0d",
+                   track_result_event.payload[IonIdxW-1:0], motion_last_site);
+          end
+          motion_seen      <= 1'b1;
+          motion_last_site <= int'(track_result_event.payload[IonIdxW-1:0]);
+        end else if (motion_seen) begin
+          $error("pxt_track_chk %m: ion-lost event after a motion event of its frame");
+        end
+      end
+      if (state_job_fire) begin
+        motion_seen <= 1'b0;
+      end
+      if (rec_fire && words_seen == 0) begin
+        rec_frame_valid <= 1'b1;
+        if (track_result_event_valid && track_result_event.frame_num == track_result_rec.frame_num)
+        begin
+          $error("pxt_track_chk %m: event of frame %0d with its first record word",
+                 track_result_rec.frame_num);
+        end
+      end
+    end
+  end
+
+  // Alarms of the held sites, followed through the state site beats. A motion
+  // event changes the alarm of a site after the frame's reorder, which the site
+  // beats that follow name by origin, so a rise needs a clear alarm, a fall a
+  // set one, and no event concerns a lost, fresh or disabled track.
+  logic [MaxIons-1:0] alarm_held;
+  logic [MaxIons-1:0] alarm_next;
+  logic [MaxIons-1:0] alarm_rose;
+  logic [MaxIons-1:0] alarm_fell;
+  logic [MaxSpecies-1:0] job_motion_on;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alarm_held    <= '0;
+      alarm_next    <= '0;
+      alarm_rose    <= '0;
+      alarm_fell    <= '0;
+      job_motion_on <= '0;
+    end else begin
+      if (track_result_event_valid && track_result_event.kind == EvMotion) begin
+        if (track_result_event.payload[RisingBit]) begin
+          alarm_rose[track_result_event.payload[IonIdxW-1:0]] <= 1'b1;
+        end else begin
+          alarm_fell[track_result_event.payload[IonIdxW-1:0]] <= 1'b1;
+        end
+      end
+      if (state_job_fire) begin
+        job_motion_on <= motion_on;
+        if (track_state_job.sites == '0) begin
+          if ((alarm_rose | alarm_fell) != '0) begin
+            $error("pxt_track_chk %m: motion event in frame %0d, which holds no track",
+                   track_state_job.frame_num);
+          end
+          alarm_held <= '0;
+          alarm_rose <= '0;
+          alarm_fell <= '0;
+        end
+      end
+      if (state_site_fire && sites_left != 0 && !state_job_fire) begin
+        logic prior;
+        logic on;
+        logic result;
+        int unsigned site;
+        logic [MaxIons-1:0] held;
+        site   = int'(track_state_site.site);
+        prior = !track_state_site.fresh && alarm_held[track_state_site.origin];
+        on     = job_motion_on[track_state_site.species];
+        result = on && (alarm_rose[site] || (prior && !alarm_fell[site]));
+        if (alarm_rose[site] && (prior || !on)) begin
+          $error("pxt_track_chk %m: rising motion event of site %0d, alarm %0b, estimator %0b",
+                 site, prior, on);
+        end
+        if (alarm_fell[site] && (!prior || !on)) begin
+          $error("pxt_track_chk %m: falling motion event of site %0d, alarm %0b, estimator %0b",
+                 site, prior, on);
+        end
+        alarm_next[site] <= result;
+        if (track_state_site.last) begin
+          held = alarm_next;
+          held[site] = result;
+          for (int unsigned later = site + 1; later < MaxIons; later++) begin
+            held[later] = 1'b0;
+            if (alarm_rose[later] || alarm_fell[later]) begin
+              $error("pxt_track_chk %m: motion event of site %0d past the %0d sites held", later,
+                     site + 1);
+            end
+          end
+          alarm_held <= held;
+          alarm_next <= '0;
+          alarm_rose <= '0;
+          alarm_fell <= '0;
+        end
+      end
+    end
+  end
+
+  // Record framing: four header words, two words a site, one motion word a
+  // site, last on the final one. A motion word past the sites held is 0, and a
+  // held site's word carries the alarm that its events left.
+  int unsigned rec_ions;
+  int unsigned rec_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_ions <= 0;
+      rec_held <= 0;
+    end else if (rec_fire) begin
+      if (words_seen == 0) begin
+        rec_ions <= int'(track_result_rec.data[39:32]);
+        rec_held <= int'(track_result_rec.data[47:40]);
+      end else if (words_seen >= RecHeaderWords + RecEntryWords * rec_ions) begin
+        int unsigned site;
+        site = words_seen - RecHeaderWords - RecEntryWords * rec_ions;
+        if (site >= rec_held && track_result_rec.data != '0) begin
+          $error("pxt_track_chk %m: motion word %0d past the %0d tracks held is not 0", site,
+                 rec_held);
+        end
+        if (site < rec_held && track_result_rec.data[AlarmBit] != alarm_held[site]) begin
+          $error("pxt_track_chk %m: alarm %0b in the motion word of site %0d, events left %0b",
+                 track_result_rec.data[AlarmBit], site, alarm_held[site]);
+        end
+      end
+    end
+  end
+
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,7 +353,8 @@ module pxt_track_chk
       rec_frame  <= '0;
     end else if (rec_fire) begin
       if (words_seen == 0) begin
-        words_due <= RecHeaderWords + RecEntryWords * int'(track_result_rec.data[39:32]);
+        words_due <= RecHeaderWords + (RecEntryWords + RecMotionWords) *
+            int'(track_result_rec.data[39:32]);
         rec_frame <= track_result_rec.frame_num;
         if (track_result_rec.frame_num != track_result_rec.data[31:0]) begin
           $error("pxt_track_chk %m: header frame number %0d on a word of frame %0d",
@@ -213,8 +370,8 @@ module pxt_track_chk
         $error("pxt_track_chk %m: header %0b on word %0d", track_result_rec.header, words_seen);
       end
       if (words_seen == 0) begin
-        if (track_result_rec.last !=
-            (RecHeaderWords + RecEntryWords * int'(track_result_rec.data[39:32]) == 1)) begin
+        if (track_result_rec.last != (RecHeaderWords + (RecEntryWords + RecMotionWords) *
+            int'(track_result_rec.data[39:32]) == 1)) begin
           $error("pxt_track_chk %m: last wrong on word 0");
         end
       end else if (track_result_rec.last != (words_seen + 1 == words_due)) begin

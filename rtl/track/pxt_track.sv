@@ -81,6 +81,7 @@ module pxt_track
     logic [3:0]                        acquire_frames;
     logic [ScoreW-1:0]                 reorder_margin;
     logic [3:0]                        reorder_frames;
+    pxt_track_motion_live_t            motion;
   } pxt_track_live_t;
 
   pxt_track_state_e                          state_q;
@@ -155,6 +156,17 @@ module pxt_track
   pxt_track_state_t                          merge_write_state;
   logic                                      merge_done;
   logic             [IonCntW-1:0]            merge_held;
+
+  logic                                      motion_write;
+  logic             [IonIdxW-1:0]            motion_write_idx;
+  pxt_track_motion_t                         motion_write_avg;
+  logic                                      motion_done;
+
+  // Ion-lost and motion events share the event port, one phase after the other
+  logic                                      lost_event_valid;
+  pxt_event_t                                lost_event;
+  logic                                      motion_event_valid;
+  pxt_event_t                                motion_event;
 
   logic                                      shift_start_q;
   logic                                      shift_write;
@@ -245,6 +257,12 @@ module pxt_track
         live_q.acquire_frames <= regs_track_live.acquire_frames;
         live_q.reorder_margin <= regs_track_live.reorder_margin;
         live_q.reorder_frames <= regs_track_live.reorder_frames;
+        for (int unsigned s = 0; s < MaxSpecies; s++) begin
+          live_q.motion.on[s] <= (regs_track_live.motion.rounds != '0) &&
+              regs_track_live.motion.enable[s];
+        end
+        live_q.motion.rate    <= regs_track_live.motion.rate;
+        live_q.motion.limit   <= regs_track_live.motion.limit;
         kept_q                <= '0;
         overflow_q            <= 1'b0;
         state_q               <= StCollect;
@@ -323,7 +341,7 @@ module pxt_track
         end
 
         StMerge: begin
-          if (merge_done) begin
+          if (motion_done) begin
             held_q         <= merge_held;
             bank_q         <= !bank_q;
             search_start_q <= 1'b1;
@@ -373,6 +391,7 @@ module pxt_track
       attr_q[IonIdxW'(kept_q)].unfitted   <= fit_track_beat.ion.flags.unfitted;
       attr_q[IonIdxW'(kept_q)].converged  <= fit_track_beat.ion.flags.converged;
       attr_q[IonIdxW'(kept_q)].clipped    <= fit_track_beat.ion.flags.clipped;
+      attr_q[IonIdxW'(kept_q)].motion     <= fit_track_beat.ion.motion;
       insert_q.x                          <= fit_track_beat.ion.x;
       insert_q.y                          <= fit_track_beat.ion.y;
       insert_q.arrival                    <= IonIdxW'(kept_q);
@@ -438,8 +457,8 @@ module pxt_track
       .update_matched          (update_matched),
       .update_ion_used         (update_ion_used),
       .update_cost             (update_cost),
-      .track_result_event_valid(track_result_event_valid),
-      .track_result_event      (track_result_event),
+      .track_result_event_valid(lost_event_valid),
+      .track_result_event      (lost_event),
       .track_count_ion_lost    (track_count_ion_lost)
   );
 
@@ -463,6 +482,27 @@ module pxt_track
       .merge_held       (merge_held)
   );
 
+  pxt_track_motion u_motion (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .motion_in_write         (merge_write),
+      .motion_in_idx           (merge_write_idx),
+      .motion_in_state         (merge_write_state),
+      .motion_in_done          (merge_done),
+      .motion_attr             (attr_q),
+      .motion_live             (live_q.motion),
+      .motion_frame_num        (frame_q.frame_num),
+      .motion_write            (motion_write),
+      .motion_write_idx        (motion_write_idx),
+      .motion_write_avg        (motion_write_avg),
+      .motion_done             (motion_done),
+      .track_result_event_valid(motion_event_valid),
+      .track_result_event      (motion_event)
+  );
+
+  assign track_result_event_valid = lost_event_valid || motion_event_valid;
+  assign track_result_event       = motion_event_valid ? motion_event : lost_event;
+
   pxt_track_shift u_shift (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -477,7 +517,9 @@ module pxt_track
       .shift_done     (shift_done)
   );
 
-  // Shift and update write their own bank, the merge writes the other
+  // Shift and update write their own bank, the merge writes the other.
+  // The averages follow the merge a few cycles later, always to a site that
+  // the merge has already written.
   always_ff @(posedge clk) begin
     if (shift_write) begin
       if (bank_q) begin
@@ -502,6 +544,13 @@ module pxt_track
       end else begin
         pos1_q[merge_write_idx]   <= merge_write_pos;
         state1_q[merge_write_idx] <= merge_write_state;
+      end
+    end
+    if (motion_write) begin
+      if (bank_q) begin
+        state0_q[motion_write_idx].motion <= motion_write_avg;
+      end else begin
+        state1_q[motion_write_idx].motion <= motion_write_avg;
       end
     end
   end
@@ -598,6 +647,7 @@ module pxt_track
       .record_track_state    (cur_state),
       .record_attr           (attr_q),
       .record_answer         (search_answer),
+      .record_motion_on      (live_q.motion.on),
       .record_done           (record_done),
       .track_result_rec_valid(track_result_rec_valid),
       .track_result_rec_ready(track_result_rec_ready),

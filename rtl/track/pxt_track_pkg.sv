@@ -11,6 +11,9 @@ package pxt_track_pkg;
   localparam int unsigned SquareW = 2 * DiffW;
   localparam int unsigned GainProdW = DiffW + GainQW + 1;
   localparam logic [CostW-1:0] CostClip = 16'hfffe;
+  localparam int unsigned MeanShift = 7;
+  localparam int unsigned MeanW = MotionW + MeanShift;
+  localparam int unsigned MotionSumW = MotionW + 1;
 
   typedef enum logic [1:0] {
     KindCoast = 2'd0,
@@ -23,6 +26,14 @@ package pxt_track_pkg;
     logic signed [TrackPosW-1:0] y;
   } pxt_track_pos_t;
 
+  // Micromotion average of a track: means in signed Q5.16
+  typedef struct packed {
+    logic signed [MeanW-1:0]  mean_x;
+    logic signed [MeanW-1:0]  mean_y;
+    logic [MotionCountW-1:0] count;
+    logic                    alarm;
+  } pxt_track_motion_t;
+
   typedef struct packed {
     logic signed [VelW-1:0] vel_x;
     logic signed [VelW-1:0] vel_y;
@@ -31,6 +42,7 @@ package pxt_track_pkg;
     pxt_track_kind_e        kind;
     logic [IonIdxW-1:0]     ion;
     logic [IonIdxW-1:0]     origin;
+    pxt_track_motion_t      motion;
   } pxt_track_state_t;
 
   // Sorted ion: position and arrival index
@@ -48,7 +60,15 @@ package pxt_track_pkg;
     logic                unfitted;
     logic                converged;
     logic                clipped;
+    pxt_motion_est_t     motion;
   } pxt_track_attr_t;
+
+  // Micromotion parameters of a frame, per species
+  typedef struct packed {
+    logic [MaxSpecies-1:0]                   on;
+    logic [MaxSpecies-1:0][MotionRateW-1:0]  rate;
+    logic [MaxSpecies-1:0][MotionLimitW-1:0] limit;
+  } pxt_track_motion_live_t;
 
   // Header fields of a frame's record
   typedef struct packed {

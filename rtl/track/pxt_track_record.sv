@@ -12,6 +12,7 @@ module pxt_track_record
     input  pxt_track_state_t [MaxIons-1:0] record_track_state,
     input  pxt_track_attr_t  [MaxIons-1:0] record_attr,
     input  pxt_perm_answer_t               record_answer,
+    input  logic             [MaxSpecies-1:0] record_motion_on,
     output logic                           record_done,
     output logic                           track_result_rec_valid,
     input  logic                           track_result_rec_ready,
@@ -34,6 +35,9 @@ module pxt_track_record
   logic                           issuing_q;
   logic            [   WordW-1:0] word_q;
   logic            [   WordW-1:0] word_total;
+  logic            [   WordW-1:0] motion_first;
+  logic            [ IonCntW-1:0] site_q;
+  logic                           motion_q;
   logic                           issue;
   logic                           done_q;
 
@@ -48,6 +52,11 @@ module pxt_track_record
   logic            [ IonIdxW-1:0] ion_s1;
   logic                           conf_s1;
   logic            [SpeciesW-1:0] conf_species_s1;
+  logic                           motion_s1;
+  logic                           on_s1;
+  logic signed     [   MeanW-1:0] mean_x_s1;
+  logic signed     [   MeanW-1:0] mean_y_s1;
+  logic                           alarm_s1;
 
   logic                           valid_s2;
   pxt_rec_word_t                  rec_s2;
@@ -58,6 +67,7 @@ module pxt_track_record
   logic            [    PosW-1:0] clamp_x;
   logic            [    PosW-1:0] clamp_y;
   logic            [         7:0] flags;
+  pxt_motion_word_t               motion_word;
 
   logic            [FifoCntW-1:0] fifo_count;
 
@@ -67,8 +77,9 @@ module pxt_track_record
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic            [ IonIdxW-1:0] site_next;
-  assign site_next = IonIdxW'((word_q - WordW'(RecHeaderWords)) >> 1);
-  assign word_total = WordW'(RecHeaderWords) + WordW'({record_head.ion_count, 1'b0});
+  assign site_next = IonIdxW'(site_q);
+  assign motion_first = WordW'(RecHeaderWords) + WordW'({head_q.ion_count, 1'b0});
+  assign word_total = motion_first + WordW'(head_q.ion_count);
 
   // Issue a word when the FIFO has room for it and the words under way
   assign issue = issuing_q &&
@@ -79,6 +90,8 @@ module pxt_track_record
       head_q    <= '0;
       issuing_q <= 1'b0;
       word_q    <= '0;
+      site_q    <= '0;
+      motion_q  <= 1'b0;
       valid_s1  <= 1'b0;
       valid_s2  <= 1'b0;
       done_q    <= 1'b0;
@@ -90,8 +103,17 @@ module pxt_track_record
         head_q    <= record_head;
         issuing_q <= 1'b1;
         word_q    <= '0;
+        site_q    <= '0;
+        motion_q  <= 1'b0;
       end else if (issue) begin
         word_q <= word_q + 1'b1;
+        // Step the site after the second word of an entry and after every motion word
+        if (word_q + 1'b1 == motion_first) begin
+          site_q   <= '0;
+          motion_q <= 1'b1;
+        end else if (motion_q || (word_q >= WordW'(RecHeaderWords) && word_q[0])) begin
+          site_q <= site_q + 1'b1;
+        end
         if (word_q == word_total - 1'b1) begin
           issuing_q <= 1'b0;
         end
@@ -115,6 +137,11 @@ module pxt_track_record
       ion_s1     <= record_track_state[site_next].ion;
       conf_s1    <= record_answer.conf[site_next];
       conf_species_s1 <= record_answer.species[site_next];
+      motion_s1  <= motion_q;
+      on_s1      <= record_motion_on[record_track_state[site_next].species];
+      mean_x_s1  <= record_track_state[site_next].motion.mean_x;
+      mean_y_s1  <= record_track_state[site_next].motion.mean_y;
+      alarm_s1   <= record_track_state[site_next].motion.alarm;
     end
   end
 
@@ -154,6 +181,18 @@ module pxt_track_record
     flags[FlagClipped] = seen && record_attr[ion_s1].clipped;
     flags[FlagConfirmed] = conf_s1;
 
+    motion_word = '0;
+    if (on_s1) begin
+      motion_word.avg_vx = MotionW'(mean_x_s1 >>> MeanShift);
+      motion_word.avg_vy = MotionW'(mean_y_s1 >>> MeanShift);
+      motion_word.alarm  = alarm_s1;
+      if (seen) begin
+        motion_word.frame_vx = record_attr[ion_s1].motion.vx;
+        motion_word.frame_vy = record_attr[ion_s1].motion.vy;
+        motion_word.flags    = record_attr[ion_s1].motion.flags;
+      end
+    end
+
     rec_compose = '0;
     rec_compose.frame_num = head_q.frame_num;
     rec_compose.header = (word_s1 < WordW'(RecHeaderWords));
@@ -178,7 +217,11 @@ module pxt_track_record
         rec_compose.data = record_answer.word3;
       end
       default: begin
-        if (!held_s1) begin
+        if (motion_s1) begin
+          if (held_s1) begin
+            rec_compose.data = motion_word;
+          end
+        end else if (!held_s1) begin
           if (word_s1[0]) begin
             rec_compose.data[37:32] = site_s1;
             rec_compose.data[40+FlagEmpty] = 1'b1;

@@ -26,5 +26,6 @@ bind pxt_track pxt_track_chk u_pxt_track_chk (
     .track_result_rec        (track_result_rec),
     .track_result_event_valid(track_result_event_valid),
     .track_result_event      (track_result_event),
-    .track_count_ion_lost    (track_count_ion_lost)
+    .track_count_ion_lost    (track_count_ion_lost),
+    .motion_on               (live_q.motion.on)
 );

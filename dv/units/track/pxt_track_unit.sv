@@ -22,12 +22,19 @@ module pxt_track_unit
     input  logic [    ScoreW-1:0]            beat_best_score,
     input  logic [    ScoreW-1:0]            beat_margin,
     input  logic [           3:0]            beat_flags,
+    input  logic [   MotionW-1:0]            beat_vx,
+    input  logic [   MotionW-1:0]            beat_vy,
+    input  logic [           4:0]            beat_est,
     input  logic [    GainQW-1:0]            live_alpha,
     input  logic [    GainQW-1:0]            live_beta,
     input  logic [MaxSpecies-1:0][CoastW-1:0] live_coast_limit,
     input  logic [     CostW-1:0]            live_skip_site,
     input  logic [     CostW-1:0]            live_skip_ion,
     input  logic [   MaxIons-1:0][CostW-1:0] gate,
+    input  logic [MotionRoundsW-1:0]         live_motion_rounds,
+    input  logic [MaxSpecies-1:0]            live_motion_enable,
+    input  logic [MaxSpecies-1:0][MotionRateW-1:0] live_motion_rate,
+    input  logic [MaxSpecies-1:0][MotionLimitW-1:0] live_motion_limit,
     input  logic                             site_ready,
     output logic                             job_valid,
     input  logic                             job_ready,
@@ -105,12 +112,19 @@ module pxt_track_unit
     beat.ion.best_score     = beat_best_score;
     beat.ion.margin         = beat_margin;
     beat.ion.flags          = beat_flags;
+    beat.ion.motion.vx      = beat_vx;
+    beat.ion.motion.vy      = beat_vy;
+    beat.ion.motion.flags   = beat_est;
     live                    = '0;
     live.track_alpha        = live_alpha;
     live.track_beta         = live_beta;
     live.coast_limit        = live_coast_limit;
     live.skip_site_cost     = live_skip_site;
     live.skip_ion_cost      = live_skip_ion;
+    live.motion.rounds      = live_motion_rounds;
+    live.motion.enable      = live_motion_enable;
+    live.motion.rate        = live_motion_rate;
+    live.motion.limit       = live_motion_limit;
   end
 
   pxt_track u_track (

@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "assign"))
 
-from track_model import MAX_IONS, Frame, Ion, Live, TrackModel
+from track_model import EV_MOTION, MAX_IONS, Frame, Ion, Live, TrackModel
 
 BEAT_SOF, BEAT_ITEM, BEAT_EOF = 0, 1, 2
 EV_ION_LOST = 3
@@ -30,6 +30,7 @@ class Bench:
         self.p_state_site_ready = 0.6
         self.stall_rng = random.Random(seed + 1000)
         self.jobs = []
+        self.event_cycles = []
         self.cycle = 0
         self.first_word_cycle = None
         self.last_word_cycle = None
@@ -39,7 +40,8 @@ class Bench:
         for name in ("beat_valid", "beat_kind", "beat_frame_num", "beat_mode", "beat_ion_count",
                      "beat_win_width", "beat_win_height", "beat_win_x0", "beat_win_y0",
                      "beat_status", "beat_x", "beat_y", "beat_species", "beat_best_score",
-                     "beat_margin", "beat_flags", "rec_ready", "job_ready", "state_site_ready"):
+                     "beat_margin", "beat_flags", "beat_vx", "beat_vy", "beat_est", "rec_ready",
+                     "job_ready", "state_site_ready"):
             getattr(dut, name).value = 0
         dut.site_ready.value = 1
         self.set_live(Live())
@@ -59,6 +61,11 @@ class Bench:
         dut.live_coast_limit.value = live.coast_word()
         dut.live_skip_site.value = live.skip_site
         dut.live_skip_ion.value = live.skip_ion
+        dut.live_motion_rounds.value = live.rounds
+        dut.live_motion_enable.value = live.enable
+        dut.live_motion_rate.value = sum(k << (3 * s) for s, k in enumerate(live.rates()))
+        dut.live_motion_limit.value = sum(
+            limit << (15 * s) for s, limit in enumerate(live.alarm_limits()))
         gate = 0
         for i, g in enumerate(live.gate):
             gate |= g << (16 * i)
@@ -123,11 +130,15 @@ class Bench:
             self.cycle += 1
             self.take_job_beats()
             if int(dut.event_valid.value):
-                assert int(dut.count_ion_lost.value) == 1
+                lost = int(dut.event_kind.value) == EV_ION_LOST
+                assert int(dut.count_ion_lost.value) == int(lost), "lost counter pulse"
+                self.event_cycles.append(self.cycle)
                 self.events.append(
                     (int(dut.event_kind.value), int(dut.event_merged.value),
                      int(dut.event_payload.value), int(dut.event_frame_num.value))
                 )
+            else:
+                assert int(dut.count_ion_lost.value) == 0, "lost counter pulse without an event"
             if int(dut.rec_valid.value) and self.first_word_cycle is None:
                 self.first_word_cycle = self.cycle
             if int(dut.rec_valid.value) and int(dut.rec_ready.value):
@@ -159,6 +170,9 @@ class Bench:
             dut.beat_best_score.value = ion.best
             dut.beat_margin.value = ion.margin
             dut.beat_flags.value = ion.flags
+            dut.beat_vx.value = ion.vx & 0x3FFF
+            dut.beat_vy.value = ion.vy & 0x3FFF
+            dut.beat_est.value = ion.est
         dut.beat_valid.value = 1
         while True:
             await RisingEdge(dut.clk)
@@ -188,7 +202,7 @@ class Bench:
             assert len(self.jobs) == n_jobs, f"{label}: aborted frame produced a state job"
             self.dut._log.info("%s: frame %d aborted, discarded", label, frame.frame_num)
             return None
-        words, lost = expected
+        words, lost, motion = expected
         waited = 0
         while len(self.records) == n_records:
             await FallingEdge(self.dut.clk)
@@ -203,15 +217,22 @@ class Bench:
             assert data == want, f"{label}: word {k} is {data:#018x}, expected {want:#018x}"
         events = self.events[n_events:]
         want_events = [(EV_ION_LOST, 0, site, frame.frame_num) for site in lost]
+        want_events += [(EV_MOTION, 0, site | (int(rising) << 6), frame.frame_num)
+                        for site, rising in motion]
         assert events == want_events, f"{label}: events {events}, expected {want_events}"
+        cycles = self.event_cycles[n_events:]
+        assert all(later > earlier for earlier, later in zip(cycles, cycles[1:])), (
+            f"{label}: two events in one cycle {cycles}")
+        assert all(cycle < self.first_word_cycle for cycle in cycles), (
+            f"{label}: event after the first record word (cycle {self.first_word_cycle}): {cycles}")
         self.check_job(label, n_jobs, self.model.job, self.first_word_cycle)
         latency = self.first_word_cycle - eof_cycle
         held = (words[0] >> 40) & 0xFF
         self.dut._log.info(
             "%s: frame %d, %d ions, %d tracks held, %d matched, cost %d, %d lost, "
-            "first word %d cycles after EOF",
+            "%d motion events, first word %d cycles after EOF",
             label, frame.frame_num, len(frame.ions), held, (words[1] >> 8) & 0xFF,
-            (words[1] >> 16) & 0xFFFFFF, len(lost), latency,
+            (words[1] >> 16) & 0xFFFFFF, len(lost), len(motion), latency,
         )
         return latency, self.last_word_cycle - eof_cycle
 

@@ -11,6 +11,15 @@ from assign_model import dp_reference
 FORBIDDEN = 0xFFFF
 MAX_IONS = 64
 MAX_SPECIES = 4
+EV_MOTION = 7
+
+# Motion flags of an ion, as the fitter sends them
+EST_SATURATED = 0x01
+EST_SINGULAR = 0x02
+EST_CLIPPED = 0x04
+EST_CONVERGED = 0x08
+EST_ESTIMATED = 0x10
+EST_REFUSED = EST_CLIPPED | EST_SINGULAR | EST_SATURATED
 
 
 def sat(value, bits):
@@ -26,6 +35,9 @@ class Ion:
     best: int = 0
     margin: int = 0
     flags: int = 0x8  # [3] unfitted, [2] converged, [1] clipped, [0] crowded
+    vx: int = 0  # micromotion estimate, signed Q5.9
+    vy: int = 0
+    est: int = 0  # motion flags, EST_*
 
 
 @dataclass
@@ -39,6 +51,10 @@ class Track:
     kind: str = "new"
     ion: Ion = None
     origin: int = None
+    mean_x: int = 0  # micromotion averages, signed Q5.16
+    mean_y: int = 0
+    count: int = 0
+    alarm: bool = False
 
 
 @dataclass
@@ -49,6 +65,10 @@ class Live:
     skip_site: int = 0x100
     skip_ion: int = 0x100
     gate: list = field(default_factory=lambda: [0xFFFF] * MAX_IONS)
+    rounds: int = 0  # MOTION_CTRL.ROUNDS
+    enable: int = 0  # MOTION_CTRL.ENABLE, one bit per species
+    rate: object = 3  # MOTION_RATE, one k for every species or one per species
+    limit: object = 0x40  # MOTION_LIMIT, one for every species or one per species
 
     def limits(self):
         if isinstance(self.coast_limit, int):
@@ -57,6 +77,15 @@ class Live:
 
     def coast_word(self):
         return sum(limit << (8 * species) for species, limit in enumerate(self.limits()))
+
+    def rates(self):
+        return (self.rate,) * MAX_SPECIES if isinstance(self.rate, int) else tuple(self.rate)
+
+    def alarm_limits(self):
+        return (self.limit,) * MAX_SPECIES if isinstance(self.limit, int) else tuple(self.limit)
+
+    def motion_on(self, species):
+        return self.rounds != 0 and bool((self.enable >> species) & 1)
 
 
 @dataclass
@@ -102,6 +131,43 @@ def cost_of(track_pred, ion, gate):
     return FORBIDDEN if cost > gate else cost
 
 
+def motion_step(track, live):
+    """Micromotion averages and alarm of one held track; return +1 for a rise, -1 for a fall."""
+    if not live.motion_on(track.species):
+        track.mean_x = track.mean_y = track.count = 0
+        track.alarm = False
+        return 0
+    k = live.rates()[track.species]
+    limit = live.alarm_limits()[track.species]
+    ion = track.ion if track.kind != "coast" else None
+    if ion is not None and ion.est & EST_ESTIMATED and not ion.est & EST_REFUSED:
+        if track.count == 0:
+            track.mean_x, track.mean_y = ion.vx * 128, ion.vy * 128
+        else:
+            track.mean_x += (ion.vx * 128 - track.mean_x) >> k
+            track.mean_y += (ion.vy * 128 - track.mean_y) >> k
+        track.count = min(track.count + 1, 255)
+    total = (track.mean_x >> 7) + (track.mean_y >> 7)
+    if not track.alarm and track.count >= (1 << k) and total >= limit:
+        track.alarm = True
+        return 1
+    if track.alarm and 4 * total < 3 * limit:
+        track.alarm = False
+        return -1
+    return 0
+
+
+def motion_word(track, live):
+    """The record's motion word of a held track."""
+    if not live.motion_on(track.species):
+        return 0
+    word = ((track.mean_x >> 7) & 0x3FFF) | (((track.mean_y >> 7) & 0x3FFF) << 14)
+    if track.kind != "coast":
+        ion = track.ion
+        word |= ((ion.vx & 0x3FFF) << 28) | ((ion.vy & 0x3FFF) << 42) | ((ion.est & 0x1F) << 56)
+    return word | (int(track.alarm) << 61)
+
+
 class TrackModel:
     def __init__(self):
         self.tracks = []
@@ -111,7 +177,9 @@ class TrackModel:
         self.job = None
 
     def frame(self, frame, live):
-        """Process one frame; return (record words, lost sites) or None if discarded.
+        """Process one frame; return (record words, lost sites, motion events) or None if discarded.
+
+        A motion event is (site, rising).
 
         The job sent to the state discriminator is left in self.job."""
         if frame.status & 1:
@@ -189,6 +257,8 @@ class TrackModel:
                 merged.append(survivors[a])
                 a += 1
         self.tracks = merged
+        changes = [motion_step(t, live) for t in merged]
+        motion_events = [(n, change > 0) for n, change in enumerate(changes) if change]
         self.job = Job(
             frame_num=frame.frame_num, mode=frame.mode, ion_count=frame.ion_count, x0=frame.x0,
             y0=frame.y0, cleared=cleared,
@@ -229,4 +299,6 @@ class TrackModel:
                 x | (y << 32),
                 best | (margin << 16) | (n << 32) | (t.species << 38) | (flags << 40) | (t.coast << 48),
             ]
-        return words, lost
+        for n in range(frame.ion_count):
+            words.append(motion_word(merged[n], live) if n < len(merged) else 0)
+        return words, lost, motion_events

@@ -9,6 +9,7 @@ rtl/track/pxt_track_dist.sv
 rtl/track/pxt_track_cost.sv
 rtl/track/pxt_track_update.sv
 rtl/track/pxt_track_merge.sv
+rtl/track/pxt_track_motion.sv
 rtl/track/pxt_track_record.sv
 rtl/track/pxt_track_issue.sv
 rtl/track/pxt_track_search.sv

@@ -270,7 +270,8 @@ async def test_mode_change(dut):
 
 @cocotb.test()
 async def test_random_motion(dut):
-    """Random estimates, flags, parameters and ions, with losses, new tracks and aborted frames."""
+    """Random estimates, flags, parameters and ions in both modes, with losses, new tracks,
+    window moves and aborted frames."""
     bench = Bench(dut, 60)
     bench.p_ready = 0.7
     await bench.start()
@@ -278,7 +279,13 @@ async def test_random_motion(dut):
     flags = [GOOD, GOOD, EST_ESTIMATED, GOOD | EST_CLIPPED, GOOD | EST_SINGULAR,
              GOOD | EST_SATURATED, 0]
     run = Run(bench, Live(), 10)
-    for n in range(60):
+    origin = [200, 100]
+    for n in range(90):
+        if n == 60:
+            run.mode = 1
+        if rng.random() < 0.1:
+            origin[0] += rng.randint(-2, 2)
+            origin[1] += rng.randint(-1, 1)
         run.live = Live(rounds=rng.choice([0, 1, 1, 2]), enable=rng.choice([0xF, 0xF, 0x7, 0x5]),
                         rate=tuple(rng.randint(0, 3) for _ in range(4)),
                         limit=tuple(rng.choice([64, 200, 400, 0x7FFF]) for _ in range(4)),
@@ -294,6 +301,6 @@ async def test_random_motion(dut):
         for ion in ions:
             ion.x += rng.randint(-1, 1) * 128
         status = 0x1 if rng.random() < 0.05 else 0
-        await run.frame(ions, f"random {n}", status=status)
+        await run.frame(ions, f"random {n}", status=status, x0=origin[0], y0=origin[1])
     dut._log.info("motion events %d", len(motion_events(bench)))
     assert len(motion_events(bench)) > 5, "too few alarm changes to judge"

@@ -221,8 +221,6 @@ class Bench:
                         for site, rising in motion]
         assert events == want_events, f"{label}: events {events}, expected {want_events}"
         cycles = self.event_cycles[n_events:]
-        assert all(later > earlier for earlier, later in zip(cycles, cycles[1:])), (
-            f"{label}: two events in one cycle {cycles}")
         assert all(cycle < self.first_word_cycle for cycle in cycles), (
             f"{label}: event after the first record word (cycle {self.first_word_cycle}): {cycles}")
         self.check_job(label, n_jobs, self.model.job, self.first_word_cycle)

@@ -241,9 +241,10 @@ address that is not in the map, a write to a read-only register, a write
 with ``pstrb`` other than ``0xF``, an address whose two low bits are not 0,
 and a write whose value the table marks as refused. Bits that the table does not name
 are ignored on writes and read as 0. A refused write changes nothing, even
-in the fields that were valid, and ``SH_TMPL`` checks all four species
-fields whatever the species count. Accesses to the template table take wait
-states (see `Template table`_). The addresses and fields are given in
+in the fields that were valid, and ``SH_TMPL`` and ``MOTION_RATE`` check all
+four species fields whatever the species count. Accesses to the template
+table and reads of the level window take wait states (see `Template table`_
+and `Level window`_). The addresses and fields are given in
 ``include/pxt_regs.h``, which is the reference for software and the
 testbench.
 
@@ -476,7 +477,7 @@ testbench.
    * - 0x18C
      - ``STATE_RATE``
      - RW
-     - 0x00003333
+     - 0x00002222
      - Level rate k of species n in bits [4n+3:4n], levels move by 2^-k of
        the difference, 0 holds them
    * - 0x190 to 0x19C
@@ -531,6 +532,14 @@ testbench.
      - RW
      - 0xFFFF
      - [15:0] gate of site or track n, in cost units (see :doc:`tracking`)
+   * - 0x800 to 0xBFC
+     - ``TRACK_LEVEL[0..63]``
+     - RO
+     - 
+     - Level table of the state discriminator, word w of track n at
+       ``0x800 + 16n + 4w``: 0 dark level, 1 bright level, 2 threshold,
+       3 as :doc:`state` defines. A read waits for the discriminator, see
+       `Level window`_.
    * - 0x1000 to 0x1FFF
      - ``TMPL``
      - RW
@@ -806,6 +815,20 @@ last of them is taken (at least nine wait states).
        phase, which is now the active set. Write the templates before you
        write ``COMMIT``, and wait for ``COMMIT_PENDING`` to clear before you
        write the next set.
+
+Level window
+~~~~~~~~~~~~
+
+The window at 0x800 to 0xBFC reads the state discriminator's level table
+directly. The register file passes a read to the discriminator as the
+request ``regs_state_level_req`` with the address ``regs_state_level_addr``
+(track n in the upper six bits, word w in the lower two), and holds both
+until the discriminator answers with a one-cycle ``state_regs_level_ack``
+and the word on ``state_regs_level_data``. The read completes in the cycle
+after the answer, so it has at least one wait state, also when it was under
+way at reset. A write to the window, or one with partial strobes, is
+refused at once with ``pslverr``, reaches the discriminator not at all and
+counts nothing.
 
 Record format
 -------------

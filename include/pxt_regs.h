@@ -7,7 +7,7 @@
 #define PXT_ID                  0x0000u
 #define PXT_ID_VALUE            0x50585431u
 #define PXT_VERSION             0x0004u
-#define PXT_VERSION_VALUE       0x00010001u
+#define PXT_VERSION_VALUE       0x00010002u
 #define PXT_VERSION_MAJOR_SHIFT 16
 #define PXT_VERSION_MAJOR_MASK  0xFFFF0000u
 #define PXT_VERSION_MINOR_SHIFT 0
@@ -148,6 +148,7 @@
 #define PXT_STATE_RATE          0x018Cu
 #define PXT_STATE_RATE_SHIFT(n) (4u * (n))
 #define PXT_STATE_RATE_MASK     0xFu
+#define PXT_STATE_RATE_RESET    0x00002222u
 #define PXT_STATE_DARK_BASE     0x0190u
 #define PXT_STATE_DARK(n)       (PXT_STATE_DARK_BASE + 4u * (n))
 #define PXT_STATE_BRIGHT_BASE   0x01A0u
@@ -162,10 +163,44 @@
 #define PXT_STATE_BAND_HI_MASK  0xFFFF0000u
 #define PXT_STATE_SPECIES       4u
 
+/* Micromotion estimator, live; one field or word per species */
+#define PXT_MOTION_BASE_BASE    0x01C0u
+#define PXT_MOTION_BASE(n)      (PXT_MOTION_BASE_BASE + 4u * (n))
+#define PXT_MOTION_BASE_MASK    0x0000FFFFu
+#define PXT_MOTION_BASE_RESET   0x00000000u
+#define PXT_MOTION_CTRL         0x01D0u
+#define PXT_MOTION_CTRL_ROUNDS_SHIFT 0
+#define PXT_MOTION_CTRL_ROUNDS_MASK 0x00000003u
+#define PXT_MOTION_CTRL_ROUNDS_MAX 2u
+#define PXT_MOTION_CTRL_ENABLE_SHIFT 8
+#define PXT_MOTION_CTRL_ENABLE_MASK 0x00000F00u
+#define PXT_MOTION_CTRL_RESET   0x00000000u
+#define PXT_MOTION_RATE         0x01D4u
+#define PXT_MOTION_RATE_SHIFT(n) (4u * (n))
+#define PXT_MOTION_RATE_MASK    0xFu
+#define PXT_MOTION_RATE_MAX     7u
+#define PXT_MOTION_RATE_RESET   0x00003333u
+#define PXT_MOTION_CONVERGE     0x01D8u
+#define PXT_MOTION_CONVERGE_MASK 0x0000FFFFu
+#define PXT_MOTION_CONVERGE_RESET 0x00000040u
+#define PXT_MOTION_LIMIT_BASE   0x01E0u
+#define PXT_MOTION_LIMIT(n)     (PXT_MOTION_LIMIT_BASE + 4u * (n))
+#define PXT_MOTION_LIMIT_MASK   0x00007FFFu
+#define PXT_MOTION_LIMIT_RESET  0x00000040u
+
 /* Gate table, one word per site or track */
 #define PXT_GATE_BASE           0x0400u
 #define PXT_GATE(n)             (PXT_GATE_BASE + 4u * (n))
 #define PXT_GATE_COUNT          64u
+
+/* Level table of the state discriminator, read only: word w of track n */
+#define PXT_TRACK_LEVEL_BASE    0x0800u
+#define PXT_TRACK_LEVEL_END     0x0BFFu
+#define PXT_TRACK_LEVEL(n, w)   (PXT_TRACK_LEVEL_BASE + 16u * (n) + 4u * (w))
+#define PXT_TRACK_LEVEL_WORDS   4u
+#define PXT_TRACK_LEVEL_DARK    0u
+#define PXT_TRACK_LEVEL_BRIGHT  1u
+#define PXT_TRACK_LEVEL_THRESHOLD 2u
 
 /* Template table of the inactive set: species s, row r, column c, bits 15:0 */
 #define PXT_TMPL_BASE           0x1000u

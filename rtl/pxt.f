@@ -90,6 +90,7 @@ rtl/result/pxt_result_events.sv
 // regs:
 rtl/regs/pxt_regs_counters.sv
 rtl/regs/pxt_regs_tmpl.sv
+rtl/regs/pxt_regs_level.sv
 // cal fetch:
 rtl/ingest/pxt_cal_pkg.sv
 rtl/ingest/pxt_cal_list.sv

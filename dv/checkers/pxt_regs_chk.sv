@@ -34,7 +34,11 @@ module pxt_regs_chk
     input logic          [            1:0][           3:0] in_flight,
     input logic          [ MaxSpecies-1:0][ ApertureW-1:0] state_aperture,
     input logic          [ MaxSpecies-1:0][StateBandW-1:0] state_band_low,
-    input logic          [ MaxSpecies-1:0][StateBandW-1:0] state_band_high
+    input logic          [ MaxSpecies-1:0][StateBandW-1:0] state_band_high,
+    input logic                                            regs_state_level_req,
+    input logic          [    IonIdxW+1:0]                 regs_state_level_addr,
+    input logic                                            state_regs_level_ack,
+    input logic                                            level_wait
 );
 
   // A refused write changes nothing
@@ -100,6 +104,28 @@ module pxt_regs_chk
       regs_match_tmpl_valid |-> regs_match_tmpl_req.row < TmplRowW'(MaxTmplSize) &&
       regs_match_tmpl_req.col < TmplRowW'(MaxTmplSize))
   else $error("pxt_regs_chk %m: template request outside the 9 x 9 table");
+
+  // Level window: a request held until its ack, and an ack only for a request
+  a_level_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_state_level_req && !state_regs_level_ack |=>
+      regs_state_level_req && $stable(
+      regs_state_level_addr
+  ))
+  else $error("pxt_regs_chk %m: level request changed before its ack");
+
+  a_level_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) state_regs_level_ack |-> regs_state_level_req)
+  else $error("pxt_regs_chk %m: level ack with no request");
+
+  a_level_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_state_level_req && state_regs_level_ack |=> !regs_state_level_req)
+  else $error("pxt_regs_chk %m: level request still raised after its ack");
+
+  a_level_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_state_level_req |-> level_wait)
+  else $error("pxt_regs_chk %m: level request outside a level read");
 
   // Frames in flight per template set never wrap
   for (genvar t = 0; t < 2; t++) begin : g_set

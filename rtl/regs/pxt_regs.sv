@@ -47,6 +47,10 @@ module pxt_regs
     output logic           [ SlotIdxW-1:0]            regs_result_ring_tail,
     output logic                                      regs_result_ring_clear,
     input  logic           [ SlotIdxW-1:0]            result_regs_ring_head,
+    output logic                                      regs_state_level_req,
+    output logic           [  IonIdxW+1:0]            regs_state_level_addr,
+    input  logic                                      state_regs_level_ack,
+    input  logic           [ ApbDataW-1:0]            state_regs_level_data,
     input  pxt_count_inc_t                            all_regs_count,
     output logic                                      irq
 );
@@ -98,12 +102,17 @@ module pxt_regs
   localparam logic [ApbAddrW-1:0] AddrStateBrightFirst = 16'h01A0;
   localparam logic [ApbAddrW-1:0] AddrStateBandFirst = 16'h01B0;
   localparam logic [ApbAddrW-1:0] AddrStateLast = 16'h01BC;
+  localparam logic [ApbAddrW-1:0] AddrMotionBaseFirst = 16'h01C0;
+  localparam logic [ApbAddrW-1:0] AddrMotionCtrl = 16'h01D0;
+  localparam logic [ApbAddrW-1:0] AddrMotionRate = 16'h01D4;
+  localparam logic [ApbAddrW-1:0] AddrMotionConverge = 16'h01D8;
+  localparam logic [ApbAddrW-1:0] AddrMotionLimitFirst = 16'h01E0;
   localparam logic [ApbAddrW-1:0] AddrCountFirst = 16'h0100;
   localparam logic [ApbAddrW-1:0] AddrGateFirst = 16'h0400;
 
   localparam logic [ApbDataW-1:0] IdValue = 32'h5058_5431;
   localparam logic [15:0] VersionMajor = 16'd1;
-  localparam logic [15:0] VersionMinor = 16'd1;
+  localparam logic [15:0] VersionMinor = 16'd2;
   localparam logic [ApbDataW-1:0] VersionValue = {VersionMajor, VersionMinor};
   localparam int unsigned NumCounters = 19;
   localparam int unsigned CountIdxW = $clog2(NumCounters);
@@ -122,6 +131,8 @@ module pxt_regs
   localparam int unsigned MaxBox = 15;
   localparam int unsigned MinSlots = 2;
   localparam int unsigned MaxSlots = 65535;
+  localparam int unsigned MotionRateField = 4;
+  localparam int unsigned MotionEnableLsb = 8;
 
   // Shadow and active sets, without the template set bit
   typedef struct packed {
@@ -154,7 +165,7 @@ module pxt_regs
       enable: '0,
       aperture: 16'h5555,
       weight: 32'h8080_8080,
-      rate: 16'h3333,
+      rate: 16'h2222,
       dark: '0,
       bright: {MaxSpecies{StateCountW'(20'h0_0640)}},
       band_low: {MaxSpecies{StateBandW'(16'h0100)}},
@@ -207,6 +218,9 @@ module pxt_regs
   logic                                            tmpl_refused;
   logic                                            tmpl_busy;
   logic      [           ApbDataW-1:0]             tmpl_rdata;
+  logic                                            addr_level;
+  logic                                            level_busy;
+  logic      [           ApbDataW-1:0]             level_rdata;
   logic                                            ready;
 
   // Register state
@@ -229,6 +243,7 @@ module pxt_regs
 
   // Template table access
   logic                                            tmpl_q;
+  logic                                            level_q;
   logic                                            tmpl_refused_q;
   logic                                            tmpl_refused_count;
 
@@ -301,11 +316,16 @@ module pxt_regs
       AddrDetThreshold, AddrMatchThreshold, AddrTrackGain, AddrTrackCoast, AddrAssignSkip,
       AddrAcquire, AddrReorder, AddrFitConverge, AddrCalOffsetBase, AddrCalGainBase,
       AddrCalStride, AddrCalBadBase, AddrCalBadCount, AddrRingBase, AddrRingSlots,
-      AddrRingTail, AddrStateEnable, AddrStateAperture, AddrStateWeight, AddrStateRate: begin
+      AddrRingTail, AddrStateEnable, AddrStateAperture, AddrStateWeight, AddrStateRate,
+      AddrMotionCtrl, AddrMotionRate, AddrMotionConverge: begin
         addr_mapped = 1'b1;
       end
       default: begin
         if (paddr[1:0] == 2'b00 && paddr >= AddrStateDarkFirst && paddr <= AddrStateLast) begin
+          addr_mapped = 1'b1;
+        end
+        if (species_word(paddr, AddrMotionBaseFirst) || species_word(paddr, AddrMotionLimitFirst))
+        begin
           addr_mapped = 1'b1;
         end
         if (paddr[1:0] == 2'b00 && paddr >= AddrCountFirst &&
@@ -319,6 +339,10 @@ module pxt_regs
         end
         if (addr_tmpl) begin
           addr_mapped = 1'b1;
+        end
+        if (addr_level) begin
+          addr_mapped    = 1'b1;
+          addr_read_only = 1'b1;
         end
       end
     endcase
@@ -369,6 +393,16 @@ module pxt_regs
           end
         end
       end
+      AddrMotionCtrl: begin
+        value_refused = pwdata[MotionRoundsW-1:0] > MotionRoundsW'(MaxMotionRounds);
+      end
+      AddrMotionRate: begin
+        for (int unsigned s = 0; s < MaxSpecies; s++) begin
+          if (pwdata[MotionRateField*s+MotionRateW]) begin
+            value_refused = 1'b1;
+          end
+        end
+      end
       default: begin
         value_refused = species_word(paddr, AddrStateBandFirst) &&
             (pwdata[StateBandW-1:0] > pwdata[2*StateBandW-1:StateBandW]);
@@ -384,6 +418,7 @@ module pxt_regs
       write_q        <= 1'b0;
       error_q        <= 1'b0;
       tmpl_q         <= 1'b0;
+      level_q        <= 1'b0;
       tmpl_refused_q <= 1'b0;
     end else if (setup) begin
       setup_q <= 1'b1;
@@ -392,14 +427,16 @@ module pxt_regs
       error_q <= !addr_mapped ||
           (pwrite && (addr_read_only || pstrb != StrbAll || value_refused || tmpl_refused));
       tmpl_q <= addr_tmpl;
+      level_q <= addr_level;
       tmpl_refused_q <= tmpl_refused;
     end else if (access && ready) begin
       setup_q <= 1'b0;
     end
   end
 
-  // Template accesses wait for the matcher, every other access completes at once
-  assign ready = !tmpl_busy;
+  // Template accesses wait for the matcher and level reads for the
+  // discriminator, every other access completes at once
+  assign ready = !tmpl_busy && !level_busy;
   assign wr_fire = access && ready && write_q && !error_q && !tmpl_q;
   assign pready = access && ready;
   assign pslverr = pready && error_q;
@@ -430,6 +467,22 @@ module pxt_regs
       .regs_match_tmpl_req    (regs_match_tmpl_req),
       .match_regs_tmpl_rvalid (match_regs_tmpl_rvalid),
       .match_regs_tmpl_rdata  (match_regs_tmpl_rdata)
+  );
+
+  // Level table window
+  pxt_regs_level u_level (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .setup                (setup),
+      .paddr                (paddr),
+      .pwrite               (pwrite),
+      .addr_level           (addr_level),
+      .busy                 (level_busy),
+      .rdata                (level_rdata),
+      .regs_state_level_req (regs_state_level_req),
+      .regs_state_level_addr(regs_state_level_addr),
+      .state_regs_level_ack (state_regs_level_ack),
+      .state_regs_level_data(state_regs_level_data)
   );
 
   // Control and commit
@@ -522,8 +575,24 @@ module pxt_regs
         AddrStateAperture:  live_q.state.aperture <= pwdata[ApertureW*MaxSpecies-1:0];
         AddrStateWeight:    live_q.state.weight <= pwdata;
         AddrStateRate:      live_q.state.rate <= pwdata[StateRateW*MaxSpecies-1:0];
+        AddrMotionCtrl: begin
+          live_q.motion.rounds <= pwdata[MotionRoundsW-1:0];
+          live_q.motion.enable <= pwdata[MotionEnableLsb+:MaxSpecies];
+        end
+        AddrMotionRate: begin
+          for (int unsigned s = 0; s < MaxSpecies; s++) begin
+            live_q.motion.rate[s] <= pwdata[MotionRateField*s+:MotionRateW];
+          end
+        end
+        AddrMotionConverge: live_q.motion.converge <= pwdata[MotionConvW-1:0];
         default: begin
           for (int unsigned s = 0; s < MaxSpecies; s++) begin
+            if (addr_q == AddrMotionBaseFirst + ApbAddrW'(4 * s)) begin
+              live_q.motion.base[s] <= pwdata[MotionBaseW-1:0];
+            end
+            if (addr_q == AddrMotionLimitFirst + ApbAddrW'(4 * s)) begin
+              live_q.motion.limit[s] <= pwdata[MotionLimitW-1:0];
+            end
             if (addr_q == AddrStateDarkFirst + ApbAddrW'(4 * s)) begin
               live_q.state.dark[s] <= pwdata[StateCountW-1:0];
             end
@@ -671,9 +740,30 @@ module pxt_regs
       AddrStateAperture: rd_data = ApbDataW'(live_q.state.aperture);
       AddrStateWeight: rd_data = live_q.state.weight;
       AddrStateRate: rd_data = ApbDataW'(live_q.state.rate);
+      AddrMotionCtrl: begin
+        rd_data[MotionRoundsW-1:0]            = live_q.motion.rounds;
+        rd_data[MotionEnableLsb+:MaxSpecies] = live_q.motion.enable;
+      end
+      AddrMotionRate: begin
+        for (int unsigned s = 0; s < MaxSpecies; s++) begin
+          rd_data[MotionRateField*s+:MotionRateW] = live_q.motion.rate[s];
+        end
+      end
+      AddrMotionConverge: rd_data = ApbDataW'(live_q.motion.converge);
       default: begin
         if (tmpl_q) begin
           rd_data = tmpl_rdata;
+        end else if (level_q) begin
+          rd_data = level_rdata;
+        end else if (addr_q >= AddrMotionBaseFirst && addr_q < AddrGateFirst) begin
+          for (int unsigned s = 0; s < MaxSpecies; s++) begin
+            if (addr_q == AddrMotionBaseFirst + ApbAddrW'(4 * s)) begin
+              rd_data = ApbDataW'(live_q.motion.base[s]);
+            end
+            if (addr_q == AddrMotionLimitFirst + ApbAddrW'(4 * s)) begin
+              rd_data = ApbDataW'(live_q.motion.limit[s]);
+            end
+          end
         end else if (addr_q >= AddrStateDarkFirst && addr_q <= AddrStateLast) begin
           for (int unsigned s = 0; s < MaxSpecies; s++) begin
             if (addr_q == AddrStateDarkFirst + ApbAddrW'(4 * s)) begin

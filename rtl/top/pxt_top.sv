@@ -109,6 +109,10 @@ module pxt_top
   logic                                                         regs_result_ring_clear;
   logic                         [      SlotIdxW-1:0]            result_regs_ring_head;
   pxt_count_inc_t                                               all_regs_count;
+  logic                                                         regs_state_level_req;
+  logic                         [       IonIdxW+1:0]            regs_state_level_addr;
+  logic                                                         state_regs_level_ack;
+  logic                         [      ApbDataW-1:0]            state_regs_level_data;
 
   // Ingest and frame store
   logic                                                         store_ingest_bank_free;
@@ -296,6 +300,10 @@ module pxt_top
       .regs_result_ring_tail     (regs_result_ring_tail),
       .regs_result_ring_clear    (regs_result_ring_clear),
       .result_regs_ring_head     (result_regs_ring_head),
+      .regs_state_level_req      (regs_state_level_req),
+      .regs_state_level_addr     (regs_state_level_addr),
+      .state_regs_level_ack      (state_regs_level_ack),
+      .state_regs_level_data     (state_regs_level_data),
       .all_regs_count            (all_regs_count),
       .irq                       (irq)
   );
@@ -579,7 +587,11 @@ module pxt_top
       .state_result_rec_ready   (state_result_rec_ready),
       .state_result_rec         (state_result_rec),
       .state_result_report_valid(state_result_report_valid),
-      .state_result_report      (state_result_report)
+      .state_result_report      (state_result_report),
+      .regs_state_level_req     (regs_state_level_req),
+      .regs_state_level_addr    (regs_state_level_addr),
+      .state_regs_level_ack     (state_regs_level_ack),
+      .state_regs_level_data    (state_regs_level_data)
   );
 
   pxt_result u_result (

@@ -75,5 +75,9 @@ bind pxt_regs pxt_regs_chk #(
     .in_flight(u_tmpl.in_flight_q),
     .state_aperture(live_q.state.aperture),
     .state_band_low(live_q.state.band_low),
-    .state_band_high(live_q.state.band_high)
+    .state_band_high(live_q.state.band_high),
+    .regs_state_level_req(regs_state_level_req),
+    .regs_state_level_addr(regs_state_level_addr),
+    .state_regs_level_ack(state_regs_level_ack),
+    .level_wait(access && level_q && !pready)
 );

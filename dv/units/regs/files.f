@@ -2,6 +2,7 @@
 rtl/common/pxt_pkg.sv
 rtl/regs/pxt_regs_counters.sv
 rtl/regs/pxt_regs_tmpl.sv
+rtl/regs/pxt_regs_level.sv
 rtl/regs/pxt_regs.sv
 dv/checkers/pxt_first_edge.sv
 dv/checkers/pxt_apb_chk.sv

@@ -88,6 +88,10 @@ module pxt_regs_tables_tb
       .regs_result_ring_tail     (),
       .regs_result_ring_clear    (),
       .result_regs_ring_head     ('0),
+      .regs_state_level_req      (),
+      .regs_state_level_addr     (),
+      .state_regs_level_ack      (1'b0),
+      .state_regs_level_data     ('0),
       .all_regs_count            ('0),
       .irq                       (irq)
   );

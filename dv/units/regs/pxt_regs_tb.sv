@@ -56,6 +56,16 @@ module pxt_regs_tb
     output logic [ MaxSpecies*StateCountW-1:0] live_state_bright,
     output logic [  MaxSpecies*StateBandW-1:0] live_state_band_low,
     output logic [  MaxSpecies*StateBandW-1:0] live_state_band_high,
+    output logic [          MotionRoundsW-1:0] live_motion_rounds,
+    output logic [             MaxSpecies-1:0] live_motion_enable,
+    output logic [ MaxSpecies*MotionBaseW-1:0] live_motion_base,
+    output logic [            MotionConvW-1:0] live_motion_converge,
+    output logic [ MaxSpecies*MotionRateW-1:0] live_motion_rate,
+    output logic [MaxSpecies*MotionLimitW-1:0] live_motion_limit,
+    output logic                               level_req,
+    output logic [              IonIdxW+1:0] level_addr,
+    input  logic                               level_ack,
+    input  logic [               ApbDataW-1:0] level_data,
     output logic [          MaxIons*CostW-1:0] gate,
     output logic [               AxiAddrW-1:0] ring_base,
     output logic [               SlotIdxW-1:0] ring_slots,
@@ -167,6 +177,10 @@ module pxt_regs_tb
       .regs_result_ring_tail     (ring_tail),
       .regs_result_ring_clear    (ring_clear),
       .result_regs_ring_head     (ring_head),
+      .regs_state_level_req      (level_req),
+      .regs_state_level_addr     (level_addr),
+      .state_regs_level_ack      (level_ack),
+      .state_regs_level_data     (level_data),
       .all_regs_count            (count),
       .irq                       (irq)
   );
@@ -208,6 +222,12 @@ module pxt_regs_tb
   assign live_state_bright       = live.state.bright;
   assign live_state_band_low     = live.state.band_low;
   assign live_state_band_high    = live.state.band_high;
+  assign live_motion_rounds      = live.motion.rounds;
+  assign live_motion_enable      = live.motion.enable;
+  assign live_motion_base        = live.motion.base;
+  assign live_motion_converge    = live.motion.converge;
+  assign live_motion_rate        = live.motion.rate;
+  assign live_motion_limit       = live.motion.limit;
   assign gate                    = gate_table;
 
 endmodule

@@ -4,6 +4,7 @@ import os
 import random
 import re
 
+import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
@@ -36,6 +37,18 @@ for _n in range(NUM_SPECIES):
         R[f"STATE_{_group}{_n}"] = R[f"STATE_{_group}_BASE"] + 4 * _n
 STATE_LEVELS = [f"STATE_{g}{n}" for g in ("DARK", "BRIGHT") for n in range(NUM_SPECIES)]
 STATE_BANDS = [f"STATE_BAND{n}" for n in range(NUM_SPECIES)]
+
+# Name the per-species motion words the same way
+for _n in range(NUM_SPECIES):
+    for _group in ("BASE", "LIMIT"):
+        R[f"MOTION_{_group}{_n}"] = R[f"MOTION_{_group}_BASE"] + 4 * _n
+MOTION_BASES = [f"MOTION_BASE{n}" for n in range(NUM_SPECIES)]
+MOTION_LIMITS = [f"MOTION_LIMIT{n}" for n in range(NUM_SPECIES)]
+
+# Level window of the discriminator: four words a track, read with wait states
+LEVEL_BASE = R["TRACK_LEVEL_BASE"]
+LEVEL_WORDS = R["TRACK_LEVEL_WORDS"]
+NUM_TRACKS = 64
 
 COUNTERS = ["CNT_FRAMES_SEEN", "CNT_FRAMES_ACCEPTED", "CNT_ABORT_SHORT_LINE",
             "CNT_ABORT_LONG_LINE", "CNT_ABORT_MISSING_START", "CNT_ABORT_SOF_MID_LINE",
@@ -107,6 +120,14 @@ def refuse_band(v, m):
     return field(v, 0, 16) > field(v, 16, 16)
 
 
+def refuse_motion_ctrl(v, m):
+    return field(v, 0, 2) == 3
+
+
+def refuse_motion_rate(v, m):
+    return any(field(v, 4 * n, 4) > 7 for n in range(NUM_SPECIES))
+
+
 # Writable registers: reset value, implemented bits, refusal rule
 WRITABLE = {
     "IRQ_ENABLE": (0, 0x7FF, None),
@@ -134,8 +155,15 @@ WRITABLE = {
     "STATE_ENABLE": (0, 0xF, None),
     "STATE_APERTURE": (0x00005555, 0xFFFF, refuse_aperture),
     "STATE_WEIGHT": (0x80808080, 0xFFFFFFFF, None),
-    "STATE_RATE": (0x00003333, 0xFFFF, None),
+    "STATE_RATE": (0x00002222, 0xFFFF, None),
+    "MOTION_CTRL": (0, 0x00000F03, refuse_motion_ctrl),
+    "MOTION_RATE": (0x00003333, 0x00007777, refuse_motion_rate),
+    "MOTION_CONVERGE": (0x0040, 0xFFFF, None),
 }
+for _name in MOTION_BASES:
+    WRITABLE[_name] = (0, 0xFFFF, None)
+for _name in MOTION_LIMITS:
+    WRITABLE[_name] = (0x0040, 0x7FFF, None)
 for _name in STATE_LEVELS:
     WRITABLE[_name] = (0x00000640 if "BRIGHT" in _name else 0, 0x000FFFFF, None)
 for _name in STATE_BANDS:
@@ -168,6 +196,10 @@ def legal_value(rng, name, m):
     elif name in STATE_BANDS:
         low, high = sorted((rng.getrandbits(16), rng.getrandbits(16)))
         v = low | (high << 16)
+    elif name == "MOTION_CTRL":
+        v = (v & ~0x3) | rng.randrange(3)
+    elif name == "MOTION_RATE":
+        v &= 0xFFFF7777
     return v
 
 
@@ -230,7 +262,7 @@ class RegModel:
         """Apply a write in its access cycle, with an optional capture in the same
         cycle. Returns the expected pslverr."""
         name = self.name_of(addr)
-        err = name is None or name in READ_ONLY or strb != 0xF
+        err = name is None or name in READ_ONLY or name == "TRACK_LEVEL" or strb != 0xF
         if not err and name in WRITABLE and WRITABLE[name][2] is not None:
             err = WRITABLE[name][2](value, self)
         new_pending = self.pending
@@ -289,6 +321,8 @@ class RegModel:
         base = R["GATE_BASE"]
         if base <= addr < base + 4 * NUM_GATES and addr % 4 == 0:
             return f"GATE{(addr - base) // 4}"
+        if LEVEL_BASE <= addr < LEVEL_BASE + 4 * LEVEL_WORDS * NUM_TRACKS and addr % 4 == 0:
+            return "TRACK_LEVEL"
         return None
 
 
@@ -309,6 +343,8 @@ class RegsBench:
         self.idle_inputs()
         dut.ring_head.value = 0
         Clock(dut.clk, CLK_NS, unit="ns").start()
+        self.levels = LevelResponder(dut, self.rng)
+        cocotb.start_soon(self.levels.run())
         await FallingEdge(dut.clk)
         for _ in range(3):
             await FallingEdge(dut.clk)
@@ -317,7 +353,8 @@ class RegsBench:
     def idle_inputs(self):
         dut = self.dut
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot",
-                     "capture", "frame_active", "frame_held", "checks_paused"):
+                     "capture", "frame_active", "frame_held", "checks_paused", "level_ack",
+                     "level_data"):
             getattr(dut, name).value = 0
         self.drive_inc({})
 
@@ -444,6 +481,13 @@ class RegsBench:
                                        for n in range(NUM_SPECIES)),
             "live_state_band_high": sum(field(v[f"STATE_BAND{n}"], 16, 16) << (16 * n)
                                         for n in range(NUM_SPECIES)),
+            "live_motion_rounds": field(v["MOTION_CTRL"], 0, 2),
+            "live_motion_enable": field(v["MOTION_CTRL"], 8, 4),
+            "live_motion_base": sum(v[f"MOTION_BASE{n}"] << (16 * n) for n in range(NUM_SPECIES)),
+            "live_motion_converge": v["MOTION_CONVERGE"],
+            "live_motion_rate": sum(field(v["MOTION_RATE"], 4 * n, 3) << (3 * n)
+                                    for n in range(NUM_SPECIES)),
+            "live_motion_limit": sum(v[f"MOTION_LIMIT{n}"] << (15 * n) for n in range(NUM_SPECIES)),
         }
         for name, exp in cfg.items():
             got = int(getattr(dut, name).value)
@@ -451,3 +495,49 @@ class RegsBench:
         gates = int(dut.gate.value)
         for n in range(NUM_GATES):
             assert field(gates, 16 * n, 16) == m.gates[n], f"gate {n}"
+
+
+class LevelResponder:
+    """The discriminator side of the level window: answers a held request after a
+    random delay with one cycle of ack, from a table of its own."""
+
+    def __init__(self, dut, rng, max_delay=4):
+        self.dut = dut
+        self.rng = rng
+        self.max_delay = max_delay
+        self.table = {}
+        self.requests = []
+        self.answered = []
+
+    def word(self, track, word):
+        key = (track, word)
+        if key not in self.table:
+            self.table[key] = self.rng.getrandbits(32)
+        return self.table[key]
+
+    async def run(self):
+        dut = self.dut
+        waiting = None
+        while True:
+            await FallingEdge(dut.clk)
+            dut.level_ack.value = 0
+            if not int(dut.rst_n.value):
+                waiting = None
+                assert int(dut.level_req.value) == 0, "level request in reset"
+                continue
+            if not int(dut.level_req.value):
+                assert waiting is None, "level request dropped before its ack"
+                continue
+            address = int(dut.level_addr.value)
+            if waiting is None:
+                waiting = [address, self.rng.randint(0, self.max_delay)]
+                self.requests.append(address)
+            assert address == waiting[0], f"level address moved from {waiting[0]:#x} to {address:#x}"
+            if waiting[1] == 0:
+                track, word = address >> 2, address & 3
+                dut.level_ack.value = 1
+                dut.level_data.value = self.word(track, word)
+                self.answered.append(address)
+                waiting = None
+            else:
+                waiting[1] -= 1

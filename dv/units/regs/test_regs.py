@@ -3,8 +3,8 @@
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
-from regs_bench import (COUNTERS, NUM_GATES, READ_ONLY, SHADOW, WRITABLE, R, RegsBench,
-                        legal_value)
+from regs_bench import (COUNTERS, LEVEL_BASE, LEVEL_WORDS, NUM_GATES, NUM_TRACKS, READ_ONLY,
+                        SHADOW, WRITABLE, R, RegsBench, legal_value)
 
 ALL_READABLE = ["ID", "VERSION", "CTRL", "STATUS", "IRQ_STATUS", "RING_HEAD"] + READ_ONLY \
     + list(WRITABLE)
@@ -54,8 +54,8 @@ async def test_refusals(dut):
     await bench.start()
     rng = bench.rng
     unmapped = [0x0018, 0x003C, 0x0054, 0x005C, 0x0074, 0x00B4, 0x00BC, 0x00D0, 0x014C,
-                0x017C, 0x01C0, 0x03FC, 0x0500, 0x0FFC, 0x2000, 0xFFFC, 0x0041, 0x0402, 0x0103,
-                0x0182, 0x0191, 0x01BD]
+                0x017C, 0x01DC, 0x01F0, 0x03FC, 0x0500, 0x07FC, 0x0C00, 0x0FFC, 0x2000, 0xFFFC,
+                0x0041, 0x0402, 0x0103, 0x0182, 0x0191, 0x01BD, 0x01C2, 0x01D1, 0x0802, 0x0BFD]
     for addr in unmapped:
         assert (await bench.read(addr))[0] == 1, f"read {addr:#x}"
         assert await bench.write(addr, rng.getrandbits(32)) == 1, f"write {addr:#x}"
@@ -89,6 +89,8 @@ async def test_refusals(dut):
                            0x0000F999],
         "STATE_BAND0": [0x00000001, 0x3E803E81, 0x0000FFFF],
         "STATE_BAND3": [0x7FFF8000, 0xFFFEFFFF],
+        "MOTION_CTRL": [0x00000003, 0x00000F03, 0xFFFFFFFF, 0x80000003],
+        "MOTION_RATE": [0x00000008, 0x00008000, 0x00003339, 0x0000F777, 0x0000FFFF],
     }
     for name, values in bad.items():
         for value in values:
@@ -103,6 +105,12 @@ async def test_refusals(dut):
     for value in (0x00000000, 0x12341234, 0xFFFFFFFF, 0x00010000):
         assert await bench.write("STATE_BAND1", value) == 0, f"STATE_BAND1 {value:#x} refused"
     for name in ("STATE_APERTURE", "STATE_BAND1"):
+        await bench.read(name)
+    for value in (0x00000002, 0x00000F01, 0xFFFFF0FC):
+        assert await bench.write("MOTION_CTRL", value) == 0, f"MOTION_CTRL {value:#x} refused"
+    for value in (0x00007777, 0x00000000, 0xFFFF0707):
+        assert await bench.write("MOTION_RATE", value) == 0, f"MOTION_RATE {value:#x} refused"
+    for name in ("MOTION_CTRL", "MOTION_RATE"):
         await bench.read(name)
 
     dut._log.info("ring registers while enabled")
@@ -447,3 +455,54 @@ async def test_tmpl_unwritten_known(dut):
     err, _, waits = await table_access(bench, addr + 4, True, 0x55)
     assert err == 0 and waits == 1, f"second write to a row: pslverr {err}, {waits} wait states"
     dut._log.info("row filled on its first write")
+
+
+@cocotb.test()
+async def test_level_window(dut):
+    """Level window reads wait for the discriminator and return its word; writes are
+    refused at once, reach nothing and count nothing."""
+    bench = RegsBench(dut, 31)
+    await bench.start()
+    rng = bench.rng
+    levels = bench.levels
+    for delay in (0, 1, 4, 9):
+        levels.max_delay = delay
+        for _ in range(12):
+            track, word = rng.randrange(NUM_TRACKS), rng.randrange(LEVEL_WORDS)
+            addr = R["TRACK_LEVEL_BASE"] + 16 * track + 4 * word
+            asked = len(levels.requests)
+            err, rdata, waits = await table_access(bench, addr, False)
+            assert err == 0, f"level read at {addr:#x}: pslverr"
+            assert levels.requests[asked:] == [(track << 2) | word], \
+                f"level read at {addr:#x}: requests {levels.requests[asked:]}"
+            want = levels.word(track, word)
+            assert rdata.is_resolvable and int(rdata) == want, f"level read at {addr:#x}: {rdata}, want {want:#x}"
+            assert 1 <= waits <= delay + 1, f"level read at {addr:#x}: {waits} wait states, delay up to {delay}"
+        dut._log.info("twelve level reads with responder delays up to %d", delay)
+
+    # Corners of the window
+    levels.max_delay = 2
+    for track, word in ((0, 0), (NUM_TRACKS - 1, LEVEL_WORDS - 1), (NUM_TRACKS - 1, 0), (0, LEVEL_WORDS - 1)):
+        addr = LEVEL_BASE + 16 * track + 4 * word
+        err, rdata, _ = await table_access(bench, addr, False)
+        assert err == 0 and int(rdata) == levels.word(track, word), f"corner {addr:#x}: {rdata}"
+
+    # Writes and partial strobes are refused in the access phase with no request
+    asked = len(levels.requests)
+    for _ in range(16):
+        addr = LEVEL_BASE + 4 * rng.randrange(NUM_TRACKS * LEVEL_WORDS)
+        assert await bench.write(addr, rng.getrandbits(32), strb=rng.choice((0xF, 0x3, 0x0))) == 1, \
+            f"level write at {addr:#x} taken"
+    assert len(levels.requests) == asked, "a refused level write reached the discriminator"
+    for name in COUNTERS:
+        await bench.read(name)
+    assert await bench.read("IRQ_STATUS") == (0, 0)
+    dut._log.info("level writes refused, no request, no count")
+
+    # Ordinary accesses right after a level read see no stale data
+    levels.max_delay = 3
+    addr = LEVEL_BASE + 16 * 5 + 4 * 2
+    await table_access(bench, addr, False)
+    await bench.read("MOTION_RATE")
+    await bench.write("MOTION_LIMIT2", 0x1234)
+    await bench.read("MOTION_LIMIT2")

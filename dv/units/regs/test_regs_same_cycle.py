@@ -136,3 +136,41 @@ async def test_reset_template_read(dut):
     cycle, err, rdata = await under_way_at_reset(bench, TMPL_ADDR, False)
     dut._log.info("template read under way at reset ended in cycle %d", cycle)
     assert (cycle, err, rdata) == (6, 0, 0), f"ended in cycle {cycle}, pslverr {err}, {rdata:#x}"
+
+
+@cocotb.test()
+async def test_reset_level_read(dut):
+    """A level read under way in reset: setup in cycle 3, request in cycle 4 answered
+    at once by the discriminator, end in cycle 5 with its word."""
+    bench = RegsBench(dut, 86)
+    await bench.start()
+    bench.levels.max_delay = 0
+    addr = R["TRACK_LEVEL_BASE"] + 16 * 37 + 4 * 1
+    cycle, err, rdata = await under_way_at_reset(bench, addr, False)
+    dut._log.info("level read under way at reset ended in cycle %d", cycle)
+    want = bench.levels.word(37, 1)
+    assert (cycle, err, rdata) == (5, 0, want), f"ended in cycle {cycle}, pslverr {err}, {rdata:#x}"
+    assert bench.levels.requests == [(37 << 2) | 1], f"requests {bench.levels.requests}"
+
+
+@cocotb.test()
+async def test_level_read_first_cycle(dut):
+    """A level read whose setup phase is the first cycle after reset waits for its
+    answer, and a write to the window in that cycle is refused at once."""
+    bench = RegsBench(dut, 87)
+    await bench.start()
+    bench.levels.max_delay = 2
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.model = type(bench.model)()
+    assert await bench.write(R["TRACK_LEVEL_BASE"] + 4, 0x1234) == 1
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    addr = R["TRACK_LEVEL_BASE"] + 16 * 63 + 4 * 3
+    err, rdata = await tmpl_read(dut, addr)
+    want = bench.levels.word(63, 3)
+    assert (err, rdata) == (0, want), f"pslverr {err}, {rdata:#x}, want {want:#x}"
+    assert bench.levels.requests == [(63 << 2) | 3], f"requests {bench.levels.requests}"

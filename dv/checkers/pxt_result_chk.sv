@@ -49,8 +49,23 @@ module pxt_result_chk
     input logic              [                     2:0] event_drain_idx
 );
 
-  localparam int unsigned RecWordsMax = RecHeaderWords + RecEntryWords * MaxIons;
+  localparam int unsigned RecWordsMax = RecHeaderWords + (RecEntryWords + RecMotionWords) * MaxIons;
   localparam int unsigned FollowCntRawW = $clog2(2 * QueueDepth + 1);
+
+  // Kinds that wait in a pending register, and the register of each
+  function automatic logic pendable(pxt_event_e kind);
+    return kind inside {EvOrderAcquired, EvReorder, EvIonLost, EvError, EvMotion};
+  endfunction
+
+  function automatic logic [2:0] pend_of(pxt_event_e kind);
+    unique case (kind)
+      EvOrderAcquired: return 3'd0;
+      EvReorder:       return 3'd1;
+      EvIonLost:       return 3'd2;
+      EvError:         return 3'd3;
+      default:         return 3'd4;
+    endcase
+  endfunction
 
   // Result stream
   a_res_hold :
@@ -96,7 +111,8 @@ module pxt_result_chk
   a_event_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       track_result_event_valid |->
-      track_result_event_kind inside {EvOrderAcquired, EvReorder, EvIonLost, EvError, EvOrderReport})
+      track_result_event_kind inside {EvOrderAcquired, EvReorder, EvIonLost, EvError, EvOrderReport,
+                                      EvMotion})
   else $error("pxt_result_chk %m: track event of kind %0d", track_result_event_kind);
 
   int unsigned rec_words;
@@ -255,10 +271,7 @@ module pxt_result_chk
     a_event_pend :
     assert property (@(posedge clk) disable iff (!rst_n)
         event_raise_valid[i] && event_raise_pend[i] |->
-        event_raise[i].kind != EvFrameDone && event_raise[i].kind <= EvOrderReport ##1
-        event_pend_busy[3'($past(
-        event_raise[i].kind
-    ))-1])
+        pendable(event_raise[i].kind) ##1 event_pend_busy[pend_of($past(event_raise[i].kind))])
     else $error("pxt_result_chk %m: state-changing event from source %0d lost", i);
   end
 
@@ -352,7 +365,7 @@ module pxt_result_chk
       end else if (take_event) begin
         follow_q <= 1'b1;
         pend_q   <= event_raise_pend[source];
-        idx_q    <= 3'(KindW'(event_raise[source].kind) - 1'b1);
+        idx_q    <= pend_of(event_raise[source].kind);
         ahead_q  <= event_queue_count + earlier - FollowCntW'(res_pop);
         kind_q   <= event_raise[source].kind;
       end else if (take_report) begin

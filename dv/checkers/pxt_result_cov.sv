@@ -13,7 +13,9 @@ module pxt_result_cov (
     input logic series_take,
     input logic series_full,
     input logic series_dropped,
-    input logic series_blocked
+    input logic series_blocked,
+    input logic motion_merged,
+    input logic record_longest
 );
 
   c_ring_full :
@@ -38,6 +40,14 @@ module pxt_result_cov (
 
   c_state_series_pending :
   cover property (@(posedge clk) disable iff (!rst_n) series_dropped && series_blocked);
+
+  // A motion event merged into its occupied pending register
+  c_motion_merged :
+  cover property (@(posedge clk) disable iff (!rst_n) motion_merged);
+
+  // A record of 64 ions, 196 words, taken whole
+  c_record_196_words :
+  cover property (@(posedge clk) disable iff (!rst_n) record_longest);
 
   // Every FIFO full
   c_full_result_w :

@@ -42,6 +42,21 @@ module pxt_result_events_prop
 
   localparam int unsigned KindW = $bits(pxt_event_e);
 
+  // Kinds a source may raise, and the pending register of each
+  function automatic logic raisable(pxt_event_e kind);
+    return kind inside {EvFrameDone, EvOrderAcquired, EvReorder, EvIonLost, EvError, EvMotion};
+  endfunction
+
+  function automatic logic [PendIdxW-1:0] pend_of(pxt_event_e kind);
+    unique case (kind)
+      EvOrderAcquired: return PendIdxW'(0);
+      EvReorder:       return PendIdxW'(1);
+      EvIonLost:       return PendIdxW'(2);
+      EvError:         return PendIdxW'(3);
+      default:         return PendIdxW'(4);
+    endcase
+  endfunction
+
   // The solver drives the pick
   /* verilator lint_off UNDRIVEN */
   (* anyseq *)
@@ -110,7 +125,7 @@ module pxt_result_events_prop
       if (take_event) begin
         token_q       <= 1'b1;
         token_pend_q  <= raise_pend[source];
-        token_idx_q   <= PendIdxW'(KindW'(picked_kind) - 1'b1);
+        token_idx_q   <= pend_of(picked_kind);
         token_ahead_q <= count + earlier - QueueCntW'(pop);
         token_kind_q  <= picked_kind;
       end else if (take_report) begin
@@ -137,9 +152,9 @@ module pxt_result_events_prop
   // Environment: event kinds of the sources, reports held until taken
   always_comb begin
     if (rst_n) begin
-      assume (!writer_events_valid || writer_events_kind <= EvOrderReport);
-      assume (!track_result_event_valid || track_result_event_kind <= EvOrderReport);
-      assume (!perm_result_event_valid || perm_result_event_kind <= EvOrderReport);
+      assume (!writer_events_valid || raisable(writer_events_kind));
+      assume (!track_result_event_valid || raisable(track_result_event_kind));
+      assume (!perm_result_event_valid || raisable(perm_result_event_kind));
       assume (perm_result_report_kind == EvOrderReport);
       assume (!report_wait_q || perm_result_report_valid);
       assume (!state_result_report_valid ||
@@ -154,6 +169,8 @@ module pxt_result_events_prop
       cover (token_q && !token_pend_q && pop && token_ahead_q == '0 && token_kind_q == EvReorder);
       cover (report_wait_q && perm_result_report_ready && 32'(count) + 1 == QueueDepth);
       cover (take_report && series_take);
+      cover (token_q && token_pend_q && token_kind_q == EvMotion && pend[token_idx_q].merged > 1 &&
+             drain && drain_idx == token_idx_q);
     end
   end
 
@@ -166,8 +183,7 @@ module pxt_result_events_prop
           QueueDepth
       ))'(token_ahead_q)].kind == token_kind_q);
       assert (!token_q || !token_pend_q ||
-              (pend[token_idx_q].kind == token_kind_q &&
-               32'(token_idx_q) + 1 == 32'(token_kind_q)));
+              (pend[token_idx_q].kind == token_kind_q && token_idx_q == pend_of(token_kind_q)));
     end
   end
 

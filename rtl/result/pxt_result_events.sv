@@ -41,7 +41,6 @@ module pxt_result_events
   localparam int unsigned PendIdxW = $clog2(NumPending);
   localparam int unsigned PendCntW = $clog2(NumPending + 1);
   localparam logic [EvMergeW-1:0] MergeMax = '1;
-  localparam int unsigned KindW = $bits(pxt_event_e);
 
   // Queue
   pxt_event_t        [QueueDepth-1:0]               queue_q;
@@ -82,6 +81,18 @@ module pxt_result_events
   logic                                             series_take;
   logic                                             series_dropped;
   logic                                             series_dropped_q;
+
+  // Pending register of each state-changing kind. Order and state reports
+  // never take one, so motion has the last place.
+  function automatic logic [PendIdxW-1:0] pend_index(pxt_event_e kind);
+    unique case (kind)
+      EvOrderAcquired: return PendIdxW'(0);
+      EvReorder:       return PendIdxW'(1);
+      EvIonLost:       return PendIdxW'(2);
+      EvError:         return PendIdxW'(3);
+      default:         return PendIdxW'(4);
+    endcase
+  endfunction
 
   // Register the sources: writer, track table, ingest, permutation search
   always_ff @(posedge clk or negedge rst_n) begin
@@ -195,7 +206,7 @@ module pxt_result_events
 
   // Update the pending registers and their order
   always_comb begin
-    logic [KindW-1:0] kind_idx;
+    logic [PendIdxW-1:0] kind_idx;
     pend_busy_d = pend_busy_q;
     pend_d      = pend_q;
     order_d     = order_q;
@@ -214,7 +225,7 @@ module pxt_result_events
     end
 
     for (int unsigned i = 0; i < NumSources; i++) begin
-      kind_idx = KindW'(raise_event[i].kind) - 1'b1;
+      kind_idx = pend_index(raise_event[i].kind);
       for (int unsigned p = 0; p < NumPending; p++) begin
         if (raise_pend[i] && 32'(kind_idx) == p) begin
           if (!pend_busy_d[p]) begin

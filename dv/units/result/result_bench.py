@@ -16,6 +16,7 @@ EV_FRAME_DONE = 0
 EV_ION_LOST = 3
 EV_ERROR = 4
 EV_STATE_REPORT = 6
+EV_MOTION = 7
 STATE_MAX_EVENTS = 7
 STATE_TRACKS_PER_EVENT = 10
 ERR_WRITE = 5
@@ -44,10 +45,15 @@ def make_series(rng, frame, tracks):
     return {"frame": frame, "payloads": payloads}
 
 
+def record_words(ions):
+    """Length of a record: 4 header words, two entry words and one motion word an ion."""
+    return 4 + 3 * ions
+
+
 def make_record(rng, frame, ions):
-    """Words of one record: 4 header words and two per ion, random contents."""
+    """Words of one record of the given ion count, random contents."""
     words = [(frame & 0xFFFFFFFF) | (ions << 32) | (rng.getrandbits(24) << 40)]
-    words += [rng.getrandbits(64) for _ in range(3 + 2 * ions)]
+    words += [rng.getrandbits(64) for _ in range(record_words(ions) - 1)]
     return {"frame": frame, "words": words}
 
 

@@ -3,7 +3,7 @@
 import cocotb
 
 from result_bench import (EV_ERROR, EV_FRAME_DONE, EV_ION_LOST, RESP_DECERR, RESP_SLVERR,
-                          ResultBench, bursts_of, make_record)
+                          ResultBench, bursts_of, make_record, record_words)
 
 
 class Frames:
@@ -82,11 +82,11 @@ async def test_write_error(dut):
     await bench.start()
     frames = Frames(bench.rng)
     counts = [40, 50, 30, 3, 20]
-    # Bursts: 40 ions is 84 words (6 bursts); the second record's third burst fails
-    serial = len(bursts_of(4 + 2 * 40)) + 2
+    # Bursts: 40 ions is 124 words (8 bursts); the second record's third burst fails
+    serial = len(bursts_of(record_words(40))) + 2
     bench.axi.fail[serial] = RESP_SLVERR
     # The fourth record (3 ions, one burst) fails too
-    serial = sum(len(bursts_of(4 + 2 * n)) for n in counts[:3])
+    serial = sum(len(bursts_of(record_words(n))) for n in counts[:3])
     bench.axi.fail[serial] = RESP_DECERR
     recs = records(bench, frames, counts)
     await bench.run_until_idle()
@@ -127,9 +127,9 @@ async def test_throughput(dut):
     await bench.run_until_idle()
     assert len(bench.published) == 6
     # Two buffers take the first two records at once; later ones wait for a write
-    # of 132 beats plus the response latency, less the time of their own words
-    dut._log.info("6 records of 132 words in %d cycles, %d stall cycles",
-                  bench.cycle_no, bench.rec_stalls)
+    # of 196 beats plus the response latency, less the time of their own words
+    dut._log.info("6 records of %d words in %d cycles, %d stall cycles",
+                  record_words(64), bench.cycle_no, bench.rec_stalls)
     assert bench.rec_stalls <= 4 * 40, f"{bench.rec_stalls} stall cycles"
 
 

@@ -4,7 +4,8 @@ and last burst, a ring of two slots."""
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from result_bench import EV_ERROR, RESP_DECERR, RESP_SLVERR, ResultBench, bursts_of, make_record
+from result_bench import (EV_ERROR, RESP_DECERR, RESP_SLVERR, ResultBench, bursts_of, make_record,
+                          record_words)
 
 
 async def watch_finish(dut, seen):
@@ -27,7 +28,7 @@ async def watch_finish(dut, seen):
 
 @cocotb.test()
 async def test_finish_timing_two_slots(dut):
-    """Late responses, SLVERR on the first of nine bursts, DECERR on the last of nine,
+    """Late responses, SLVERR on the first burst of a full record, DECERR on the last,
     then a ring of two slots that fills and is freed by a tail write."""
     bench = ResultBench(dut, 51)
     bench.slots = 2
@@ -36,9 +37,9 @@ async def test_finish_timing_two_slots(dut):
     finished = []
     cocotb.start_soon(watch_finish(dut, finished))
 
-    nine = len(bursts_of(4 + 2 * 64))
+    full = len(bursts_of(record_words(64)))
     bench.axi.fail[0] = RESP_SLVERR
-    bench.axi.fail[2 * nine - 1] = RESP_DECERR
+    bench.axi.fail[2 * full - 1] = RESP_DECERR
     recs = [make_record(bench.rng, 300 + k, n) for k, n in enumerate([64, 64, 5, 7])]
     for rec in recs:
         bench.send(rec)

@@ -197,6 +197,68 @@ module pxt_state_chk
       ((rec_merged.data ^ track_state_rec.data) & ~StateBits) == '0)
   else $error("pxt_state_chk: record word changed outside the state bits");
 
+  // Take each record's ion count from its job, which always comes first, so
+  // that the entries are told from the motion words behind them
+  localparam int unsigned RecWordW = 8;
+  localparam int unsigned JobQueueDepth = 4;
+  localparam int unsigned JobPtrW = $clog2(JobQueueDepth);
+
+  logic [JobQueueDepth-1:0][FrameNumW-1:0] job_frame_q;
+  logic [JobQueueDepth-1:0][  IonCntW-1:0] job_ions_q;
+  logic [      JobPtrW-1:0]                job_wr_q;
+  logic [      JobPtrW-1:0]                job_rd_q;
+  logic [        JobPtrW:0]                job_count_q;
+  logic                                    rec_done;
+  logic [     RecWordW-1:0]                rec_word_q;
+  logic [     RecWordW-1:0]                rec_entry_offset;
+  logic                                    rec_entry_first;
+
+  assign rec_done = rec_in_fire && track_state_rec.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_frame_q <= '0;
+      job_ions_q  <= '0;
+      job_wr_q    <= '0;
+      job_rd_q    <= '0;
+      job_count_q <= '0;
+      rec_word_q  <= '0;
+    end else begin
+      if (job_fire) begin
+        job_frame_q[job_wr_q] <= track_state_job.frame_num;
+        job_ions_q[job_wr_q]  <= track_state_job.ion_count;
+        job_wr_q              <= job_wr_q + 1'b1;
+      end
+      if (rec_done) begin
+        job_rd_q <= job_rd_q + 1'b1;
+      end
+      job_count_q <= job_count_q + (JobPtrW + 1)'(job_fire) - (JobPtrW + 1)'(rec_done);
+      if (rec_in_fire) begin
+        rec_word_q <= track_state_rec.last ? '0 : rec_word_q + 1'b1;
+      end
+    end
+  end
+
+  assign rec_entry_offset = rec_word_q - RecWordW'(RecHeaderWords);
+  assign rec_entry_first = rec_word_q >= RecWordW'(RecHeaderWords) && !rec_entry_offset[0] &&
+      32'(rec_entry_offset) < RecEntryWords * 32'(job_ions_q[job_rd_q]);
+
+  a_rec_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_in_fire |-> job_count_q != '0 && job_frame_q[job_rd_q] == track_state_rec.frame_num)
+  else $error("pxt_state_chk: record word of frame %0d without its job", track_state_rec.frame_num);
+
+  a_job_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_fire |-> 32'(job_count_q) < JobQueueDepth || rec_done)
+  else $error("pxt_state_chk: more than %0d jobs ahead of their records", JobQueueDepth);
+
+  // Header words, word 1 of an entry and the motion words pass whole
+  a_rec_only_entries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_in_fire && !rec_entry_first |-> rec_merged == track_state_rec)
+  else $error("pxt_state_chk: record word %0d changed outside word 0 of an entry", rec_word_q);
+
   // Internal queues never overfill, and every response was asked for
   a_desc_room :
   assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_room)

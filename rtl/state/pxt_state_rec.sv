@@ -21,7 +21,8 @@ module pxt_state_rec
     output pxt_rec_word_t                     state_result_rec
 );
 
-  localparam int unsigned WordIdxW = 8;
+  localparam int unsigned RecWordsMax = RecHeaderWords + (RecEntryWords + RecMotionWords) * MaxIons;
+  localparam int unsigned WordIdxW = $clog2(RecWordsMax);
   localparam int unsigned FirstEntryWord = RecHeaderWords;
 
   pxt_state_fields_t                 fields_q     [TableDepth];
@@ -81,7 +82,8 @@ module pxt_state_rec
     end
   end
 
-  // Fill word 0 of each entry of a held site
+  // Fill word 0 of each entry of a held site. The motion words behind the
+  // entries are never touched, because held sites never exceed ION_COUNT.
   assign entry_word = word_q - WordIdxW'(FirstEntryWord);
   assign entry = entry_word >> 1;
   assign entry_merge = (word_q >= WordIdxW'(FirstEntryWord)) && !entry_word[0] &&

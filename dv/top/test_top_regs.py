@@ -43,8 +43,20 @@ def state_addresses():
         addresses[f"STATE_BRIGHT{species}"] = REGS.STATE_BRIGHT(species)
         addresses[f"STATE_BAND{species}"] = REGS.STATE_BAND(species)
     addresses["HOLE_E"] = 0x17C
-    addresses["HOLE_F"] = 0x1C0
+    addresses["HOLE_F"] = 0x1F0
     return addresses
+
+
+def motion_resets():
+    """Every micromotion register and STATE_RATE with the reset value the header gives."""
+    resets = {"STATE_RATE": (REGS.STATE_RATE, REGS.STATE_RATE_RESET),
+              "MOTION_CTRL": (REGS.MOTION_CTRL, REGS.MOTION_CTRL_RESET),
+              "MOTION_RATE": (REGS.MOTION_RATE, REGS.MOTION_RATE_RESET),
+              "MOTION_CONVERGE": (REGS.MOTION_CONVERGE, REGS.MOTION_CONVERGE_RESET)}
+    for species in range(REGS.STATE_SPECIES):
+        resets[f"MOTION_BASE{species}"] = (REGS.MOTION_BASE(species), REGS.MOTION_BASE_RESET)
+        resets[f"MOTION_LIMIT{species}"] = (REGS.MOTION_LIMIT(species), REGS.MOTION_LIMIT_RESET)
+    return resets
 
 
 def template_defined(model, addr):
@@ -139,10 +151,10 @@ async def register_access(dut):
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def version_reads_release(dut):
-    """VERSION reads release 1.1 (state discriminator) through the header's fields, and writes to it are refused"""
+    """VERSION reads release 1.2 (micromotion estimator) through the header's fields, and writes to it are refused"""
     tb = PxtTb(dut, seed_from_env(1102))
     await tb.start()
-    release = (1, 1)
+    release = (1, 2)
     value = await tb.read_ok(REGS.VERSION)
     major = REGS.field(value, REGS.VERSION_MAJOR_MASK)
     minor = REGS.field(value, REGS.VERSION_MINOR_MASK)
@@ -155,4 +167,27 @@ async def version_reads_release(dut):
     again = await tb.read_ok(REGS.VERSION)
     tb.checker.expect(transfer.slverr == 1 and again == value, tb.cycle,
                       f"VERSION write: pslverr {transfer.slverr}, then reads {again:#x}")
+    tb.report_errors()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def motion_reset_values(dut):
+    """The micromotion registers and STATE_RATE read the header's reset values, the
+    ROUNDS value 3 and a rate above 7 are refused, and a window write is refused"""
+    tb = PxtTb(dut, seed_from_env(1103))
+    await tb.start()
+    for name, (addr, want) in motion_resets().items():
+        value = await tb.read_ok(addr)
+        dut._log.info("%s at %#05x reads %#010x after reset", name, addr, value)
+        tb.checker.expect(value == want, tb.cycle, f"{name} {value:#x} after reset, header {want:#x}")
+    checks = ((REGS.MOTION_CTRL, 3 << REGS.MOTION_CTRL_ROUNDS_SHIFT, REGS.MOTION_CTRL_RESET),
+              (REGS.MOTION_RATE, (REGS.MOTION_RATE_MAX + 1) << REGS.MOTION_RATE_SHIFT(2),
+               REGS.MOTION_RATE_RESET),
+              (REGS.TRACK_LEVEL(5, REGS.TRACK_LEVEL_BRIGHT), 0x1234, None))
+    for addr, value, keep in checks:
+        transfer = await tb.write(addr, value, mirror=False)
+        tb.checker.expect(transfer.slverr == 1, tb.cycle, f"write {value:#x} to {addr:#05x} taken")
+        if keep is not None:
+            again = await tb.read_ok(addr)
+            tb.checker.expect(again == keep, tb.cycle, f"{addr:#05x} reads {again:#x} after a refused write")
     tb.report_errors()

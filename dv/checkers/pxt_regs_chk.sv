@@ -38,7 +38,8 @@ module pxt_regs_chk
     input logic                                            regs_state_level_req,
     input logic          [    IonIdxW+1:0]                 regs_state_level_addr,
     input logic                                            state_regs_level_ack,
-    input logic                                            level_wait
+    input logic                                            level_wait,
+    input logic          [MotionRoundsW-1:0]               motion_rounds
 );
 
   // A refused write changes nothing
@@ -152,6 +153,11 @@ module pxt_regs_chk
     assert property (@(posedge clk) disable iff (!rst_n) state_band_low[s] <= state_band_high[s])
     else $error("pxt_regs_chk %m: band of species %0d has LO above HI", s);
   end
+
+  // Width rounds hold only a value the register takes
+  a_motion_rounds :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(motion_rounds) <= MaxMotionRounds)
+  else $error("pxt_regs_chk %m: %0d width rounds", motion_rounds);
 
   // Interrupt follows status and enable
   a_irq :

@@ -79,5 +79,6 @@ bind pxt_regs pxt_regs_chk #(
     .regs_state_level_req(regs_state_level_req),
     .regs_state_level_addr(regs_state_level_addr),
     .state_regs_level_ack(state_regs_level_ack),
-    .level_wait(access && level_q && !pready)
+    .level_wait(access && level_q && !pready),
+    .motion_rounds(live_q.motion.rounds)
 );

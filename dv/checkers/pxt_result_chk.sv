@@ -58,13 +58,15 @@ module pxt_result_chk
   endfunction
 
   function automatic logic [2:0] pend_of(pxt_event_e kind);
+    logic [2:0] index;
     unique case (kind)
-      EvOrderAcquired: return 3'd0;
-      EvReorder:       return 3'd1;
-      EvIonLost:       return 3'd2;
-      EvError:         return 3'd3;
-      default:         return 3'd4;
+      EvOrderAcquired: index = 3'd0;
+      EvReorder:       index = 3'd1;
+      EvIonLost:       index = 3'd2;
+      EvError:         index = 3'd3;
+      default:         index = 3'd4;
     endcase
+    return index;
   endfunction
 
   // Result stream
@@ -268,10 +270,21 @@ module pxt_result_chk
   else $error("pxt_result_chk %m: record both published and discarded");
 
   for (genvar i = 0; i < 4; i++) begin : g_event_source
+    logic       raise_pendable;
+    logic [2:0] raise_pend_idx;
+    logic [2:0] raise_pend_idx_q;
+
+    assign raise_pendable = pendable(event_raise[i].kind);
+    assign raise_pend_idx = pend_of(event_raise[i].kind);
+
+    always_ff @(posedge clk) begin
+      raise_pend_idx_q <= raise_pend_idx;
+    end
+
     a_event_pend :
     assert property (@(posedge clk) disable iff (!rst_n)
         event_raise_valid[i] && event_raise_pend[i] |->
-        pendable(event_raise[i].kind) ##1 event_pend_busy[pend_of($past(event_raise[i].kind))])
+        raise_pendable ##1 event_pend_busy[raise_pend_idx_q])
     else $error("pxt_result_chk %m: state-changing event from source %0d lost", i);
   end
 

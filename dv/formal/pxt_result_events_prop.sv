@@ -48,13 +48,15 @@ module pxt_result_events_prop
   endfunction
 
   function automatic logic [PendIdxW-1:0] pend_of(pxt_event_e kind);
+    logic [PendIdxW-1:0] index;
     unique case (kind)
-      EvOrderAcquired: return PendIdxW'(0);
-      EvReorder:       return PendIdxW'(1);
-      EvIonLost:       return PendIdxW'(2);
-      EvError:         return PendIdxW'(3);
-      default:         return PendIdxW'(4);
+      EvOrderAcquired: index = PendIdxW'(0);
+      EvReorder:       index = PendIdxW'(1);
+      EvIonLost:       index = PendIdxW'(2);
+      EvError:         index = PendIdxW'(3);
+      default:         index = PendIdxW'(4);
     endcase
+    return index;
   endfunction
 
   // The solver drives the pick

@@ -85,13 +85,15 @@ module pxt_result_events
   // Pending register of each state-changing kind. Order and state reports
   // never take one, so motion has the last place.
   function automatic logic [PendIdxW-1:0] pend_index(pxt_event_e kind);
+    logic [PendIdxW-1:0] index;
     unique case (kind)
-      EvOrderAcquired: return PendIdxW'(0);
-      EvReorder:       return PendIdxW'(1);
-      EvIonLost:       return PendIdxW'(2);
-      EvError:         return PendIdxW'(3);
-      default:         return PendIdxW'(4);
+      EvOrderAcquired: index = PendIdxW'(0);
+      EvReorder:       index = PendIdxW'(1);
+      EvIonLost:       index = PendIdxW'(2);
+      EvError:         index = PendIdxW'(3);
+      default:         index = PendIdxW'(4);
     endcase
+    return index;
   endfunction
 
   // Register the sources: writer, track table, ingest, permutation search

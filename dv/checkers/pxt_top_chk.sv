@@ -18,11 +18,15 @@ module pxt_top_chk
 );
 
   localparam int unsigned MaxFramesInFlight = 8;
+  localparam int unsigned RecIonsLsb = 32;
 
   int unsigned          frames_open;
   logic                 rec_first;
   logic                 rec_seen;
   logic [FrameNumW-1:0] rec_last_frame;
+  int unsigned          rec_words;
+  logic [  IonCntW-1:0] rec_ions;
+  logic [  IonCntW-1:0] rec_ions_q;
 
   // Count accepted frames not yet reported
   always_ff @(posedge clk or negedge rst_n) begin
@@ -47,6 +51,25 @@ module pxt_top_chk
       end
     end
   end
+
+  // Count the words of each record against its ION_COUNT
+  assign rec_ions = rec_first ? rec.data[RecIonsLsb+:IonCntW] : rec_ions_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_words  <= 0;
+      rec_ions_q <= '0;
+    end else if (rec_valid && rec_ready) begin
+      rec_words  <= rec.last ? 0 : rec_words + 1;
+      rec_ions_q <= rec_ions;
+    end
+  end
+
+  a_record_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rec_valid && rec_ready && rec.last) |->
+    rec_words + 1 == RecHeaderWords + (RecEntryWords + RecMotionWords) * 32'(rec_ions))
+  else $error("pxt_top_chk: record of %0d ions ends after %0d words", rec_ions, rec_words + 1);
 
   // Every report belongs to an accepted frame
   a_report_has_frame :

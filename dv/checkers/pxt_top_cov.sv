@@ -60,6 +60,7 @@ module pxt_top_cov
   localparam int unsigned SpeciesLsb = 38;
   localparam int unsigned FlagCoasting = 41;
   localparam int unsigned FlagEmpty = 46;
+  localparam int unsigned RecIonsLsb = 32;
 
   typedef logic [PosW-1:0] pos_t;
 
@@ -177,6 +178,7 @@ module pxt_top_cov
   logic                      lost_event;
   logic                      lost_beside_dark;
   int unsigned               entry;
+  logic        [IonCntW-1:0] rec_ions;
 
   assign lost_event = track_result_event_valid && track_result_event.kind == EvIonLost;
   assign lost_site = track_result_event.payload[IonIdxW-1:0];
@@ -195,6 +197,7 @@ module pxt_top_cov
       rec_coasting     <= '0;
       rec_mode         <= 1'b0;
       rec_reorder      <= 1'b0;
+      rec_ions         <= '0;
       psf_width        <= '0;
       close_history    <= '0;
       zigzag_close_hit <= 1'b0;
@@ -211,11 +214,13 @@ module pxt_top_cov
         rec_word <= state_result_rec.last ? 8'd0 : rec_word + 8'd1;
         if (rec_word == 8'd0) begin
           rec_mode <= state_result_rec.data[FlagMode];
+          rec_ions <= state_result_rec.data[RecIonsLsb+:IonCntW];
         end
         if (rec_word == 8'd2) begin
           rec_reorder <= state_result_rec.data[FlagReorder];
         end
-        if (rec_word >= 8'd4 && entry < MaxIons) begin
+        // Stop at the motion words behind the entries
+        if (rec_word >= 8'd4 && entry < MaxIons && entry < 32'(rec_ions)) begin
           if (!rec_word[0]) begin
             rec_x[entry] <= state_result_rec.data[PosW-1:0];
             rec_y[entry] <= state_result_rec.data[32+:PosW];

@@ -826,9 +826,8 @@ request ``regs_state_level_req`` with the address ``regs_state_level_addr``
 until the discriminator answers with a one-cycle ``state_regs_level_ack``
 and the word on ``state_regs_level_data``. The read completes in the cycle
 after the answer, so it has at least one wait state, also when it was under
-way at reset. A write to the window, or one with partial strobes, is
-refused at once with ``pslverr``, reaches the discriminator not at all and
-counts nothing.
+way at reset. A write to the window is refused at once with ``pslverr``,
+whatever its strobes. It never reaches the discriminator and counts nothing.
 
 Record format
 -------------

@@ -100,6 +100,7 @@ rtl/state/pxt_state_pkg.sv
 rtl/state/pxt_state_level.sv
 rtl/state/pxt_state_read.sv
 rtl/state/pxt_state_rec.sv
+rtl/state/pxt_state_window.sv
 
 // Unit tops
 rtl/ingest/pxt_ingest.sv

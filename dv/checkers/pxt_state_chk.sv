@@ -35,6 +35,10 @@ module pxt_state_chk
     input logic                              state_result_rec_ready,
     input pxt_rec_word_t                     state_result_rec,
     input logic                              state_result_report_valid,
+    input logic                              regs_state_level_req,
+    input logic              [  IonIdxW+1:0] regs_state_level_addr,
+    input logic                              state_regs_level_ack,
+    input logic              [ ApbDataW-1:0] state_regs_level_data,
     input logic                              ctx_room,
     input logic                              desc_push,
     input logic                              desc_room,
@@ -45,6 +49,9 @@ module pxt_state_chk
     input logic              [FrameNumW-1:0] fields_frame_num,
     input pxt_rec_word_t                     rec_merged
 );
+
+  // Window reads wait at most one pass of classification or of the site beats
+  localparam int unsigned LevelWaitMax = MaxIons + 8;
 
   localparam logic [AxiDataW-1:0] StateBits =
       (AxiDataW'((1 << StateRecCountW) - 1) << RecCountLsb) | (AxiDataW'(4'hf) << RecFlagsLsb);
@@ -196,6 +203,31 @@ module pxt_state_chk
       rec_merged.header == track_state_rec.header && rec_merged.last == track_state_rec.last &&
       ((rec_merged.data ^ track_state_rec.data) & ~StateBits) == '0)
   else $error("pxt_state_chk: record word changed outside the state bits");
+
+  // Level window: one answer a request, in bounded time, while the address holds
+  a_level_ack_asked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_regs_level_ack |-> regs_state_level_req)
+  else $error("pxt_state_chk: level window answer without a request");
+
+  a_level_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_state_level_req && !state_regs_level_ack |=> regs_state_level_req &&
+      $stable(
+      regs_state_level_addr
+  ))
+  else $error("pxt_state_chk: level window request dropped or moved before its answer");
+
+  a_level_ack_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(regs_state_level_req) |-> ##[1:LevelWaitMax] state_regs_level_ack)
+  else $error("pxt_state_chk: level window read not answered in %0d cycles", LevelWaitMax);
+
+  a_level_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown(state_regs_level_ack) &&
+      (state_regs_level_ack -> !$isunknown(state_regs_level_data)))
+  else $error("pxt_state_chk: X on the level window answer");
 
   // Internal queues never overfill, and every response was asked for
   a_desc_room :

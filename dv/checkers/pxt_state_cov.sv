@@ -22,7 +22,11 @@ module pxt_state_cov (
     input logic [2:0] report_beats,
     input logic [1:0] bank_aborted,
     input logic       rec_valid,
-    input logic       fields_held
+    input logic       fields_held,
+    input logic       window_req,
+    input logic       window_issue,
+    input logic       window_port_busy,
+    input logic       level_class_write
 );
 
   // Aperture clipped by the window and aperture with a saturated pixel
@@ -66,5 +70,12 @@ module pxt_state_cov (
   // Record words held until their fields are in
   c_record_held :
   cover property (@(posedge clk) disable iff (!rst_n) rec_valid && !fields_held);
+
+  // Window read held back by the frame, and one made while levels are written back
+  c_window_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) window_req && window_port_busy);
+
+  c_window_during_update :
+  cover property (@(posedge clk) disable iff (!rst_n) window_issue && level_class_write);
 
 endmodule

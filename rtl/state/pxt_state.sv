@@ -36,7 +36,11 @@ module pxt_state
     input  logic                             state_result_rec_ready,
     output pxt_rec_word_t                    state_result_rec,
     output logic                             state_result_report_valid,
-    output pxt_state_report_t                state_result_report
+    output pxt_state_report_t                state_result_report,
+    input  logic                             regs_state_level_req,
+    input  logic              [ IonIdxW+1:0] regs_state_level_addr,
+    output logic                             state_regs_level_ack,
+    output logic              [ApbDataW-1:0] state_regs_level_data
 );
 
   localparam int unsigned ReportBits = StateMaxEvents * StateTracksPerEvent * 2;
@@ -110,6 +114,8 @@ module pxt_state
   logic                                    level_wr_en;
   logic                 [  LevelAddrW-1:0] level_wr_addr;
   pxt_state_levels_t                       level_wr_data;
+  logic                                    window_rd_en;
+  logic                 [  LevelAddrW-1:0] window_rd_addr;
   logic                                    class_wr_en;
   logic                 [      TrackW-1:0] class_wr_addr;
   pxt_state_fields_t                       class_wr_data;
@@ -317,12 +323,31 @@ module pxt_state
 
   // Levels in two copies: the bound job's tracks and the next job's sites
   always_comb begin
-    level_rd_en   = class_issue || site_fire;
+    level_rd_en   = class_issue || site_fire || window_rd_en;
     level_rd_addr = {level_copy_q, class_next_q[TrackW-1:0]};
     if (site_fire) begin
       level_rd_addr = {level_copy_q, track_state_site.origin};
+    end else if (window_rd_en) begin
+      level_rd_addr = window_rd_addr;
     end
   end
+
+  // Host reads of the bound copy in cycles that the frame leaves free
+  pxt_state_window u_window (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_state_level_req (regs_state_level_req),
+      .regs_state_level_addr(regs_state_level_addr),
+      .state_regs_level_ack (state_regs_level_ack),
+      .state_regs_level_data(state_regs_level_data),
+      .port_busy            (class_issue || site_fire),
+      .level_copy           (level_copy_q),
+      .tracks_held          (job_sites_q),
+      .weight               (regs_state_live.state.weight),
+      .level_rd_en          (window_rd_en),
+      .level_rd_addr        (window_rd_addr),
+      .level_rd_data        (level_rd_data)
+  );
 
   pxt_ram_1r1w #(
       .Depth(LevelDepth),

@@ -22,5 +22,9 @@ bind pxt_state pxt_state_cov u_pxt_state_cov (
     .report_beats       (state_result_report.beats),
     .bank_aborted       ({store_state_bank_state[1].aborted, store_state_bank_state[0].aborted}),
     .rec_valid          (track_state_rec_valid),
-    .fields_held        (u_rec.fields_held)
+    .fields_held        (u_rec.fields_held),
+    .window_req         (regs_state_level_req),
+    .window_issue       (u_window.issue),
+    .window_port_busy   (u_window.port_busy),
+    .level_class_write  (level_out_valid && side_out.discriminated)
 );

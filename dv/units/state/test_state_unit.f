@@ -7,6 +7,7 @@ rtl/state/pxt_state_pkg.sv
 rtl/state/pxt_state_level.sv
 rtl/state/pxt_state_read.sv
 rtl/state/pxt_state_rec.sv
+rtl/state/pxt_state_window.sv
 rtl/state/pxt_state.sv
 -f dv/macros/macros.f
 dv/checkers/pxt_first_edge.sv

@@ -1,17 +1,24 @@
 """Smoke test of pxt_state against a direct reading of the state chapter."""
 
 import collections
+import os
 import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, Lock
 
 MAX_SPECIES = 4
 SEG_PIXELS = 32
 RESP_LATENCY = 4
 SAT_HIGH = 0x7FFF
 SAT_LOW = 0x8000
+
+
+def seeded(default):
+    """The testcase's own seed at PXT_SEED 1, and another one for every other PXT_SEED."""
+    run = int(os.environ.get("PXT_SEED", "1"))
+    return default if run == 1 else default + 1000 * (run - 1)
 
 
 # Packed struct layouts of pxt_pkg, most significant field first
@@ -271,7 +278,8 @@ class Bench:
                      "store_state_bank_state", "state_store_req_ready", "store_state_resp_valid",
                      "store_state_resp", "track_state_job_valid", "track_state_job",
                      "track_state_site_valid", "track_state_site", "track_state_rec_valid",
-                     "track_state_rec", "state_result_rec_ready"]:
+                     "track_state_rec", "state_result_rec_ready", "regs_state_level_req",
+                     "regs_state_level_addr"]:
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
         Clock(dut.clk, 3, unit="ns").start()
@@ -526,11 +534,171 @@ def check(dut, bench, expected_reports, expected_records):
 @cocotb.test()
 async def test_state_random(dut):
     """Random tracks, apertures, parameters and aborts over 40 frames."""
-    seen = await run_sequence(dut, 5, 40)
+    seen = await run_sequence(dut, seeded(5), 40)
     assert min(seen[k] for k in ("discriminated", "bright", "clipped", "saturated")) > 0, seen
 
 
 @cocotb.test()
 async def test_state_all_enabled(dut):
     """Every species enabled, up to 64 tracks, no aborts."""
-    await run_sequence(dut, 9, 16, enable=0xF, abort_prob=0.0, tracks_max=64)
+    await run_sequence(dut, seeded(9), 16, enable=0xF, abort_prob=0.0, tracks_max=64)
+
+
+# Level window
+WINDOW_LIMIT = 80
+
+
+def window_words(levels, weights):
+    """Every word of the level window for the levels of one job, by (track, word)."""
+    words = {}
+    for n in range(64):
+        if n < len(levels):
+            dark, bright, key = levels[n]
+            threshold = dark + ((weights[key[1]] * (bright - dark)) >> 8)
+            values = (dark, bright, threshold, 1 | key[0] << 1 | key[1] << 2)
+        else:
+            values = (0, 0, 0, 0)
+        for word, value in enumerate(values):
+            words[n, word] = value & 0xFFFFFFFF
+    return words
+
+
+class WindowReader:
+    """Reads of the level window as the register block makes them, one at a time."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.waits = []
+        self.lock = Lock()
+
+    async def read(self, track, word):
+        async with self.lock:
+            return await self.transfer(track, word)
+
+    async def transfer(self, track, word):
+        dut = self.bench.dut
+        dut.regs_state_level_addr.value = track << 2 | word
+        dut.regs_state_level_req.value = 1
+        for wait in range(WINDOW_LIMIT):
+            await FallingEdge(dut.clk)
+            if int(dut.state_regs_level_ack.value):
+                value = int(dut.state_regs_level_data.value)
+                dut.regs_state_level_req.value = 0
+                self.waits.append(wait + 1)
+                await FallingEdge(dut.clk)
+                if int(dut.state_regs_level_ack.value):
+                    raise AssertionError(f"cycle {self.bench.cycle}: second ack for one read")
+                return value
+        raise AssertionError(f"cycle {self.bench.cycle}: no ack within {WINDOW_LIMIT} cycles")
+
+
+async def background_reads(reader, versions, stop, rng):
+    """Random reads while frames run; each must give a version of the table the read can meet."""
+    checked = 0
+    while not stop["now"]:
+        track, word = rng.randrange(64), rng.choice([0, 1, 3])
+        allowed = {v[track, word] for v in versions[-4:]}
+        value = await reader.read(track, word)
+        allowed |= {v[track, word] for v in versions[-4:]}
+        assert value in allowed, \
+            f"cycle {reader.bench.cycle}: track {track} word {word} read {value:#x}, none of {allowed}"
+        checked += 1
+        for _ in range(rng.randrange(1, 6)):
+            await FallingEdge(reader.bench.dut.clk)
+    stop["checked"] = checked
+
+
+@cocotb.test()
+async def test_state_window(dut):
+    """Level window read after every frame, and at random while frames run."""
+    bench = Bench(dut, seeded(13))
+    rng = bench.rng
+    await bench.start()
+    reader = WindowReader(bench)
+    ref = Reference()
+    width, height, mode, ion_count = 48, 20, 0, 64
+    x0, y0 = 100, 40
+    previous = []
+    versions = [window_words([], [0] * MAX_SPECIES)]
+    stop = {"now": False}
+    expected_reports, expected_records = [], []
+    background = cocotb.start_soon(background_reads(reader, versions, stop, random.Random(seeded(14))))
+    quiet_words = 0
+    for num in range(24):
+        live = random_live(rng, 0xF)
+        live_word = pack_live(live)
+        bank_index = num % 2
+        bank = bench.banks[bank_index]
+        await bench.wait(lambda: not bank["busy"], 20000, f"bank {bank_index} free")
+        frame = {"num": 500 + num, "mode": mode, "ion_count": ion_count, "x0": x0, "y0": y0,
+                 "width": width, "height": height, "live": live,
+                 "image": random_image(rng, width, height)}
+        cfg = pack(CFG, {"mode": mode, "ion_count": ion_count, "win_x0": x0, "win_y0": y0,
+                         "win_width": width, "win_height": height})
+        ctx = pack(CTX, {"frame_num": frame["num"], "bank": bank_index, "cfg": cfg})
+        bank.update(busy=1, complete=0, aborted=0, rows=0, frame=frame, released=0)
+        bench.take = (ctx, live_word)
+        aborted = num % 7 == 5
+        for row in range(height):
+            await FallingEdge(dut.clk)
+            if aborted and row == height - 1:
+                bank.update(complete=1, aborted=1)
+                break
+            bank["rows"] = row + 1
+        if not aborted:
+            bank["complete"] = 1
+            bench.marker_cycle[frame["num"]] = bench.cycle
+        cocotb.start_soon(free_bank(bench, bank, frame["num"]))
+        # Weights change with the take, so the versions of the table carry the new ones
+        versions.append(window_words(ref.levels, live["weight"]))
+        if aborted:
+            continue
+        results, report = ref.frame(frame)
+        bench.tracks[frame["num"]] = len(results)
+        expected_reports.append(report)
+        versions.append(window_words(ref.levels, live["weight"]))
+        count = max(0, min(64, len(previous) + rng.randrange(-3, 6)))
+        if num == 12:
+            count = 64
+        sites = random_sites(rng, count, previous, ref.job is None, width, height)
+        previous = sites
+        for n, site in enumerate(sites):
+            site["last"] = int(n == len(sites) - 1)
+        job = {"frame_num": frame["num"], "mode": mode, "ion_count": ion_count, "x0": x0,
+               "y0": y0, "sites": sites}
+        fields = ref.take_job(frame, results, job)
+        versions.append(window_words(ref.levels, live["weight"]))
+        bench.job_queue.append({"frame_num": frame["num"], "mode": mode, "ion_count": ion_count,
+                                "win_x0": x0, "win_y0": y0, "sites": len(sites), "cleared": 0})
+        bench.site_queue.extend(sites)
+        words = 4 + 2 * ion_count
+        for w in range(words):
+            data = rng.getrandbits(64)
+            entry = (w - 4) // 2
+            if w >= 4 and w % 2 == 0:
+                data &= ~((0x3FFF << 18) | (0xF << 50))
+            expect = data
+            if w >= 4 and w % 2 == 0 and entry < len(sites):
+                expect = merge_fields(data, fields[entry])
+            word = {"frame_num": frame["num"], "data": data, "header": int(w < 4),
+                    "last": int(w == words - 1)}
+            bench.rec_queue.append(word)
+            expected_records.append(dict(word, data=expect))
+        await bench.wait(lambda: len(bench.records) == len(expected_records), 50000,
+                         f"record of frame {frame['num']}")
+        # Read every word of the held tracks and two past them between frames
+        want = versions[-1]
+        for track in range(min(64, len(sites) + 2)):
+            for word in range(4):
+                value = await reader.read(track, word)
+                quiet_words += 1
+                assert value == want[track, word], \
+                    (f"frame {frame['num']} track {track} word {word}: read {value:#x}, "
+                     f"model {want[track, word]:#x}")
+        dut._log.info("frame %d: %d tracks, window matches the levels", frame["num"], len(sites))
+    stop["now"] = True
+    await background
+    await bench.wait(lambda: len(bench.reports) == len(expected_reports), 50000, "the last report")
+    dut._log.info("%d window words read between frames and %d while frames ran, ack after %d to %d "
+                  "cycles", quiet_words, stop["checked"], min(reader.waits), max(reader.waits))
+    check(dut, bench, expected_reports, expected_records)

@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge
 import state_model
 from state_model import StateParams
 from test_state_unit import (CFG, CTX, STATE_LIVE, Bench, check, free_bank, pack,
-                             pack_array)
+                             pack_array, seeded)
 
 CODE_HIGH = 0x7FFE
 CODE_LOW = -0x7FFF
@@ -151,7 +151,7 @@ class FrameDriver:
 @cocotb.test()
 async def test_state_count_limits(dut):
     """Aperture sums at and past the 20-bit and record count limits."""
-    driver = FrameDriver(dut, 31)
+    driver = FrameDriver(dut, seeded(31))
     rng = driver.rng
     await driver.start()
     width, height = 96, 20
@@ -203,7 +203,7 @@ async def test_state_count_limits(dut):
 @cocotb.test()
 async def test_state_long_series(dut):
     """Jobs of 64 down to 59 sites, so that reports of seven and six events leave."""
-    driver = FrameDriver(dut, 47)
+    driver = FrameDriver(dut, seeded(47))
     rng = driver.rng
     await driver.start()
     width, height = 128, 24

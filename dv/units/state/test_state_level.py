@@ -1,5 +1,6 @@
 """pxt_state_level: classification and level moves at their limits against level_model.py."""
 
+import os
 import random
 
 import cocotb
@@ -26,6 +27,12 @@ WORKED = [
     (LevelIn(5000, 0, 1000, 128, 0, 256, 1500), LevelOut(1, 0, 1000)),
     (LevelIn(5000, 0, 1000, 128, 4, 256, 1500, 1), LevelOut(1, 0, 1000)),
 ]
+
+
+def seeded(default):
+    """The testcase's own seed at PXT_SEED 1, and another one for every other PXT_SEED."""
+    run = int(os.environ.get("PXT_SEED", "1"))
+    return default if run == 1 else default + 1000 * (run - 1)
 
 
 class LevelBench:
@@ -221,7 +228,7 @@ async def worked_cases(dut):
     """The hand-worked cases give the hand-worked answers, in the model and in the unit."""
     for item, want in WORKED:
         assert level_step(item) == want, f"model: {item} gave {level_step(item)}, worked {want}"
-    bench = await bench_for(dut, 61)
+    bench = await bench_for(dut, seeded(61))
     await bench.drive([item for item, _ in WORKED])
     await bench.settle()
     bench.check("worked")
@@ -230,7 +237,7 @@ async def worked_cases(dut):
 @cocotb.test()
 async def band_ends(dut):
     """Separation clamped at LO and HI after bright and dark moves."""
-    bench = await bench_for(dut, 62)
+    bench = await bench_for(dut, seeded(62))
     cases = band_cases()
     await bench.drive(cases)
     await bench.settle()
@@ -245,8 +252,8 @@ async def band_ends(dut):
 @cocotb.test()
 async def rate_and_hold(dut):
     """k = 0, k = 15 and the hold flag."""
-    bench = await bench_for(dut, 63)
-    await bench.drive(rate_cases(random.Random(63)), p_valid=0.7)
+    bench = await bench_for(dut, seeded(63))
+    await bench.drive(rate_cases(random.Random(seeded(63))), p_valid=0.7)
     await bench.settle()
     bench.check("rate and hold")
 
@@ -254,8 +261,8 @@ async def rate_and_hold(dut):
 @cocotb.test()
 async def level_saturation(dut):
     """Levels pushed past the 20-bit limits, counts at the limits."""
-    bench = await bench_for(dut, 64)
-    cases = saturation_cases(random.Random(64))
+    bench = await bench_for(dut, seeded(64))
+    cases = saturation_cases(random.Random(seeded(64)))
     saturated = sum(1 for item in cases
                     if (out := level_step(item)).dark in (COUNT_MAX, COUNT_MIN)
                     or out.bright in (COUNT_MAX, COUNT_MIN))
@@ -268,8 +275,8 @@ async def level_saturation(dut):
 @cocotb.test()
 async def weight_limits(dut):
     """w = 0 and w = 255, counts one below, on and one above the threshold."""
-    bench = await bench_for(dut, 65)
-    await bench.drive(weight_cases(random.Random(65)), p_valid=0.5)
+    bench = await bench_for(dut, seeded(65))
+    await bench.drive(weight_cases(random.Random(seeded(65))), p_valid=0.5)
     await bench.settle()
     bench.check("weight limits")
 
@@ -277,8 +284,8 @@ async def weight_limits(dut):
 @cocotb.test()
 async def reversed_levels(dut):
     """B below D."""
-    bench = await bench_for(dut, 66)
-    await bench.drive(reversed_cases(random.Random(66)))
+    bench = await bench_for(dut, seeded(66))
+    await bench.drive(reversed_cases(random.Random(seeded(66))))
     await bench.settle()
     bench.check("reversed levels")
 
@@ -286,8 +293,8 @@ async def reversed_levels(dut):
 @cocotb.test()
 async def random_cases(dut):
     """Twenty thousand random cases, back to back and with gaps."""
-    bench = await bench_for(dut, 67)
-    rng = random.Random(67)
+    bench = await bench_for(dut, seeded(67))
+    rng = random.Random(seeded(67))
     cases = [random_case(rng) for _ in range(20000)]
     await bench.drive(cases[:12000])
     await bench.drive(cases[12000:], p_valid=0.4)
@@ -301,8 +308,8 @@ async def random_cases(dut):
 @cocotb.test()
 async def reset_in_flight(dut):
     """Reset with cases in the pipeline: none of them leaves, the next ones do."""
-    bench = await bench_for(dut, 68)
-    rng = random.Random(68)
+    bench = await bench_for(dut, seeded(68))
+    rng = random.Random(seeded(68))
     await bench.drive([random_case(rng) for _ in range(5)])
     dut.rst_n.value = 0
     before = len(bench.seen)

@@ -332,7 +332,12 @@ module pxt_state
     end
   end
 
-  // Host reads of the bound copy in cycles that the frame leaves free
+  // Host reads of the bound copy in cycles that the frame leaves free. A read
+  // also waits out a write of its own entry, because the macro returns an
+  // undefined word on a read during a write of the same address.
+  logic window_wait;
+  assign window_wait = class_issue || site_fire || (level_wr_en && level_wr_addr == window_rd_addr);
+
   pxt_state_window u_window (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -340,7 +345,7 @@ module pxt_state
       .regs_state_level_addr(regs_state_level_addr),
       .state_regs_level_ack (state_regs_level_ack),
       .state_regs_level_data(state_regs_level_data),
-      .port_busy            (class_issue || site_fire),
+      .port_busy            (window_wait),
       .level_copy           (level_copy_q),
       .tracks_held          (job_sites_q),
       .weight               (regs_state_live.state.weight),

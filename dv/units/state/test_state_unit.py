@@ -583,9 +583,10 @@ class WindowReader:
             await FallingEdge(dut.clk)
             if int(dut.state_regs_level_ack.value):
                 value = int(dut.state_regs_level_data.value)
-                dut.regs_state_level_req.value = 0
                 self.waits.append(wait + 1)
+                # Drop the request after the cycle of the answer, as the register block does
                 await FallingEdge(dut.clk)
+                dut.regs_state_level_req.value = 0
                 if int(dut.state_regs_level_ack.value):
                     raise AssertionError(f"cycle {self.bench.cycle}: second ack for one read")
                 return value

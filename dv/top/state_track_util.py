@@ -1,4 +1,6 @@
-"""Scripted scenes and state register values for the tracker-side state tests"""
+"""Scripted scenes, state register values and the level window for the top-level state tests"""
+
+import os
 
 import numpy as np
 
@@ -10,6 +12,16 @@ KIND_ION_LOST = 3
 KIND_REORDER = 2
 KIND_STATE_REPORT = 6
 FLAG_PRESENT, FLAG_COASTING, FLAG_NEW = 1, 2, 4
+
+
+def run_seed(default):
+    """The testcase's own seed at PXT_SEED 1 and another one at every other PXT_SEED.
+
+    PXT_TB_SEED still replaces the seed outright."""
+    if "PXT_TB_SEED" in os.environ:
+        return int(os.environ["PXT_TB_SEED"])
+    run = int(os.environ.get("PXT_SEED", "1"))
+    return default if run == 1 else default + 1000 * (run - 1)
 
 
 def coast_word(limits):
@@ -133,3 +145,66 @@ def replay(model, mode, ion_count, width, height, origins=None, key=None, aborte
     finally:
         state_model.site_key = saved
     return bits
+
+
+def window_words(model, tracks):
+    """Words 0 to 3 of tracks 0 to tracks - 1 of the level window, from the model's levels of its last job."""
+    weights = model.live[REGS.STATE_WEIGHT]
+    table = model.discriminator.level_table()
+    words = []
+    for n in range(tracks):
+        if n >= len(table):
+            words.append((0, 0, 0, 0))
+            continue
+        (confirmed, species), dark, bright = table[n]
+        weight = weights >> REGS.STATE_WEIGHT_SHIFT(species) & 0xFF
+        threshold = dark + ((weight * (bright - dark)) >> 8)
+        track = 1 | int(confirmed) << 1 | species << 2
+        words.append(tuple(value & 0xFFFFFFFF for value in (dark, bright, threshold, track)))
+    return words
+
+
+async def read_window(tb, tracks):
+    """Words 0 to 3 of tracks 0 to tracks - 1 of the level window, read over APB."""
+    words = []
+    for n in range(tracks):
+        row = []
+        for word in range(REGS.TRACK_LEVEL_WORDS):
+            row.append(await tb.read_table(REGS.TRACK_LEVEL(n, word)))
+        words.append(tuple(row))
+    return words
+
+
+async def check_window(tb, label, spare=1):
+    """Read the held tracks and spare tracks past them and compare with the model; returns the tracks held."""
+    tb.sync_model()
+    tb.model.records()
+    held = len(tb.model.discriminator.level_table())
+    tracks = min(64, held + spare)
+    want = window_words(tb.model, tracks)
+    got = await read_window(tb, tracks)
+    wrong = [n for n in range(tracks) if got[n] != want[n]]
+    for n in wrong[:4]:
+        tb.checker.error(tb.cycle, f"{label}: level window of track {n} reads "
+                         f"{tuple(hex(v) for v in got[n])}, model {tuple(hex(v) for v in want[n])}")
+    tb.log.info("%s: %d tracks held, level window %s", label, held,
+                "matches the model" if not wrong else f"differs on {len(wrong)} tracks")
+    return held
+
+
+def clamp_counts(model, band_low, band_high, since=0):
+    """Level updates of the model that ended on the lower and on the upper band end, by class.
+
+    Returns {("low" or "high", bright bit): count} over the frames from
+    position since of the discriminator's history."""
+    counts = {}
+    for state in model.discriminator.history[since:]:
+        for track in state.tracks:
+            if not track.discriminated or track.clipped or track.saturated:
+                continue
+            separation = track.bright_level - track.dark
+            for end, value in (("low", band_low), ("high", band_high)):
+                if separation == value:
+                    key = (end, int(track.bright))
+                    counts[key] = counts.get(key, 0) + 1
+    return counts

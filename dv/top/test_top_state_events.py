@@ -10,7 +10,7 @@ from env.regs import REGS, REPO_ROOT
 from env.scoreboard import compare_events_exact, describe_event
 from env.state import (NEVER_LOST, chain_positions, expected_levels, gate_registers, readout_frames, report_events,
                        state_registers)
-from env.tb import seed_from_env
+from state_track_util import run_seed
 
 sys.path.insert(0, str(REPO_ROOT / "dv" / "model"))
 from pxt_model import held_stream_outcome  # noqa: E402
@@ -31,7 +31,7 @@ def scene(seed, count, ions=IONS, width=WIDTH, height=HEIGHT, bright_probability
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def full_queue_drops_series(dut):
     """Stream held while frames finish one at a time: series that find the queue full are dropped and counted"""
-    seed = seed_from_env(2301)
+    seed = run_seed(2301)
     images, extra = scene(seed, 12, bright_probability=1.0)
     tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, IONS, extra=extra)
 
@@ -76,7 +76,7 @@ async def full_queue_drops_series(dut):
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def result_backpressure(dut):
     """Back-to-back frames of 8 ions while the sequencer takes events at random and holds for long"""
-    seed = seed_from_env(2302)
+    seed = run_seed(2302)
     width, height = 128, 32
     images, extra = scene(seed, 20, ions=8, width=width, height=height, readout=(80.0, 200.0))
     tb, host = await bring_up(dut, seed, width, height, 8, extra=extra, result_ready=0.4, camera_gap=0.02)

@@ -10,7 +10,7 @@ from env.flow import bring_up, drain, finish, watch_head
 from env.regs import REGS
 from env.scene import frames, species_psf_word
 from env.state import NEVER_LOST, report_events, state_registers
-from env.tb import seed_from_env
+from state_track_util import run_seed
 
 WIDTH, HEIGHT = 512, 64
 REPORT_LIMIT = 1_000
@@ -73,7 +73,7 @@ async def send_back_to_back(tb, images):
 @cocotb.test(timeout_time=600, timeout_unit="ms")
 async def report_latency_32_ions_linear(dut):
     """32 ions on the last rows of back-to-back 512x64 frames: each state report within 1,000 cycles of the last pixel"""
-    seed = seed_from_env(2501)
+    seed = run_seed(2501)
     started = time.time()
     tb, host = await bring_up_heavy(dut, seed, 32)
     images = lattice_frames(32, 1, 4, seed, HEIGHT - 5.0)
@@ -97,7 +97,7 @@ async def report_latency_32_ions_linear(dut):
 @cocotb.test(timeout_time=900, timeout_unit="ms")
 async def throughput_64_ions_2d(dut):
     """Back-to-back 512x64 frames of a 4x16 crystal in 2D mode with discrimination on: tready stays high"""
-    seed = seed_from_env(2502)
+    seed = run_seed(2502)
     started = time.time()
     tb, host = await bring_up_heavy(dut, seed, 64, mode=1)
     images = lattice_frames(16, 4, 3, seed, HEIGHT - 8.0)
@@ -119,7 +119,7 @@ async def throughput_64_ions_2d(dut):
 @cocotb.test(timeout_time=600, timeout_unit="ms")
 async def record_latency_32_ions(dut):
     """32 ions on the last rows, frames sent alone: record within 20,000 cycles of the last pixel with discrimination on"""
-    seed = seed_from_env(2503)
+    seed = run_seed(2503)
     started = time.time()
     tb, host = await bring_up_heavy(dut, seed, 32, watchdog=600_000, poll_cycles=5000)
     changes, stop = [], []

@@ -10,7 +10,8 @@ from env.regs import REGS
 from env.scene import SCENE_REGISTERS, SCENE_SETUP
 from env.scoreboard import compare_records, describe_event, event_source
 from env.state import NEVER_LOST, chain_positions, expected_levels, gate_registers, readout_frames, state_registers
-from env.tb import RESET_QUIET_CYCLES, seed_from_env
+from env.tb import RESET_QUIET_CYCLES
+from state_track_util import run_seed
 
 WIDTH, HEIGHT, IONS = 64, 16, 3
 
@@ -45,7 +46,7 @@ def check_before_reset(tb, host, old_model):
 @cocotb.test(timeout_time=30, timeout_unit="ms")
 async def reset_mid_frame_then_access(dut):
     """Reset half way through a frame whose aperture rows are being read; STATE_APERTURE read and a pixel in cycle 1"""
-    seed = seed_from_env(2401)
+    seed = run_seed(2401)
     images, extra = scene(seed, 11)
     tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, IONS, extra=extra, camera_gap=0.03)
     for image in images[:5]:

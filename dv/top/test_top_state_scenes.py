@@ -9,10 +9,10 @@ from env.regs import REGS
 from env.scene import frames, species_psf_word
 from env.state import (NEVER_LOST, chain_positions, expected_levels, gate_registers, readout_frames, state_registers,
                        state_summary)
+from state_track_util import run_seed
 
 READOUT = (80.0, 200.0)
 BACKGROUND = (2.0, 5.0)
-from env.tb import seed_from_env
 
 
 async def run_readout(dut, seed, width, height, ions, images, registers, species=1, **options):
@@ -48,7 +48,7 @@ def track_thresholds(tb, track):
 @cocotb.test(timeout_time=30, timeout_unit="ms")
 async def edge_ion_clipped_aperture(dut):
     """Ions on the left edge, in mid-window and in the bottom right corner with 9x9 apertures"""
-    seed = seed_from_env(2201)
+    seed = run_seed(2201)
     width, height = 64, 32
     x, y = [0.3, width / 2, width - 1.0], [height / 2, height / 2, height - 0.6]
     images, states, background = readout_frames(x, y, 14, width, height, seed, sigma=1.2, readout=READOUT,
@@ -67,7 +67,7 @@ async def edge_ion_clipped_aperture(dut):
 @cocotb.test(timeout_time=30, timeout_unit="ms")
 async def saturated_pixel_in_aperture(dut):
     """Ion 1 of 4 saturates the camera whenever it is bright: flagged, summed at the code values, levels held"""
-    seed = seed_from_env(2202)
+    seed = run_seed(2202)
     width, height = 96, 32
     x, y = chain_positions(4, width, height, margin=12.0)
     images, states, background = readout_frames(x, y, 12, width, height, seed, sigma=1.2, readout=READOUT,
@@ -85,7 +85,7 @@ async def saturated_pixel_in_aperture(dut):
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def species_left_out(dut):
     """Six ions of two species, only species 0 enabled: species 1 reads no state, acquisition resets levels"""
-    seed = seed_from_env(2203)
+    seed = run_seed(2203)
     width, height = 128, 32
     x, y = chain_positions(6, width, height)
     sigmas = np.array([1.2, 2.0] * 3)

@@ -9,9 +9,8 @@ from env.camera import frame_beats
 from env.flow import bring_up, drain, finish
 from env.regs import REGS
 from env.scene import frames, species_psf_word
-from env.tb import seed_from_env
 from state_track_util import (FLAG_COASTING, FLAG_NEW, FLAG_PRESENT, KIND_ION_LOST, KIND_REORDER, bright_bits,
-                              coast_word, entry, events_of, levels_for, nearest_site, replay, scripted,
+                              coast_word, entry, events_of, levels_for, nearest_site, replay, run_seed, scripted,
                               state_writes)
 
 ACQUIRE = 0x00030400
@@ -46,7 +45,7 @@ def log_records(tb, records):
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def dark_ion_beside_lost_neighbour(dut):
     """A species-1 ion dark for twelve frames beside a species-0 neighbour that leaves for good"""
-    seed = seed_from_env(3101)
+    seed = run_seed(3101)
     width, height, ions, count = 128, 32, 5, 22
     dark_ion, lost_ion, dark_from, dark_to = 2, 1, 5, 17
     species = (0, 0, 1, 0, 1)
@@ -110,7 +109,7 @@ async def dark_ion_beside_lost_neighbour(dut):
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def track_made_and_lost(dut):
     """An ion joins the chain in frame 6, goes dark and comes back, and leaves for good in frame 12"""
-    seed = seed_from_env(3102)
+    seed = run_seed(3102)
     width, height, count = 128, 32, 20
     newcomer, joins, leaves = 4, 6, 12
     rng = np.random.default_rng(seed)
@@ -170,7 +169,7 @@ async def track_made_and_lost(dut):
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def reorder_resets_levels(dut):
     """Ions 1 and 2 trade places: the declared reorder restarts both sites from programmed levels"""
-    seed = seed_from_env(3103)
+    seed = run_seed(3103)
     width, height, ions, count = 128, 32, 5, 20
     _, truths = frames.swap_chain(n_frames=count, seed=seed, swap_frame=4, transit=3)
     rng = np.random.default_rng(seed + 1)

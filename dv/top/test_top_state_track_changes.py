@@ -7,10 +7,10 @@ from cocotb.triggers import RisingEdge
 from env.camera import frame_beats
 from env.flow import bring_up, drain, finish, wait_camera
 from env.regs import REGS
-from env.tb import mode_word, seed_from_env
+from env.tb import mode_word
 from pxt_model import convert
 from state_track_util import (KIND_STATE_REPORT, bright_bits, coast_word, entry, events_of, levels_for, replay,
-                              scripted, state_writes)
+                              run_seed, scripted, state_writes)
 
 STATUS_TRACKS_CLEARED = 1 << 4
 REPORT_LAST = 1 << 23
@@ -83,7 +83,7 @@ async def commit_between_frames(tb, writes):
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def origin_and_mode_changes(dut):
     """Window moved twice, then MODE and ION_COUNT changed between frames, discrimination on"""
-    seed = seed_from_env(3201)
+    seed = run_seed(3201)
     width, height, count = 128, 32, 19
     sensor_x = 40.0 + np.array([0.0, 24.0, 49.0, 75.0])
     sensor_y = 26.0 + np.array([0.1, -0.2, 0.2, 0.0])
@@ -163,7 +163,7 @@ def cut_beats(image, cause):
 @cocotb.test(timeout_time=120, timeout_unit="ms")
 async def aborted_frame_under_tracker_delays(dut):
     """A frame aborted on its last line, after its aperture rows, with the frame before it tracked early or late"""
-    seed = seed_from_env(3202)
+    seed = run_seed(3202)
     width, height, ions = 64, 16, 4
     # (idle cycles before the aborted frame, cycles that record writes are held around it)
     delays = ((0, 0), (0, 8000), (600, 0), (0, 16000), (1500, 0))

@@ -58,7 +58,7 @@ STATE_REGISTERS = {
     STATE_ENABLE: (0, 0xF, None),
     STATE_APERTURE: (0x00005555, 0xFFFF, _aperture_ok),
     STATE_WEIGHT: (0x80808080, 0xFFFFFFFF, None),
-    STATE_RATE: (0x00003333, 0xFFFF, None),
+    STATE_RATE: (0x00002222, 0xFFFF, None),
 }
 for _n in range(MAX_SPECIES):
     STATE_REGISTERS[STATE_DARK[_n]] = (0, 0xFFFFF, None)
@@ -72,7 +72,7 @@ class StateParams:
     enable: int = 0
     aperture: tuple = (5,) * MAX_SPECIES
     weight: tuple = (0x80,) * MAX_SPECIES
-    rate: tuple = (3,) * MAX_SPECIES
+    rate: tuple = (2,) * MAX_SPECIES
     dark: tuple = (0,) * MAX_SPECIES
     bright: tuple = (0x640,) * MAX_SPECIES
     band_low: tuple = (0x100,) * MAX_SPECIES

@@ -56,7 +56,11 @@ GRID = {
     "band_high": (0.8, 0.9, 1.0),
 }
 GATE = 48
-RESET_VALUES = {"weight": 0x80, "rate": 3, "band": (0x0100, 0x3E80)}
+RESET_VALUES = {
+    "weight": sm.STATE_REGISTERS[sm.STATE_WEIGHT][0] & 0xFF,
+    "rate": sm.STATE_REGISTERS[sm.STATE_RATE][0] & 0xF,
+    "band": (sm.STATE_REGISTERS[sm.STATE_BAND[0]][0] & 0xFFFF, sm.STATE_REGISTERS[sm.STATE_BAND[0]][0] >> 16),
+}
 
 
 @dataclass

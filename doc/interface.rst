@@ -539,7 +539,9 @@ testbench.
      - Level table of the state discriminator, word w of track n at
        ``0x800 + 16n + 4w``: 0 dark level, 1 bright level, 2 threshold,
        3 as :doc:`state` defines. A read waits for the discriminator, see
-       `Level window`_.
+       `Level window`_. A read that meets a frame's level update returns
+       each word from before or from after the update, which one is not
+       defined (see `Where requests meet`_).
    * - 0x1000 to 0x1FFF
      - ``TMPL``
      - RW
@@ -1111,6 +1113,14 @@ Where requests meet
      - The discriminator uses the values it sampled when it took the frame's
        context. The programmed levels of the job that follows the frame
        come from the same sample.
+   * - Level window read while a frame's levels are updated
+     - The read never delays the update. Each word comes from before or
+       from after the update of its track, and which one is not defined.
+       Between the classification of a frame and the job that follows it,
+       the tracks keep the old numbering with the new levels. From the
+       moment a record is written until the next frame's last line is
+       taken, the table does not change (see :doc:`state`, Reading the
+       levels).
    * - ``IRQ_STATUS`` clear and the same event in one cycle
      - The bit stays set
    * - Counter read and increment in one cycle

@@ -96,6 +96,29 @@ track can fall into one class, and the upper end of the band then drags the
 starved level along. Without it the dark level would stay behind and the ion
 would read bright from then on.
 
+Choosing the rate and the band
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset values are ``w = 0x80``, ``k = 2`` and a band from 16 to 1,000
+photoelectrons. The study below meets its targets with the reset weight
+and rate, but the band must be set from the separation ``S`` of the bright
+and dark means that you expect for the species. ``S`` is the bright ion's
+photon number times the fraction of its PSF inside the aperture, in
+photoelectrons. Set ``LO`` to
+0.25 ``S`` and ``HI`` to 0.9 ``S``, both in Q12.4 (16 counts a
+photoelectron). For an ion of 150 photons with 85 % of its light inside a
+5x5 aperture, ``S`` is 127.5 photoelectrons, so ``LO`` is 0x1FE and ``HI``
+is 0x72C. Program ``STATE_DARK`` and ``STATE_BRIGHT`` from the same
+estimate.
+
+With ``k = 2`` and this band the study of ``make state-study`` meets its
+targets on 60 synthetic sequences. No reset value of the band fits every
+use, because ``S`` depends on the aperture, the photon number and the
+background. With the reset values the same sequences give 4.177 % misread
+ion-frames from frame 20 (limit 1.962 %) and 22.052 % after the background
+step (limit 3.275 %), measured with ``python3 dv/scripts/state_study.py
+--reset-values``. Set the band of every species that you enable.
+
 Levels across frames
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -119,6 +142,51 @@ and the report sent, only after the frame's end-of-frame marker has passed,
 so an aborted frame leaves every level as it was and sends no report, and
 no level depends on the cycle at which the track table finished the previous
 frame.
+
+Reading the levels
+~~~~~~~~~~~~~~~~~~
+
+You can read the levels over APB through the level window (``TRACK_LEVEL``
+at 0x800 to 0xBFC, see :doc:`interface`). Track ``n`` of the window is site
+``n`` of the last job that the discriminator has taken, so it is entry ``n``
+of the last record written, and it holds the levels after the last frame
+classified. Word ``w`` of track ``n`` is at ``0x800 + 16n + 4w``.
+
+.. list-table:: Words of one track
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Word
+     - Content
+   * - 0
+     - Dark level ``D``, signed Q15.4, sign-extended to 32 bits
+   * - 1
+     - Bright level ``B``, signed Q15.4, sign-extended to 32 bits
+   * - 2
+     - Threshold ``D + ((w * (B - D)) >>> 8)``, sign-extended to 32 bits,
+       with the weight ``w`` that ``STATE_WEIGHT`` now holds for the
+       species of the level key
+   * - 3
+     - [0] held, 1 when ``n`` is below the number of sites of the job. [1]
+       confirmed bit and [3:2] species of the level key. Other bits read 0.
+
+Every word of a track that is not held reads 0. The next frame uses the
+weight that it samples with its context, so word 2 is that frame's
+threshold only if you leave ``STATE_WEIGHT`` as it is.
+
+The table changes twice for every complete frame: classification writes
+each track's new levels after the end-of-frame marker, and the job of the
+frame then renumbers the tracks to the job's sites and sets the number held.
+A read never delays either step. It is answered from a cycle in which
+neither step reads the table and its own entry is not written, so it can
+wait for one pass of classification or of the site beats. A read returns
+each word either as it was before the update of its track or as it is
+after it, and which of the two is not defined. Between the two steps a read
+gives the new levels under the old numbering. The table does not change
+from the moment the frame's record is written until the next frame's last
+line is taken, so read the window in that interval, for example as soon as
+``RING_HEAD`` has moved past the record, when you need the four words of
+every track from one frame.
 
 Frame steps
 -----------
@@ -236,6 +304,13 @@ Ports
    * - ``state_result_report_valid``, ``_report``
      - out
      - One-cycle offer of a state report series (``pxt_state_report_t``)
+   * - ``regs_state_level_req``, ``_addr``
+     - in
+     - Level window read of track ``n`` word ``w`` (``{n, w}``), held until
+       answered
+   * - ``state_regs_level_ack``, ``_data``
+     - out
+     - One-cycle answer with the word
 
 Track table interface
 ~~~~~~~~~~~~~~~~~~~~~
@@ -344,6 +419,13 @@ the bound copy at track ``t`` and writes it back, and the remap reads the
 bound copy at ``origin(n)`` and writes the other copy at ``n``. The copies
 change roles when the remap ends. No table is searched.
 
+The level window (``pxt_state_window``) reads the bound copy through the
+same read port, in a cycle in which classification and the remap leave it
+free. It also waits while its own entry is written, because the macro
+returns an undefined word for a read of an address written in the same
+cycle. A three-stage pipeline forms the separation, the weight product and
+the threshold, and the answer follows four cycles after the read.
+
 The job of frame N is taken only after the record words of the previous
 job's frame have all passed, because the record fields are held in one
 table.
@@ -359,3 +441,5 @@ and a track table in the testbench:
 * The record words of frame N pass from the third cycle after the job's last
   site beat, well inside the ``sites + 8`` cycles that the record path
   allows.
+* A level window read is answered 4 to 24 cycles after its request while
+  frames of up to 64 tracks run (``test_state_window``).

@@ -37,7 +37,8 @@ Running the tests
 a simulator error, a time-out or a test module that no row runs is a
 failure. ``make test-ID`` runs one row. ``PXT_SEED`` changes the simulator
 seed, which is 1 by default, and every test draws its stimulus from fixed
-named seeds of its own. A failing test that is listed in
+named seeds of its own. The state rows (``state.*`` and ``top.state_*``)
+move those seeds with ``PXT_SEED`` and keep their stimulus at seed 1. A failing test that is listed in
 :doc:`known_issues` is counted as skipped and printed as ``XFAIL``.
 
 Unit tests
@@ -203,8 +204,9 @@ compares with and every testcase. The rows are these:
    * - ``state.unit``
      - The whole discriminator against a direct reading of its chapter, with
        a frame store and a track table in the bench: random tracks,
-       apertures, parameters, window moves and aborts over 40 frames, and
-       every species enabled with up to 64 tracks
+       apertures, parameters, window moves and aborts over 40 frames, every
+       species enabled with up to 64 tracks, and every word of the level
+       window read after each frame and at random while frames run
    * - ``state.cov``
      - Aperture sums at and past the 20-bit count and record field limits,
        with saturated pixels, and jobs of 59 to 64 sites that send report
@@ -341,11 +343,47 @@ lists every testcase.
      - The window origin moved twice, then ``MODE`` and ``ION_COUNT``
        changed between frames, and frames aborted on their last line after
        their aperture rows, with the frame before tracked early or late
+   * - ``top.state_levels``
+     - Every word of the level window against the model after every frame:
+       ions held on the upper band end at rate 5, a background step that
+       drags the dark level along, and a band whose lower end lies above the
+       separation
+   * - ``top.state_series``
+     - A chain of 24 ions whose reports are series of three events, under a
+       held stream: series dropped on a partly full queue and on a full one,
+       one behind an ion-lost event in its pending register, against the
+       model's queue on the same schedule with ``CNT_STATE_DROPPED`` and
+       ``CNT_EVENTS_DROPPED``, and the level window after every frame
 
 ``top.state_track`` and ``top.state_track_changes`` also replay the model
 without the reorder restart or with the aborted frames' level updates, and
 require the state bits to differ, so that a block that missed either would
 fail the test.
+
+Two level faults passed the top-level state tests while the levels could be
+seen only through the state bits. ``dv/units/state/level_faults.py``
+applies each to a copy of the tree under ``build/faults/`` and runs a row
+there (``python3 dv/units/state/level_faults.py run FAULT ROW``). Both are
+now caught by ``top.state_levels``, only through the level window, while the
+records and events of the faulty copies still equal the model's.
+
+.. list-table:: Planted level faults against ``top.state_levels``
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Fault
+     - Change in ``pxt_state_level.sv``
+     - Result
+   * - ``clamp_late``
+     - The upper band end clamps only once the separation passes ``HI``
+       by one photoelectron (16 counts)
+     - Caught by ``upper_band_end``, 34 window mismatches from frame 4.
+       ``lower_band_end`` passes.
+   * - ``upper_moves_class``
+     - At the upper band end the level of the class is pulled back to
+       ``HI`` from the other level, in place of the other level
+     - Caught by ``upper_band_end``, 51 window mismatches from frame 1.
+       ``lower_band_end`` passes.
 
 Mutation testing
 ----------------
@@ -1165,6 +1203,11 @@ none of them has yet been seen hit there.
    * - ``c_record_held``
      - ``pxt_state_cov``
      - Record words held until their state fields are made
+     - ``state.unit``
+   * - ``c_window_wait``, ``c_window_during_update``
+     - ``pxt_state_cov``
+     - A level window read held back by classification or the remap, and
+       one made while classification writes levels back
      - ``state.unit``
    * - ``c_state_series_taken``, ``c_state_series_seven``
      - ``pxt_result_cov``

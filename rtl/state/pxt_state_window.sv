@@ -45,6 +45,7 @@ module pxt_state_window
   logic signed [ StateCountW-1:0] dark_w1;
   logic signed [ StateCountW-1:0] bright_w1;
   logic signed [       DiffW-1:0] span_w1;
+  logic        [StateWeightW-1:0] weight_w1;
   pxt_state_key_t                 key_w1;
   level_word_e                    word_w1;
   logic                           held_w1;
@@ -90,24 +91,25 @@ module pxt_state_window
     end
   end
 
-  // Form the separation
+  // Form the separation and pick the weight now programmed for the key's species
   always_ff @(posedge clk) begin
     if (valid_r1) begin
       dark_w1   <= level_rd_data.dark;
       bright_w1 <= level_rd_data.bright;
       span_w1   <= DiffW'(level_rd_data.bright) - DiffW'(level_rd_data.dark);
+      weight_w1 <= weight[level_rd_data.key.species];
       key_w1    <= level_rd_data.key;
       word_w1   <= word_r1;
       held_w1   <= held_r1;
     end
   end
 
-  // Weigh it with the weight now programmed for the key's species
+  // Weigh the separation
   always_ff @(posedge clk) begin
     if (valid_w1) begin
       dark_w2    <= dark_w1;
       bright_w2  <= bright_w1;
-      product_w2 <= $signed({1'b0, weight[key_w1.species]}) * span_w1;
+      product_w2 <= $signed({1'b0, weight_w1}) * span_w1;
       key_w2     <= key_w1;
       word_w2    <= word_w1;
       held_w2    <= held_w1;

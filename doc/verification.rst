@@ -377,13 +377,67 @@ records and events of the faulty copies still equal the model's.
    * - ``clamp_late``
      - The upper band end clamps only once the separation passes ``HI``
        by one photoelectron (16 counts)
-     - Caught by ``upper_band_end``, 34 window mismatches from frame 4.
-       ``lower_band_end`` passes.
+     - Caught by ``upper_band_end``, whose window reads differ from the
+       model from frame 4 on. ``lower_band_end`` passes.
    * - ``upper_moves_class``
      - At the upper band end the level of the class is pulled back to
        ``HI`` from the other level, in place of the other level
-     - Caught by ``upper_band_end``, 51 window mismatches from frame 1.
-       ``lower_band_end`` passes.
+     - Caught by ``upper_band_end``, whose window reads differ from the
+       model from frame 1 on. ``lower_band_end`` passes.
+
+Every state row was run once at each ``PXT_SEED`` from 1 to 6 on the final
+RTL of the level window (``PXT_SEED=N make test-ID``). Each run is one row
+with all its testcases. Two testcases failed, each at one seed and each on
+its own check that the drawn scene reaches the test's point, with the block
+still equal to the model. Both are listed in :doc:`known_issues`.
+
+.. list-table:: State rows at seeds 1 to 6
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Row
+     - Testcases
+     - Result
+   * - ``state.level``
+     - 8
+     - Passed at every seed
+   * - ``state.unit``
+     - 3
+     - Passed at every seed
+   * - ``state.cov``
+     - 2
+     - Passed at every seed
+   * - ``top.state_scenes``
+     - 3
+     - Passed at every seed
+   * - ``top.state_events``
+     - 2
+     - Passed at every seed
+   * - ``top.state_reset``
+     - 1
+     - Passed at every seed
+   * - ``top.state_measure``
+     - 3
+     - Passed at seeds 1, 2, 4, 5 and 6. At seed 3
+       ``report_latency_32_ions_linear`` failed its own check that the
+       scene holds 32 tracks: the chain drawn at that seed left one ion
+       untracked (31 tracks), in the model as in the block, and the worst
+       report latency was 400 cycles. The other two testcases passed.
+   * - ``top.state_track``
+     - 3
+     - Passed at every seed
+   * - ``top.state_track_changes``
+     - 2
+     - Passed at seeds 1 to 5. At seed 6 ``aborted_frame_under_tracker_delays``
+       failed its own check that the scene reaches its point: all five
+       aborted frames had their aperture rows read before the abort, and
+       none after it. ``origin_and_mode_changes`` passed.
+   * - ``top.state_levels``
+     - 2
+     - Passed at every seed
+   * - ``top.state_series``
+     - 1
+     - Passed at every seed
 
 Mutation testing
 ----------------
@@ -1227,6 +1281,10 @@ none of them has yet been seen hit there.
      - ``pxt_top_cov``
      - A state report offered while the result stream is held
      - ``top.state_events``
+
+A coverage run of ``state.unit`` alone (``python3 dv/scripts/coverage.py
+state.unit``) hit ``c_window_wait`` 508 times and ``c_window_during_update``
+23 times.
 
 In the last complete run the zig-zag point was hit by ``top.clean`` and
 ``top.clean_random``, and the swap point by no row. The swap point is hit

@@ -116,7 +116,7 @@ module pxt_state_window
     end
   end
 
-  // Select the word, sign-extended; a track not held reads 0
+  // Select the word, or 0 for a track not held
   logic signed [ThresholdW-1:0] threshold_w2;
   assign threshold_w2 = ThresholdW'(dark_w2) + ThresholdW'(product_w2 >>> 8);
 

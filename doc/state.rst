@@ -148,9 +148,9 @@ Reading the levels
 
 You can read the levels over APB through the level window (``TRACK_LEVEL``
 at 0x800 to 0xBFC, see :doc:`interface`). Track ``n`` of the window is site
-``n`` of the last job that the discriminator has taken, so it is entry ``n``
-of the last record written, and it holds the levels after the last frame
-classified. Word ``w`` of track ``n`` is at ``0x800 + 16n + 4w``.
+``n`` of the last job that the discriminator has taken, which is entry
+``n`` of the record of that job's frame, and it holds the levels after the
+last frame classified. Word ``w`` of track ``n`` is at ``0x800 + 16n + 4w``.
 
 .. list-table:: Words of one track
    :header-rows: 1
@@ -174,9 +174,10 @@ Every word of a track that is not held reads 0. The next frame uses the
 weight that it samples with its context, so word 2 is that frame's
 threshold only if you leave ``STATE_WEIGHT`` as it is.
 
-The table changes twice for every complete frame: classification writes
-each track's new levels after the end-of-frame marker, and the job of the
-frame then renumbers the tracks to the job's sites and sets the number held.
+The table changes in two steps for every complete frame. Classification
+writes each track's new levels after the end-of-frame marker, and the job of
+the frame then renumbers the tracks to the job's sites and sets the number
+held.
 A read never delays either step. It is answered from a cycle in which
 neither step reads the table and its own entry is not written, so it can
 wait for one pass of classification or of the site beats. A read returns

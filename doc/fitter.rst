@@ -734,6 +734,29 @@ squares solution is poorly determined along a dense chain, while four
 rounds from the integer centres, with the step clip, stay close to the
 start. It is a floor only from about 3 widths up.
 
+Micromotion study
+-----------------
+
+Test frames with micromotion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model's frames, the fitter testbench and the top-level tests render
+every ion with ``frames.ion_fractions``. The PSF is a Gaussian integrated
+over each pixel (pixel ``(px, py)`` covers ``px - 1/2`` to ``px + 1/2``),
+so a still ion's image has the variance ``sigma^2 + 1/12`` per axis. An ion
+with micromotion of amplitude ``a`` along the direction ``theta`` (from the
+x axis towards +y) is the average of that image over 32 evenly spaced
+phases of ``a sin(phi)``. The 32 samples give the arcsine distribution's
+variance ``a^2 / 2`` exactly, so the true growth of the squared widths is
+
+.. code-block:: text
+
+   vx_true = (a^2 / 2) cos^2(theta)        vy_true = (a^2 / 2) sin^2(theta)
+
+(``frames.motion_truth``). Photons and background are Poisson at fixed
+seeds. A still ion calibrated with its own baseline reads about 0 px², and
+the pixel integration is part of that baseline.
+
 Solver
 ------
 

@@ -11,10 +11,15 @@ exponential. Use it as
 ``(pix, valid)`` of size x size arrays, row 0 first and column 0 leftmost,
 with pixel codes as signed integers and a boolean valid mask. ``cfg`` is a
 ``FitConfig`` (PSF width codes, window sizes, ``fit_iters``, the
-``FIT_CONVERGE`` code and the frame window). The result is one
-``FitResult`` per ion in the same order, with the float parameters, the
-reported Q10.8 position, the flags and what the flags were decided on.
-Only the first 64 ions are fitted, as in the fitter.
+``FIT_CONVERGE`` code, the frame window and the ``MOTION_*`` fields). The
+result is one ``FitResult`` per ion in the same order, with the float
+parameters, the reported Q10.8 position, the flags and what the flags were
+decided on. Only the first 64 ions are fitted, as in the fitter.
+
+With ``motion_rounds`` 1 or 2 and the species' bit of ``motion_enable``
+set, the width rounds run after the position rounds and
+``FitResult.motion`` holds the estimate (``MotionResult``). Otherwise it
+holds an estimate with every field 0, as the ion beat carries it.
 """
 
 from dataclasses import dataclass, field
@@ -33,6 +38,15 @@ RESIDUAL_SUM_RANGE = (-2.0 ** 20, 2.0 ** 20 - 2.0 ** -11)
 CODE_SCALE = 16.0
 Q8 = 256.0
 
+# Width rounds
+MAX_WIDTH_ROUNDS = 2
+WIDTH_STEP_LIMIT = 2.0
+BAND_LOW_SCALE = 0.5
+BAND_HIGH_OFFSET = 2.5
+MOTION_SCALE = 512.0
+MOTION_CODE_RANGE = (-8192, 8191)
+MOTION_BASE_SCALE = 4096.0
+
 
 @dataclass
 class FitConfig:
@@ -42,6 +56,10 @@ class FitConfig:
     converge_code: int = 0x10
     win_width: int = 128
     win_height: int = 32
+    motion_rounds: int = 0
+    motion_enable: int = 0
+    motion_base: tuple = (0, 0, 0, 0)
+    motion_converge: int = 0x40
 
     def sigma(self, species):
         """PSF width in pixels; SH_PSF is unsigned Q4.4 and codes below 8 count as 8."""
@@ -55,6 +73,44 @@ class FitConfig:
     def converge_threshold(self):
         return self.converge_code / Q8
 
+    @property
+    def width_rounds(self):
+        """ROUNDS of MOTION_CTRL; 3 is refused by the register, so it never arrives."""
+        return self.motion_rounds if self.motion_rounds in (1, 2) else 0
+
+    def estimating(self, species):
+        return self.width_rounds > 0 and bool((self.motion_enable >> species) & 1)
+
+    def baseline(self, species):
+        """MOTION_BASE in px^2 (unsigned Q4.12)."""
+        return self.motion_base[species] / MOTION_BASE_SCALE
+
+    @property
+    def width_threshold(self):
+        return self.motion_converge / MOTION_BASE_SCALE
+
+
+@dataclass
+class WidthScheme:
+    """Step rule of the width rounds: the specification's unless a study changes it.
+
+    ``damping`` scales the step of width round 2 (1.0 is no damping) and
+    applies to every ion, or only to ions with a neighbour when
+    ``damp_coupled_only`` is set. The band is
+    [band_low_scale * sigma^2, sigma^2 + band_high_offset]."""
+    step_limit: float = WIDTH_STEP_LIMIT
+    band_low_scale: float = BAND_LOW_SCALE
+    band_high_offset: float = BAND_HIGH_OFFSET
+    damping: float = 1.0
+    damp_coupled_only: bool = False
+
+    def band(self, sigma):
+        variance = sigma * sigma
+        return self.band_low_scale * variance, variance + self.band_high_offset
+
+
+SPEC_WIDTH_SCHEME = WidthScheme()
+
 
 @dataclass
 class FitIon:
@@ -66,6 +122,40 @@ class FitIon:
     scores: tuple = (0, 0, 0, 0)
     best_score: int = 0
     margin: int = 0
+
+
+@dataclass
+class MotionResult:
+    """Micromotion estimate of one ion.
+
+    ``vx``, ``vy`` are sx - b_s and sy - b_s in float64, ``vx_code`` and
+    ``vy_code`` the signed Q5.9 integers of the ion beat. ``step`` is the
+    last width round's damped, unclipped (dsx, dsy, dA, dB), ``moved`` its
+    sx + cx and sy + cy before the band, and ``history`` the parameters
+    (None when singular) and pivot ratio of every width round."""
+    estimated: bool = False
+    converged: bool = False
+    clipped: bool = False
+    singular: bool = False
+    saturated: bool = False
+    sx: float = 0.0
+    sy: float = 0.0
+    amplitude: float = 0.0
+    background: float = 0.0
+    vx: float = 0.0
+    vy: float = 0.0
+    vx_code: int = 0
+    vy_code: int = 0
+    step: tuple = None
+    moved: tuple = None
+    pivot_ratio: float = 0.0
+    history: list = field(default_factory=list)
+
+    @property
+    def flags_code(self):
+        """pxt_motion_flags_t: estimated, converged, clipped, singular, saturated from bit 4 down."""
+        return (int(self.estimated) << 4 | int(self.converged) << 3 | int(self.clipped) << 2
+                | int(self.singular) << 1 | int(self.saturated))
 
 
 @dataclass
@@ -91,6 +181,7 @@ class FitResult:
     moved: tuple = None
     pivot_ratio: float = 0.0
     history: list = field(default_factory=list)
+    motion: MotionResult = field(default_factory=MotionResult)
 
 
 def window_grid(x, y, size):
@@ -104,6 +195,11 @@ def window_grid(x, y, size):
 def gaussian(grid_x, grid_y, x, y, sigma):
     """Unit-amplitude Gaussian sampled at pixel centres."""
     return np.exp(-((grid_x - x) ** 2 + (grid_y - y) ** 2) / (2.0 * sigma * sigma))
+
+
+def elliptic_gaussian(grid_x, grid_y, x, y, sx, sy):
+    """Unit-amplitude Gaussian with squared widths sx, sy along the axes."""
+    return np.exp(-(grid_x - x) ** 2 / (2.0 * sx) - (grid_y - y) ** 2 / (2.0 * sy))
 
 
 def find_neighbours(ions, cfg):
@@ -180,14 +276,42 @@ def normal_equations(data, valid, grid_x, grid_y, params, sigma):
 
     # The residual sums, taken without the factor A / sigma of the position
     # terms, saturate row by row at their 32-bit Q20.11 range
-    size = grid_x.shape[0]
     unscaled = np.array([sigma / amplitude, sigma / amplitude, 1.0, 1.0])
+    return jac_w @ jac.T, saturated_sums(jac_w, residual, unscaled, grid_x.shape[0])
+
+
+def saturated_sums(jac_w, residual, unscaled, size):
+    """b = J^T w e, summed row by row with each sum times ``unscaled`` held in Q20.11."""
     rows_w = (jac_w * unscaled[:, None]).reshape(4, size, size)
     rows_e = residual.reshape(size, size)
     sums = np.zeros(4)
     for r in range(size):
         sums = np.clip(sums + rows_w[:, r, :] @ rows_e[r], *RESIDUAL_SUM_RANGE)
-    return jac_w @ jac.T, sums / unscaled
+    return sums / unscaled
+
+
+def width_normal_equations(data, valid, grid_x, grid_y, position, params):
+    """H and b of one ion's width round at params (sx, sy, A, B), position held.
+
+    The width sums saturate without their factors A / (2 sx^2) and
+    A / (2 sy^2), as the position sums do without A / sigma.
+    """
+    x, y = position
+    sx, sy, amplitude, background = params
+    shape = elliptic_gaussian(grid_x, grid_y, x, y, sx, sy)
+    weight = valid.astype(np.float64).reshape(-1)
+    residual = np.clip(data - (amplitude * shape + background), *RESIDUAL_RANGE).reshape(-1)
+    scale_x = amplitude / (2.0 * sx * sx)
+    scale_y = amplitude / (2.0 * sy * sy)
+    jac = np.stack([
+        scale_x * shape * (grid_x - x) ** 2,
+        scale_y * shape * (grid_y - y) ** 2,
+        shape,
+        np.ones_like(shape),
+    ]).reshape(4, -1)
+    jac_w = jac * weight
+    unscaled = np.array([1.0 / scale_x, 1.0 / scale_y, 1.0, 1.0])
+    return jac_w @ jac.T, saturated_sums(jac_w, residual, unscaled, grid_x.shape[0])
 
 
 def initial_params(ion):
@@ -199,11 +323,13 @@ def initial_params(ion):
     ])
 
 
-def fit_frame(ions, windows, cfg, rounds=None):
+def fit_frame(ions, windows, cfg, rounds=None, width_rounds=None, scheme=SPEC_WIDTH_SCHEME):
     """Fit every ion of one frame; see the module docstring.
 
-    ``rounds`` overrides the configured number of rounds (the model checks
-    use it to run a fit to convergence).
+    ``rounds`` and ``width_rounds`` override the configured numbers of
+    position and width rounds (the model checks use them to run a fit to
+    convergence, and then width rounds past 2 are allowed). ``scheme``
+    replaces the width rounds' step rule for the micromotion study.
     """
     ions = list(ions)[:MAX_IONS]
     rounds = cfg.rounds if rounds is None else rounds
@@ -261,6 +387,9 @@ def fit_frame(ions, windows, cfg, rounds=None):
             last[i] = (tuple(float(v) for v in step), moved, ratio)
             history[i].append((params[i].copy(), ratio))
 
+    motion = width_fit(ions, cfg, neighbours, grids, data, valid, params,
+                       cfg.width_rounds if width_rounds is None else width_rounds, scheme)
+
     threshold = cfg.converge_threshold
     results = []
     for i, ion in enumerate(ions):
@@ -277,9 +406,99 @@ def fit_frame(ions, windows, cfg, rounds=None):
             x_q8=to_q8(x), y_q8=to_q8(y),
             converged=bool(converged), clipped=bool(clipped),
             singular=singular, neighbours=list(neighbours[i]), step=step, moved=moved,
-            pivot_ratio=float(ratio), history=history[i],
+            pivot_ratio=float(ratio), history=history[i], motion=motion[i],
         ))
     return results
+
+
+def width_fit(ions, cfg, neighbours, grids, data, valid, position_params, width_rounds, scheme):
+    """Width rounds after the position rounds; one MotionResult per ion."""
+    estimated = [cfg.estimating(ion.species) and width_rounds > 0 for ion in ions]
+    variances = [cfg.sigma(ion.species) ** 2 for ion in ions]
+    params = [np.array([v, v, p[2], p[3]]) for v, p in zip(variances, position_params)]
+    last = [None] * len(ions)
+    clipped = [False] * len(ions)
+    singular = [False] * len(ions)
+    history = [[] for _ in ions]
+
+    for round_index in range(width_rounds):
+        previous = [p.copy() for p in params]
+        for i, ion in enumerate(ions):
+            if not estimated[i]:
+                continue
+            grid_x, grid_y = grids[i]
+            position = position_params[i][:2]
+
+            # Subtract the neighbours at their widths of the round before
+            cleaned = data[i].copy()
+            for j in neighbours[i]:
+                nsx, nsy, namp, _ = previous[j]
+                nx, ny = position_params[j][:2]
+                cleaned -= namp * elliptic_gaussian(grid_x, grid_y, nx, ny, nsx, nsy)
+
+            normal, rhs = width_normal_equations(cleaned, valid[i], grid_x, grid_y, position,
+                                                 previous[i])
+            step, ratio = ldl_solve(normal, rhs)
+            if normal[2, 2] < MIN_SHAPE_ENERGY:
+                step = None
+            if step is None:
+                singular[i] = True
+                last[i] = (None, None, ratio)
+                history[i].append((None, ratio))
+                continue
+
+            if round_index > 0 and (neighbours[i] or not scheme.damp_coupled_only):
+                step = step * scheme.damping
+
+            # Clip the width steps, then hold the widths inside the band
+            sx, sy, amplitude, background = previous[i]
+            low, high = scheme.band(np.sqrt(variances[i]))
+            limit = scheme.step_limit
+            moved = (sx + float(np.clip(step[0], -limit, limit)),
+                     sy + float(np.clip(step[1], -limit, limit)))
+            params[i] = np.array([
+                float(np.clip(moved[0], low, high)),
+                float(np.clip(moved[1], low, high)),
+                float(np.clip(amplitude + step[2], *AMPLITUDE_RANGE)),
+                float(np.clip(background + step[3], *BACKGROUND_RANGE)),
+            ])
+            if (abs(step[0]) > limit or abs(step[1]) > limit
+                    or not low <= moved[0] <= high or not low <= moved[1] <= high):
+                clipped[i] = True
+            last[i] = (tuple(float(v) for v in step), moved, ratio)
+            history[i].append((params[i].copy(), ratio))
+
+    threshold = cfg.width_threshold
+    results = []
+    for i, ion in enumerate(ions):
+        if not estimated[i]:
+            results.append(MotionResult())
+            continue
+        sx, sy, amplitude, background = params[i]
+        step, moved, ratio = last[i]
+        base = cfg.baseline(ion.species)
+        converged = (step is not None and abs(step[0]) < threshold and abs(step[1]) < threshold)
+        results.append(MotionResult(
+            estimated=True, converged=bool(converged), clipped=clipped[i], singular=singular[i],
+            saturated=window_saturated(grids[i], valid[i], cfg),
+            sx=float(sx), sy=float(sy), amplitude=float(amplitude), background=float(background),
+            vx=float(sx - base), vy=float(sy - base),
+            vx_code=to_q9(sx - base), vy_code=to_q9(sy - base),
+            step=step, moved=moved, pivot_ratio=float(ratio), history=history[i],
+        ))
+    return results
+
+
+def window_saturated(grid, valid, cfg):
+    """True when a window pixel inside the frame window is invalid."""
+    grid_x, grid_y = grid
+    inside = (grid_x >= 0) & (grid_x < cfg.win_width) & (grid_y >= 0) & (grid_y < cfg.win_height)
+    return bool(np.any(inside & ~valid))
+
+
+def to_q9(value):
+    """Signed Q5.9 code of a motion estimate, saturated."""
+    return int(np.clip(np.floor(value * MOTION_SCALE + 0.5), *MOTION_CODE_RANGE))
 
 
 def to_q8(position):

@@ -17,6 +17,7 @@ SEEDS = {
     "crystal_swap": 1109,
     "zigzag": 1110,
     "dark_lost": 1111,
+    "motion": 1112,
 }
 
 # PSF widths of the synthetic species, far enough apart for the matcher to
@@ -26,6 +27,11 @@ SPECIES_SIGMA = (1.2, 2.0, 1.6, 1.4)
 CAMERA_OFFSET = 100
 CAMERA_GAIN = 1.0
 SATURATED_PHOTONS = 3.0e6
+
+# Phases at which a moving ion is sampled over one period of its motion.
+# Evenly spaced phases give the arcsine distribution's variance a^2 / 2
+# exactly, and 32 keep the samples 0.3 pixel apart at a = 1.5.
+MOTION_PHASES = 32
 
 # Register values that suit these scenes: unit gain and a threshold of
 # about ten times the filtered background noise
@@ -46,6 +52,8 @@ class Truth:
     sigma: float
     background: float
     notes: dict = field(default_factory=dict)
+    motion: np.ndarray = None
+    direction: np.ndarray = None
 
 
 def pixel_fractions(x, y, sigma, height, width):
@@ -62,6 +70,43 @@ def pixel_fractions(x, y, sigma, height, width):
     return np.outer(y_part, x_part)
 
 
+def ion_fractions(x, y, sigma, height, width, motion=0.0, direction=0.0, phases=MOTION_PHASES):
+    """Fraction of a moving ion's photons that falls on each pixel.
+
+    The ion moves as x + a sin(phi) cos(direction), y + a sin(phi)
+    sin(direction) with a = motion, so its image is the pixel-integrated
+    PSF convolved with the arcsine distribution along the direction. It is
+    the average of pixel_fractions over evenly spaced phases, and a still
+    ion (motion 0) gives pixel_fractions itself.
+    """
+    if motion == 0.0:
+        return pixel_fractions(x, y, sigma, height, width)
+    offset = motion * np.sin(2.0 * np.pi * (np.arange(phases) + 0.5) / phases)
+    scale = sigma * np.sqrt(2.0)
+    x_edges = np.arange(width + 1) - 0.5
+    y_edges = np.arange(height + 1) - 0.5
+    centres_x = x + offset * np.cos(direction)
+    centres_y = y + offset * np.sin(direction)
+    x_part = np.diff(0.5 * erf((x_edges[None, :] - centres_x[:, None]) / scale), axis=1)
+    y_part = np.diff(0.5 * erf((y_edges[None, :] - centres_y[:, None]) / scale), axis=1)
+    return np.einsum("ky,kx->yx", y_part, x_part) / phases
+
+
+def motion_truth(motion, direction):
+    """True growth (vx, vy) of the squared widths, (a^2/2) cos^2 and (a^2/2) sin^2, in px^2."""
+    variance = 0.5 * np.asarray(motion, dtype=float) ** 2
+    return variance * np.cos(direction) ** 2, variance * np.sin(direction) ** 2
+
+
+def ion_motions(truth):
+    """Motion amplitude and direction of every ion, 0 when the truth has none."""
+    shape = np.shape(truth.x)
+    motion = np.zeros(shape) if truth.motion is None else truth.motion
+    direction = np.zeros(shape) if truth.direction is None else truth.direction
+    return (np.broadcast_to(np.asarray(motion, dtype=float), shape),
+            np.broadcast_to(np.asarray(direction, dtype=float), shape))
+
+
 def ion_sigmas(truth):
     """PSF width of every ion: truth.sigma is one width or one per ion."""
     return np.broadcast_to(np.asarray(truth.sigma, dtype=float), np.shape(truth.x))
@@ -69,9 +114,10 @@ def ion_sigmas(truth):
 
 def expected_photons(truth, height, width):
     image = np.full((height, width), float(truth.background))
-    for x, y, photons, sigma in zip(truth.x, truth.y, truth.photons, ion_sigmas(truth)):
+    for x, y, photons, sigma, motion, direction in zip(truth.x, truth.y, truth.photons,
+                                                       ion_sigmas(truth), *ion_motions(truth)):
         if photons > 0:
-            image += photons * pixel_fractions(x, y, sigma, height, width)
+            image += photons * ion_fractions(x, y, sigma, height, width, motion, direction)
     return image
 
 
@@ -193,7 +239,8 @@ def saturated(n_ions=4, bright=(1,), n_frames=4, height=32, width=96,
     return frames, truths
 
 
-def _scripted(rng, xs, ys, photons, sigmas, height, width, background=None, jitter=0.02):
+def _scripted(rng, xs, ys, photons, sigmas, height, width, background=None, jitter=0.02,
+              motion=None, direction=None):
     """Frames of ions whose positions and photon counts are given per frame."""
     if background is None:
         background = float(rng.uniform(2.0, 20.0))
@@ -204,7 +251,7 @@ def _scripted(rng, xs, ys, photons, sigmas, height, width, background=None, jitt
         y = y + rng.normal(0.0, jitter, y.size)
         emitted = emitted * rng.uniform(0.95, 1.05, emitted.size)
         truth = Truth(x=x, y=y, photons=emitted, sigma=np.asarray(sigmas, dtype=float),
-                      background=background)
+                      background=background, motion=motion, direction=direction)
         frames.append(render(truth, height, width, rng))
         truths.append(truth)
     return frames, truths
@@ -360,6 +407,34 @@ def dark_beside_lost(species=(0, 1, 0, 1, 0), dark_index=2, dark_frames=(5, 7),
     return frames, truths
 
 
+def micromotion_chain(species=(0, 1, 0, 1, 0, 1), moving=(1, 4), amplitude=1.0,
+                      direction=np.pi / 6, n_frames=24, height=32, width=128,
+                      seed=SEEDS["motion"], photons=(4000.0, 5000.0), background=None):
+    """Chain in which the ions listed in moving have micromotion, the rest are still.
+
+    amplitude and direction (radians from the x axis towards +y) are one
+    value for every moving ion or one per ion of moving. notes["motion"]
+    holds the true (vx, vy) of every ion in px^2."""
+    rng = np.random.default_rng(seed)
+    species = np.asarray(species)
+    base_x, base_y = _chain_base(rng, species.size, height, width)
+    level = rng.uniform(photons[0], photons[1], species.size)
+    sigmas = [SPECIES_SIGMA[k] for k in species]
+    motion = np.zeros(species.size)
+    angle = np.zeros(species.size)
+    motion[list(moving)] = amplitude
+    angle[list(moving)] = direction
+    xs = np.tile(base_x, (n_frames, 1))
+    ys = np.tile(base_y, (n_frames, 1))
+    frames, truths = _scripted(rng, xs, ys, np.tile(level, (n_frames, 1)), sigmas, height, width,
+                               background=background, motion=motion, direction=angle)
+    true_x, true_y = motion_truth(motion, angle)
+    for truth in truths:
+        truth.notes["species"] = species.tolist()
+        truth.notes["motion"] = list(zip(true_x.tolist(), true_y.tolist()))
+    return frames, truths
+
+
 def template_coefficients(size, sigma, peak=0x4000):
     """Template of a Gaussian PSF as signed 16-bit coefficients, size x size."""
     r = np.arange(size) - size // 2
@@ -384,6 +459,7 @@ SCENES = {
     "crystal_swap": crystal_swap,
     "zigzag": zigzag_transition,
     "dark_lost": dark_beside_lost,
+    "motion": micromotion_chain,
 }
 
 

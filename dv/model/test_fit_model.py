@@ -318,3 +318,307 @@ def test_step_clip_and_clamp():
     assert result.x == 31.0 and result.x_q8 == 31 * 256 and result.clipped
     assert fm.to_q8(5.5) == 1408 and fm.to_q8(5.5 - 1 / 512) == 1408
     assert fm.to_q8(5.5 - 1.01 / 512) == 1407
+
+
+# Width rounds
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
+import frames  # noqa: E402
+import motion_study as ms  # noqa: E402
+
+WIDE_OPEN = fm.WidthScheme(step_limit=np.inf, band_low_scale=1e-3, band_high_offset=np.inf)
+
+
+def estimating(cfg, rounds=2, enable=0xF, base=(0, 0, 0, 0), converge=0x40):
+    return fm.FitConfig(**{**cfg.__dict__, "motion_rounds": rounds, "motion_enable": enable,
+                           "motion_base": base, "motion_converge": converge})
+
+
+def moving_ion(seed, sigma, photons, background, motion, direction, width=32, height=24):
+    rng = np.random.default_rng(seed)
+    x = width / 2 + rng.uniform(-0.5, 0.5)
+    y = height / 2 + rng.uniform(-0.5, 0.5)
+    return ms.moving_scene(rng, width, height, [x], [y], [photons], sigma, background, [motion],
+                           [direction])
+
+
+def scipy_width_fit(ion, window, cfg, position, start, subtract=None):
+    """Least-squares fit of (sx, sy, A, B) at a held position over the valid pixels, by SciPy."""
+    size = cfg.tmpl_size[ion.species]
+    pix, valid = window
+    grid_x, grid_y = fm.window_grid(ion.x, ion.y, size)
+    mask = valid[:size, :size]
+    data = pix[:size, :size] / 16.0
+    if subtract is not None:
+        data = data - subtract
+    px, py, values = grid_x[mask], grid_y[mask], data[mask]
+
+    def residual(p):
+        return p[3] + p[2] * fm.elliptic_gaussian(px, py, position[0], position[1], p[0], p[1]) - values
+
+    return least_squares(residual, start, method="lm", xtol=1e-14, ftol=1e-14, gtol=1e-14).x
+
+
+def test_moving_ion_second_moments():
+    # A pixel-integrated Gaussian has the variance sigma^2 + 1/12 per axis
+    for motion, direction in ((0.0, 0.0), (1.0, 0.0), (1.5, 0.7), (0.8, np.pi / 2)):
+        image = frames.ion_fractions(30.2, 29.6, 1.4, 60, 60, motion, direction)
+        rows, cols = np.mgrid[0:60, 0:60]
+        mean_x = (image * cols).sum()
+        mean_y = (image * rows).sum()
+        true_x, true_y = frames.motion_truth(motion, direction)
+        base = 1.4 ** 2 + 1.0 / 12.0
+        assert image.sum() == pytest.approx(1.0, abs=1e-12)
+        assert (mean_x, mean_y) == pytest.approx((30.2, 29.6), abs=1e-9)
+        assert (image * (cols - mean_x) ** 2).sum() - base == pytest.approx(true_x, abs=1e-9)
+        assert (image * (rows - mean_y) ** 2).sum() - base == pytest.approx(true_y, abs=1e-9)
+        cross = (image * (cols - mean_x) * (rows - mean_y)).sum()
+        assert cross == pytest.approx(0.5 * motion ** 2 * np.sin(direction) * np.cos(direction),
+                                      abs=1e-9)
+    assert np.array_equal(frames.ion_fractions(3.3, 4.4, 1.2, 10, 12),
+                          frames.pixel_fractions(3.3, 4.4, 1.2, 10, 12))
+
+
+MOVING_GRID = [(sigma, photons, background, motion)
+               for sigma in (1.2, 2.0)
+               for photons in (2000, 5000)
+               for background in (2, 20)
+               for motion in (0.0, 0.8, 1.5)]
+
+
+@pytest.mark.parametrize("case", range(len(MOVING_GRID)))
+def test_converged_width_fit_matches_scipy(case):
+    sigma, photons, background, motion = MOVING_GRID[case]
+    for seed in range(3):
+        scene = moving_ion(300 + 10 * case + seed, sigma, photons, background, motion,
+                           0.4 + seed)
+        cfg = estimating(scene.cfg)
+        ours = fm.fit_frame(scene.ions, scene.windows, cfg, rounds=40, width_rounds=120,
+                            scheme=WIDE_OPEN)[0]
+        est = ours.motion
+        start = [cfg.sigma(0) ** 2, cfg.sigma(0) ** 2, ours.amplitude, ours.background]
+        ref = scipy_width_fit(scene.ions[0], scene.windows[0], cfg, (ours.x, ours.y), start)
+        assert est.estimated and not est.singular and est.converged, est
+        assert est.sx == pytest.approx(ref[0], abs=1e-6) and est.sy == pytest.approx(ref[1], abs=1e-6)
+        assert est.amplitude == pytest.approx(ref[2], rel=1e-7)
+        assert est.background == pytest.approx(ref[3], rel=1e-6, abs=1e-6)
+        assert (ours.x, ours.y) == (fm.fit_frame(scene.ions, scene.windows, scene.cfg, rounds=40)[0].x,
+                                    fm.fit_frame(scene.ions, scene.windows, scene.cfg, rounds=40)[0].y)
+
+
+def test_chain_width_fixed_point_matches_scipy():
+    rng = np.random.default_rng(31)
+    for spacing, sigma in ((3.0, 1.2), (3.0, 2.0), (4.0, 1.6)):
+        pitch = spacing * sigma
+        xs = 14 + pitch * np.arange(4) + rng.uniform(-0.2, 0.2, 4)
+        ys = 12 + rng.uniform(-0.2, 0.2, 4)
+        width = int(np.ceil(xs[-1] + 14))
+        scene = ms.moving_scene(rng, width, 24, xs, ys, 4000, sigma, 5, [1.0, 0.0, 1.4, 0.6],
+                                [0.3, 0.0, 1.2, 2.0])
+        cfg = estimating(scene.cfg)
+        results = fm.fit_frame(scene.ions, scene.windows, cfg, rounds=150, width_rounds=150)
+        size = cfg.tmpl_size[0]
+        for i, (ion, res) in enumerate(zip(scene.ions, results)):
+            assert res.neighbours, "chain ions should be coupled"
+            grid_x, grid_y = fm.window_grid(ion.x, ion.y, size)
+            others = sum(results[j].motion.amplitude
+                         * fm.elliptic_gaussian(grid_x, grid_y, results[j].x, results[j].y,
+                                                results[j].motion.sx, results[j].motion.sy)
+                         for j in res.neighbours)
+            est = res.motion
+            ref = scipy_width_fit(ion, scene.windows[i], cfg, (res.x, res.y),
+                                  [est.sx, est.sy, est.amplitude, est.background], subtract=others)
+            assert est.sx == pytest.approx(ref[0], abs=1e-7), (spacing, i, est, ref)
+            assert est.sy == pytest.approx(ref[1], abs=1e-7), (spacing, i, est, ref)
+            assert est.amplitude == pytest.approx(ref[2], rel=1e-7)
+
+
+def numeric_width_step(scene, cfg, params, index, neighbours, widths):
+    """Gauss-Newton step of one ion's widths with a finite-difference Jacobian."""
+    ion = scene.ions[index]
+    size = cfg.tmpl_size[ion.species]
+    pix, valid = scene.windows[index]
+    grid_x, grid_y = fm.window_grid(ion.x, ion.y, size)
+    data = pix[:size, :size] / 16.0
+    for j in neighbours:
+        nsx, nsy, amplitude, _ = widths[j]
+        data = data - amplitude * np.exp(-(grid_x - params[j][0]) ** 2 / (2 * nsx)
+                                         - (grid_y - params[j][1]) ** 2 / (2 * nsy))
+    mask = valid[:size, :size]
+    x, y = params[index][:2]
+
+    def model(p):
+        return (p[2] * np.exp(-(grid_x - x) ** 2 / (2 * p[0]) - (grid_y - y) ** 2 / (2 * p[1]))
+                + p[3])[mask]
+
+    theta = np.array(widths[index], dtype=float)
+    columns = []
+    for k in range(4):
+        delta = np.zeros(4)
+        delta[k] = 1e-6 * max(abs(theta[k]), 1.0)
+        columns.append((model(theta + delta) - model(theta - delta)) / (2 * delta[k]))
+    jac = np.stack(columns, axis=1)
+    return np.linalg.lstsq(jac, data[mask] - model(theta), rcond=None)[0]
+
+
+def test_width_rounds_step_by_step():
+    rng = np.random.default_rng(33)
+    scene = ms.moving_scene(rng, 48, 24, [17.3, 21.2, 38.2], [12.2, 11.8, 12.4],
+                            [3000, 2500, 2500], 1.5, 6, [1.0, 0.5, 1.2], [0.2, 1.0, 2.5])
+    cfg = estimating(scene.cfg, enable=0x1)
+    one = fm.fit_frame(scene.ions, scene.windows, estimating(cfg, rounds=1))
+    two = fm.fit_frame(scene.ions, scene.windows, cfg)
+    plain = fm.fit_frame(scene.ions, scene.windows, scene.cfg)
+    assert [r.neighbours for r in two] == [[1], [0], []]
+    params = [(r.x, r.y) for r in plain]
+    variance = cfg.sigma(0) ** 2
+
+    # Round 1 starts from sigma^2 and the position rounds' amplitude and background
+    start = [(variance, variance, r.amplitude, r.background) for r in plain]
+    for i in range(3):
+        step = numeric_width_step(scene, cfg, params, i, two[i].neighbours, start)
+        assert np.allclose(one[i].motion.step, step, rtol=1e-5, atol=1e-5), (i, one[i].motion.step, step)
+
+    # Round 2 subtracts the neighbours at their round-1 widths and takes the full step
+    after = [(r.motion.sx, r.motion.sy, r.motion.amplitude, r.motion.background) for r in one]
+    for i in range(3):
+        step = numeric_width_step(scene, cfg, params, i, two[i].neighbours, after)
+        assert np.allclose(two[i].motion.step, step, rtol=1e-5, atol=1e-5), i
+        expected = np.clip(np.array(after[i][:2]) + step[:2], *fm.SPEC_WIDTH_SCHEME.band(cfg.sigma(0)))
+        assert (two[i].motion.sx, two[i].motion.sy) == pytest.approx(tuple(expected), abs=1e-6)
+
+    # Positions and position flags do not depend on the width rounds
+    for got, ref in zip(two, plain):
+        assert (got.x_q8, got.y_q8, got.converged, got.clipped) == \
+            (ref.x_q8, ref.y_q8, ref.converged, ref.clipped)
+
+
+def test_species_enable_and_neighbour_widths():
+    rng = np.random.default_rng(34)
+    scene = ms.moving_scene(rng, 40, 24, [15.2, 19.9], [12.1, 11.7], [4000, 4000], 1.4, 5,
+                            [1.2, 1.2], [0.0, 0.0])
+    scene.ions[1].species = 1
+    cfg = estimating(scene.cfg, enable=0x1)
+    results = fm.fit_frame(scene.ions, scene.windows, cfg)
+    assert results[0].motion.estimated and not results[1].motion.estimated
+    assert results[1].motion == fm.MotionResult()
+    assert results[1].motion.flags_code == 0
+
+    # The ion without the estimator is subtracted at sigma^2 and its position-round amplitude
+    plain = fm.fit_frame(scene.ions, scene.windows, scene.cfg)
+    variance = cfg.sigma(0) ** 2
+    params = [(r.x, r.y) for r in plain]
+    widths = [(variance, variance, r.amplitude, r.background) for r in plain]
+    one = fm.fit_frame(scene.ions, scene.windows, estimating(cfg, rounds=1, enable=0x1))
+    widths[0] = (one[0].motion.sx, one[0].motion.sy, one[0].motion.amplitude,
+                 one[0].motion.background)
+    step = numeric_width_step(scene, cfg, params, 0, [1], widths)
+    assert np.allclose(results[0].motion.step, step, rtol=1e-5, atol=1e-5)
+
+    # ROUNDS of 0 or 3 turns the estimator off
+    for rounds in (0, 3):
+        off = fm.fit_frame(scene.ions, scene.windows, estimating(cfg, rounds=rounds))
+        assert not any(r.motion.estimated for r in off)
+
+
+def test_reported_codes_and_baseline():
+    scene = moving_ion(35, 1.6, 5000, 4, 1.0, 0.0)
+    base_code = int(round((scene.cfg.sigma(0) ** 2 + 1 / 12) * 4096))
+    cfg = estimating(scene.cfg, base=(base_code, 0, 0, 0))
+    est = fm.fit_frame(scene.ions, scene.windows, cfg)[0].motion
+    base = base_code / 4096
+    assert est.vx == pytest.approx(est.sx - base) and est.vy == pytest.approx(est.sy - base)
+    assert est.vx_code == int(np.floor(512 * est.vx + 0.5))
+    assert est.vy_code == int(np.floor(512 * est.vy + 0.5))
+    assert 0.3 < est.vx < 0.8 and abs(est.vy) < 0.15
+    assert fm.to_q9(-16.5) == -8192 and fm.to_q9(16.0) == 8191 and fm.to_q9(1.5 / 512) == 2
+    assert fm.to_q9(-1.5 / 512) == -1
+    est = fm.fit_frame(scene.ions, scene.windows, estimating(scene.cfg))[0].motion
+    assert est.vx == est.sx and est.vx_code == fm.to_q9(est.sx)
+    flags = fm.MotionResult(estimated=True, converged=True, saturated=True)
+    assert flags.flags_code == 0b11001
+
+
+def test_width_convergence_threshold():
+    scene = moving_ion(36, 1.4, 5000, 3, 0.5, 1.0)
+    cfg = estimating(scene.cfg)
+    est = fm.fit_frame(scene.ions, scene.windows, cfg, width_rounds=12)[0].motion
+    assert est.converged and max(abs(est.step[0]), abs(est.step[1])) < 1e-3
+    never = fm.fit_frame(scene.ions, scene.windows, estimating(scene.cfg, converge=0),
+                         width_rounds=12)[0].motion
+    assert not never.converged
+    step = fm.fit_frame(scene.ions, scene.windows, estimating(scene.cfg, rounds=1))[0].motion.step
+    limit = max(abs(step[0]), abs(step[1]))
+    code = int(np.floor(limit * 4096))
+    assert not fm.fit_frame(scene.ions, scene.windows,
+                            estimating(scene.cfg, rounds=1, converge=code))[0].motion.converged
+    assert fm.fit_frame(scene.ions, scene.windows,
+                        estimating(scene.cfg, rounds=1, converge=code + 1))[0].motion.converged
+
+
+def test_width_clip_and_band():
+    # A wide smear at width 1.2 needs more than C in round 1 and ends past the band
+    scene = moving_ion(37, 1.2, 5000, 2, 3.2, 0.0)
+    cfg = estimating(scene.cfg, rounds=1)
+    est = fm.fit_frame(scene.ions, scene.windows, cfg)[0].motion
+    variance = cfg.sigma(0) ** 2
+    low, high = fm.SPEC_WIDTH_SCHEME.band(cfg.sigma(0))
+    assert (low, high) == (variance / 2, variance + 2.5)
+    assert est.clipped and est.step[0] > fm.WIDTH_STEP_LIMIT
+    assert est.sx == pytest.approx(variance + fm.WIDTH_STEP_LIMIT)
+    many = fm.fit_frame(scene.ions, scene.windows, cfg, width_rounds=8)[0].motion
+    assert many.clipped and many.sx == high
+
+    # The clip of an earlier round stays reported
+    scene = moving_ion(38, 1.2, 5000, 2, 1.5, 0.0)
+    tight = fm.WidthScheme(step_limit=1.0)
+    first = fm.fit_frame(scene.ions, scene.windows, estimating(scene.cfg, rounds=1),
+                         scheme=tight)[0].motion
+    both = fm.fit_frame(scene.ions, scene.windows, estimating(scene.cfg, rounds=2),
+                        scheme=tight)[0].motion
+    assert first.clipped and max(abs(both.step[0]), abs(both.step[1])) < 1.0
+    assert low <= both.moved[0] <= high and low <= both.moved[1] <= high and both.clipped
+
+    # A still, bright ion stays inside every limit
+    scene = moving_ion(39, 1.6, 5000, 2, 0.0, 0.0)
+    est = fm.fit_frame(scene.ions, scene.windows, estimating(scene.cfg))[0].motion
+    assert not est.clipped and not est.singular and not est.saturated
+
+
+def test_width_singular_and_saturated():
+    scene = moving_ion(40, 1.5, 3000, 5, 1.0, 0.5)
+    pix, valid = scene.windows[0]
+    keep = np.zeros_like(valid)
+    keep[4, 4] = True
+    cfg = estimating(scene.cfg)
+    result = fm.fit_frame(scene.ions, [(pix * keep, keep)], cfg)[0]
+    est = result.motion
+    assert result.singular and est.singular and not est.converged and not est.clipped
+    assert (est.sx, est.sy) == (cfg.sigma(0) ** 2, cfg.sigma(0) ** 2)
+    assert est.saturated
+
+    # Only invalid pixels inside the frame window count as saturated
+    edge = moving_ion(41, 1.5, 3000, 5, 1.0, 0.5, width=32)
+    edge.ions[0].x = 1
+    edge.windows[0] = ff.cut_window(edge.codes, 1, edge.ions[0].y, 9)
+    assert not edge.windows[0][1].all()
+    est = fm.fit_frame(edge.ions, edge.windows, estimating(edge.cfg))[0].motion
+    assert est.estimated and not est.saturated
+    pix, valid = edge.windows[0]
+    valid = valid.copy()
+    valid[4, 6] = False
+    est = fm.fit_frame(edge.ions, [(pix, valid)], estimating(edge.cfg))[0].motion
+    assert est.saturated and not est.singular
+
+
+def test_width_scheme_damping():
+    rng = np.random.default_rng(42)
+    scene = ms.moving_scene(rng, 48, 24, [17.3, 21.2, 38.2], [12.2, 11.8, 12.4],
+                            [3000, 2500, 2500], 1.5, 6, [1.0, 0.5, 1.2], [0.2, 1.0, 2.5])
+    cfg = estimating(scene.cfg)
+    full = fm.fit_frame(scene.ions, scene.windows, cfg)
+    coupled = fm.WidthScheme(damping=0.5, damp_coupled_only=True)
+    half = fm.fit_frame(scene.ions, scene.windows, cfg, scheme=coupled)
+    for i in (0, 1):
+        assert np.allclose(half[i].motion.step, 0.5 * np.array(full[i].motion.step))
+    assert half[2].motion.step == full[2].motion.step

@@ -57,6 +57,7 @@ help:
 	@echo "  reorder     reorder detection on 2,000 score sequences"
 	@echo "  fit-study   fitter round schemes against a joint least-squares fit, in float64"
 	@echo "  state-study state discrimination targets on synthetic readout sequences, reference model only"
+	@echo "  motion-study micromotion width rounds and alarm on synthetic frames, in float64"
 	@echo "  synth       synthesis of the top and every unit, see doc/synthesis.rst"
 	@echo "  equiv       equivalence of every unit netlist and its RTL"
 	@echo "  pnr         place and route of pxt_top to GDS, pnr-<top> for one unit"
@@ -164,6 +165,13 @@ fit-study:
 .PHONY: state-study
 state-study:
 	@$(PYTHON) dv/scripts/state_study.py --sequences 60 --out $(or $(PXT_BUILD),build)/state_study
+
+# Width rounds of the micromotion estimator against a least-squares width
+# fit, and the alarm on moving and still ions, in float64 on two processes
+# (not part of CI; CI runs a subset through dv/model/test_motion_study.py)
+.PHONY: motion-study
+motion-study:
+	@$(PYTHON) dv/scripts/motion_study.py --frames 40 --sequences 24 --jobs 2 --out $(or $(PXT_BUILD),build)/motion_study
 
 # Line and branch coverage of every test row on Verilator, report in
 # build/coverage/ (not part of CI). The line is marked recursive so that

@@ -334,14 +334,7 @@ def fit_frame(ions, windows, cfg, rounds=None, width_rounds=None, scheme=SPEC_WI
     ions = list(ions)[:MAX_IONS]
     rounds = cfg.rounds if rounds is None else rounds
     neighbours = find_neighbours(ions, cfg)
-    grids = []
-    data = []
-    valid = []
-    for ion, (pix, mask) in zip(ions, windows):
-        size = cfg.tmpl_size[ion.species]
-        grids.append(window_grid(ion.x, ion.y, size))
-        data.append(np.asarray(pix, dtype=np.float64)[:size, :size] / CODE_SCALE)
-        valid.append(np.asarray(mask, dtype=bool)[:size, :size])
+    grids, data, valid = window_arrays(ions, windows, cfg)
 
     params = [initial_params(ion) for ion in ions]
     last = [None] * len(ions)
@@ -409,6 +402,32 @@ def fit_frame(ions, windows, cfg, rounds=None, width_rounds=None, scheme=SPEC_WI
             pivot_ratio=float(ratio), history=history[i], motion=motion[i],
         ))
     return results
+
+
+def window_arrays(ions, windows, cfg):
+    """Pixel grids, pixel values in photoelectrons and valid masks of every window."""
+    grids = []
+    data = []
+    valid = []
+    for ion, (pix, mask) in zip(ions, windows):
+        size = cfg.tmpl_size[ion.species]
+        grids.append(window_grid(ion.x, ion.y, size))
+        data.append(np.asarray(pix, dtype=np.float64)[:size, :size] / CODE_SCALE)
+        valid.append(np.asarray(mask, dtype=bool)[:size, :size])
+    return grids, data, valid
+
+
+def refit_widths(ions, windows, cfg, results, width_rounds=None, scheme=SPEC_WIDTH_SCHEME):
+    """Width rounds alone, from the position results of fit_frame; one MotionResult per ion.
+
+    The study uses it to try several step rules on one set of position
+    rounds.
+    """
+    ions = list(ions)[:MAX_IONS]
+    grids, data, valid = window_arrays(ions, windows, cfg)
+    params = [np.array([r.x, r.y, r.amplitude, r.background]) for r in results]
+    return width_fit(ions, cfg, [r.neighbours for r in results], grids, data, valid, params,
+                     cfg.width_rounds if width_rounds is None else width_rounds, scheme)
 
 
 def width_fit(ions, cfg, neighbours, grids, data, valid, position_params, width_rounds, scheme):

@@ -1,6 +1,8 @@
 """Fitter testbench driver, monitor and checks"""
 
+import os
 import random
+from dataclasses import dataclass
 
 import cocotb
 from cocotb.clock import Clock
@@ -12,10 +14,17 @@ from fit_model import fit_frame
 
 PERIOD_NS = 3
 
+SEED = int(os.environ.get("PXT_SEED", "1"))
+
 # One Q10.8 code is 1/256 pixel, so 4 codes is the 1/64 pixel bound
 POS_TOLERANCE = 4
 
 _shared = {"clock": None, "bench": None}
+
+
+def stimulus_seed(base):
+    """Named seed of a stimulus, moved by PXT_SEED; seed 1 keeps the named seed."""
+    return base if SEED == 1 else base * 1000 + SEED
 
 
 def cycle_now():

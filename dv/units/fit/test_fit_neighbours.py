@@ -5,6 +5,7 @@ import numpy as np
 
 import fit_frames as ff
 import fit_model as fm
+from fit_bench import stimulus_seed
 from test_fit import run_scenes
 
 # Neighbour lanes of the row pipeline
@@ -166,7 +167,7 @@ def describe(dut, scene, label):
 @cocotb.test()
 async def test_lane_boundaries(dut):
     """Every neighbour count around the lane passes: 0, 1, K-1, K, K+1, 2K-1, 2K, 2K+1, 3K, 62, 63."""
-    rng = np.random.default_rng(5301)
+    rng = np.random.default_rng(stimulus_seed(5301))
     counts = [0, 1, LANES - 1, LANES, LANES + 1, 2 * LANES - 1, 2 * LANES, 2 * LANES + 1,
               3 * LANES, MAX_NEIGHBOURS - 1, MAX_NEIGHBOURS]
     scenes = []
@@ -176,13 +177,13 @@ async def test_lane_boundaries(dut):
         scene = counted_scene(rng, count, probe_index=probe_index, outsiders=outsiders)
         describe(dut, scene, f"{count} neighbours")
         scenes.append(scene)
-    await run_scenes(dut, 21, scenes, p_valid=0.9, p_ready=0.8)
+    await run_scenes(dut, stimulus_seed(21), scenes, p_valid=0.9, p_ready=0.8)
 
 
 @cocotb.test()
 async def test_random_counts(dut):
     """Neighbour counts drawn from 0 to 63, with random widths, window sizes and rounds."""
-    rng = np.random.default_rng(5302)
+    rng = np.random.default_rng(stimulus_seed(5302))
     scenes = []
     for k in range(14):
         count = int(rng.integers(0, MAX_NEIGHBOURS + 1))
@@ -198,13 +199,13 @@ async def test_random_counts(dut):
                               outsiders=int(rng.integers(0, min(6, MAX_NEIGHBOURS - count) + 1)))
         describe(dut, scene, f"random frame {k}")
         scenes.append(scene)
-    await run_scenes(dut, 22, scenes, p_valid=0.8, p_ready=0.7)
+    await run_scenes(dut, stimulus_seed(22), scenes, p_valid=0.8, p_ready=0.7)
 
 
 @cocotb.test()
 async def test_compact_crystal(dut):
     """64 ions of a triangular crystal at two widths, width 1.2, inner ions with over 4K neighbours."""
-    rng = np.random.default_rng(5303)
+    rng = np.random.default_rng(stimulus_seed(5303))
     scenes = []
     for rounds in (1, 2, 4):
         scene = ff.crystal(rng, 8, 8, 2.0, 1.2, np.exp(rng.uniform(np.log(500), np.log(5000), 64)),
@@ -213,13 +214,13 @@ async def test_compact_crystal(dut):
         assert max(counts) > 4 * LANES, max(counts)
         describe(dut, scene, f"crystal, {rounds} rounds")
         scenes.append(scene)
-    await run_scenes(dut, 23, scenes, p_ready=0.9)
+    await run_scenes(dut, stimulus_seed(23), scenes, p_ready=0.9)
 
 
 @cocotb.test()
 async def test_reach_edge(dut):
     """Neighbours exactly at the reach of the window box and one pixel beyond, on every side."""
-    rng = np.random.default_rng(5304)
+    rng = np.random.default_rng(stimulus_seed(5304))
     scenes = []
     for probe_size, code in ((9, 16), (7, 19), (5, 32), (9, 24)):
         half = probe_size // 2
@@ -246,13 +247,13 @@ async def test_reach_edge(dut):
         assert neighbours == list(range(1, len(ring) + 1)), (probe_size, code, neighbours)
         describe(dut, scene, f"reach edge, {probe_size}x{probe_size} window, width code {code}")
         scenes.append(scene)
-    await run_scenes(dut, 24, scenes, p_ready=0.8)
+    await run_scenes(dut, stimulus_seed(24), scenes, p_ready=0.8)
 
 
 @cocotb.test()
 async def test_frame_edge(dut):
     """A probe on a corner of the frame window with K+1 neighbours along both edges, clipped windows."""
-    rng = np.random.default_rng(5305)
+    rng = np.random.default_rng(stimulus_seed(5305))
     scenes = []
     for corner in ((0, 0), (WIDTH - 1, HEIGHT - 1), (0, HEIGHT - 1)):
         sx = 1 if corner[0] == 0 else -1
@@ -269,13 +270,13 @@ async def test_frame_edge(dut):
         assert not scene.windows[0][1].all()
         describe(dut, scene, f"corner {corner}")
         scenes.append(scene)
-    await run_scenes(dut, 25, scenes, p_ready=0.8)
+    await run_scenes(dut, stimulus_seed(25), scenes, p_ready=0.8)
 
 
 @cocotb.test()
 async def test_saturated_neighbour_light(dut):
     """Saturated pixels in the probe's window where a bright neighbour's light falls."""
-    rng = np.random.default_rng(5306)
+    rng = np.random.default_rng(stimulus_seed(5306))
     scenes = []
     # A neighbour three pixels away saturates at its peak, inside the probe's window
     scenes.append(ff.make_scene(rng, WIDTH, HEIGHT, [32.2, 35.0, 28.1, 32.0], [20.1, 20.0, 22.3, 15.8],
@@ -296,4 +297,4 @@ async def test_saturated_neighbour_light(dut):
         assert not valid.all() and neighbours, "no flagged pixel or no neighbour"
         assert scene.ions[1].amplitude == 0 or not scene.windows[1][1].all()
         describe(dut, scene, "saturated neighbour light")
-    await run_scenes(dut, 26, scenes, p_ready=0.8)
+    await run_scenes(dut, stimulus_seed(26), scenes, p_ready=0.8)

@@ -5,7 +5,7 @@ import numpy as np
 
 import fit_beats as fb
 import fit_frames as ff
-from fit_bench import FitBench, FrameCheck, expected_frame
+from fit_bench import FitBench, FrameCheck, expected_frame, stimulus_seed
 from fit_model import find_neighbours
 from test_fit_neighbours import counted_scene
 
@@ -37,7 +37,7 @@ def outputs(frames):
 @cocotb.test()
 async def test_chain_timing_independent(dut):
     """Chains of 1, 2 and 32 ions at 2-width spacing, with and without backpressure."""
-    rng = np.random.default_rng(7101)
+    rng = np.random.default_rng(stimulus_seed(7101))
     scenes = [ff.chain(rng, n, 2.0, sigma, photons, background)
               for n, sigma, photons, background in ((1, 1.5, 2000, 8), (2, 1.3, 3000, 5),
                                                     (32, 1.6, 2500, 10), (32, 1.2, 1000, 15))]
@@ -46,10 +46,10 @@ async def test_chain_timing_independent(dut):
         dut._log.info("32-ion chain at width %.2f: %d to %d neighbours an ion", scene.sigma_true[0],
                       min(counts[1:-1]), max(counts))
         assert min(counts[1:-1]) >= 2, "chain ions should be coupled both ways"
-    smooth, check_smooth = await fit_once(dut, 71, scenes, 1.0, 1.0)
+    smooth, check_smooth = await fit_once(dut, stimulus_seed(71), scenes, 1.0, 1.0)
     check_smooth.report()
     dut._log.info("no backpressure: done, now with backpressure")
-    held, check_held = await fit_once(dut, 72, scenes, 0.5, 0.3)
+    held, check_held = await fit_once(dut, stimulus_seed(72), scenes, 0.5, 0.3)
     check_held.report()
     assert outputs(smooth) == outputs(held), "results depend on backpressure"
     dut._log.info("results identical with and without backpressure")
@@ -58,7 +58,7 @@ async def test_chain_timing_independent(dut):
 @cocotb.test()
 async def test_bright_narrow_and_edge(dut):
     """5,000 photons at width 1.2, and ions on the edges of a 512-pixel-wide window."""
-    rng = np.random.default_rng(7102)
+    rng = np.random.default_rng(stimulus_seed(7102))
     width, height = 512, 12
     xs = [0.2, 255.0, 511.3, 510.6, 100.0]
     ys = [6.0, 6.0, 6.2, 0.3, 11.4]
@@ -66,7 +66,7 @@ async def test_bright_narrow_and_edge(dut):
     peak = expected_frame(scene, 0)[1][1].amplitude
     dut._log.info("fitted peak of the centred ion %.0f photoelectrons", peak)
     assert peak > 512
-    _, check = await fit_once(dut, 73, [scene], 0.8, 0.8)
+    _, check = await fit_once(dut, stimulus_seed(73), [scene], 0.8, 0.8)
     check.report()
 
 
@@ -191,7 +191,7 @@ async def frame_cycles(dut, scene, seed):
 @cocotb.test()
 async def test_cycle_formula(dut):
     """The chapter's frame cycles for 64 ions with 63 neighbours, in clusters, 32 with two, a mix and counts 0 to 63."""
-    rng = np.random.default_rng(7103)
+    rng = np.random.default_rng(stimulus_seed(7103))
     ring8 = [(0, 0), (2, 0), (4, 0), (0, 2), (4, 2), (0, 4), (2, 4), (4, 4)]
     builders = {
         "64 ions, 63 neighbours": (lambda r: block_scene(rng, r), {63}, (1, 4)),
@@ -209,7 +209,7 @@ async def test_cycle_formula(dut):
             formula, lists = frame_formula(scene)
             if counts is not None:
                 assert {len(n) for n in lists} == counts, (name, {len(n) for n in lists})
-            cycles = await frame_cycles(dut, scene, 74 + rounds)
+            cycles = await frame_cycles(dut, scene, stimulus_seed(74 + rounds))
             dut._log.info("%s, %d rounds: %d cycles, formula %d", name, rounds, cycles, formula)
             if cycles != formula:
                 wrong.append(f"{name}, {rounds} rounds: {cycles} cycles, formula {formula}")

@@ -5,6 +5,7 @@ import random
 from dataclasses import dataclass
 
 import cocotb
+import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import Event, FallingEdge, First, RisingEdge, Timer
 from cocotb.utils import get_sim_time
@@ -32,12 +33,13 @@ def cycle_now():
 
 
 class FitBench:
-    def __init__(self, dut, seed, converge_code=0x10):
+    def __init__(self, dut, seed, converge_code=0x10, motion=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.p_valid = 1.0
         self.p_ready = 1.0
         self.converge_code = converge_code
+        self.motion = motion
         self.pending = []
         self.beats_out = []
         self.last_in_cycle = None
@@ -53,7 +55,7 @@ class FitBench:
         dut.match_fit_valid.value = 0
         dut.match_fit_beat.value = 0
         dut.fit_track_ready.value = 0
-        self.set_live(self.converge_code)
+        self.set_live(self.converge_code, self.motion)
         clock = _shared["clock"]
         if clock is None or clock.done():
             _shared["clock"] = Clock(dut.clk, PERIOD_NS, unit="ns").start()
@@ -70,10 +72,11 @@ class FitBench:
     def cycle(self):
         return cycle_now()
 
-    def set_live(self, converge_code):
-        """Drive FIT_CONVERGE, the one live parameter that the fitter uses."""
+    def set_live(self, converge_code, motion=None):
+        """Drive FIT_CONVERGE and the MOTION_* fields, the live parameters that the fitter uses."""
         self.converge_code = converge_code
-        self.dut.regs_fit_live.value = live_word(converge_code)
+        self.motion = motion
+        self.dut.regs_fit_live.value = live_word(converge_code, motion)
 
     async def reset(self, cycles=3):
         dut = self.dut
@@ -199,10 +202,46 @@ class FitBench:
 # Width of pxt_state_live_t, the last field of pxt_live_t
 LIVE_STATE_W = 356
 
+# pxt_motion_live_t leads pxt_live_t, above the 601 bits of the release before
+LIVE_MOTION_LSB = 601
+MOTION_LIVE_FIELDS = [("rounds", 2), ("enable", 4), ("base", 64), ("converge", 16),
+                      ("rate", 12), ("limit", 60)]
 
-def live_word(converge_code):
-    """pxt_live_t with converge_threshold set, everything else zero."""
-    return (converge_code & 0xFFFF) << LIVE_STATE_W
+# Register defaults of MOTION_RATE and MOTION_LIMIT, which the fitter must ignore
+MOTION_RATE_DEFAULT = 3
+MOTION_LIMIT_DEFAULT = 0x40
+
+
+@dataclass
+class MotionLive:
+    """MOTION_CTRL, MOTION_BASE and MOTION_CONVERGE as the fitter samples them."""
+    rounds: int = 0
+    enable: int = 0
+    base: tuple = (0, 0, 0, 0)
+    converge: int = 0x40
+
+    @classmethod
+    def of(cls, cfg):
+        return cls(rounds=cfg.motion_rounds, enable=cfg.motion_enable,
+                   base=tuple(cfg.motion_base), converge=cfg.motion_converge)
+
+    def word(self):
+        return fb.pack(MOTION_LIVE_FIELDS, {
+            "rounds": self.rounds,
+            "enable": self.enable,
+            "base": fb.pack_array(self.base, 16),
+            "converge": self.converge,
+            "rate": fb.pack_array([MOTION_RATE_DEFAULT] * 4, 3),
+            "limit": fb.pack_array([MOTION_LIMIT_DEFAULT] * 4, 15),
+        })
+
+
+def live_word(converge_code, motion=None):
+    """pxt_live_t with converge_threshold and the motion fields set, everything else zero."""
+    word = (converge_code & 0xFFFF) << LIVE_STATE_W
+    if motion is not None:
+        word |= motion.word() << LIVE_MOTION_LSB
+    return word
 
 
 def expected_frame(scene, frame_num, status=None):
@@ -230,6 +269,10 @@ class FrameCheck:
         self.flags_skipped = 0
         self.ions_skipped = 0
         self.ions = 0
+        self.estimates = []
+        self.motion_failures = []
+        self.motion_flags_skipped = 0
+        self.estimates_skipped = 0
 
     def check(self, label, got, scene, ctx, results, eof_ctx=None):
         if got["sof"]["ctx"] != ctx:
@@ -241,10 +284,17 @@ class FrameCheck:
         if len(got["ions"]) != len(results):
             self.failures.append(f"{label}: {len(got['ions'])} ions out, {len(results)} expected")
             return
+
+        # Width round 1 alone, for the clip of the first of two rounds
+        first = None
+        if getattr(scene.cfg, "width_rounds", 0) == 2:
+            first = fit_frame(scene.ions, scene.windows, scene.cfg, width_rounds=1)
         for i, (beat, ion, res) in enumerate(zip(got["ions"], scene.ions, results)):
             self.ions += 1
             where = f"{label} ion {i} at ({ion.x}, {ion.y})"
-            self.check_ion(where, beat, ctx, ion, res, scene, i)
+            if self.check_ion(where, beat, ctx, ion, res, scene, i):
+                self.check_motion(where, beat["ion"]["motion"], res,
+                                  None if first is None else first[i], scene.cfg, ion.species)
 
     def check_ion(self, where, beat, ctx, ion, res, scene, i):
         out = beat["ion"]
@@ -264,7 +314,7 @@ class FrameCheck:
             self.failures.append(f"{where}: position ({out['x']}, {out['y']}) outside the window")
         if not pivots_decided(res):
             self.ions_skipped += 1
-            return
+            return False
 
         for name, decided in (("converged", converged_decided(res, cfg)),
                               ("clipped", clipped_decided(res, cfg))):
@@ -284,20 +334,79 @@ class FrameCheck:
                 f"{where}: position ({out['x'] / 256:.4f}, {out['y'] / 256:.4f}), model "
                 f"({res.x:.4f}, {res.y:.4f}), truth ({scene.truth_x[i]:.3f}, "
                 f"{scene.truth_y[i]:.3f})")
+        return True
+
+    def check_motion(self, where, got, res, first, cfg, species):
+        model = getattr(res, "motion", None)
+        if model is None or not model.estimated:
+            if any(got.values()):
+                self.motion_failures.append(f"{where}: motion {got} on an ion without the "
+                                            "estimator")
+            return
+        vx = signed(got["vx"], MOTION_W)
+        vy = signed(got["vy"], MOTION_W)
+        if not got["estimated"]:
+            self.motion_failures.append(f"{where}: estimated clear")
+        if got["saturated"] != int(model.saturated):
+            self.motion_failures.append(f"{where}: saturated {got['saturated']}, expected "
+                                        f"{int(model.saturated)}")
+        rounds = [model] if first is None else [first, model]
+        band = width_band(cfg, species)
+        if not all(width_pivots_decided(r) for r in rounds):
+            self.estimates_skipped += 1
+            return
+        if got["singular"] != int(model.singular):
+            self.motion_failures.append(f"{where}: motion singular {got['singular']}, expected "
+                                        f"{int(model.singular)}")
+        for name, decided in (("converged", width_converged_decided(model, cfg)),
+                              ("clipped", all(width_clipped_decided(r, band) for r in rounds))):
+            if not decided:
+                self.motion_flags_skipped += 1
+            elif got[name] != int(getattr(model, name)):
+                self.motion_failures.append(
+                    f"{where}: motion {name} {got[name]}, expected {int(getattr(model, name))} "
+                    f"(model step {model.step}, before the band {model.moved})")
+
+        # Compare the estimate with the unrounded model, held to the Q5.9 range
+        want_x = float(np.clip(model.vx * MOTION_SCALE, *MOTION_CODE_RANGE))
+        want_y = float(np.clip(model.vy * MOTION_SCALE, *MOTION_CODE_RANGE))
+        self.estimates.append((vx - want_x, vy - want_y, where))
+        if abs(vx - want_x) > MOTION_TOLERANCE or abs(vy - want_y) > MOTION_TOLERANCE:
+            self.motion_failures.append(
+                f"{where}: motion ({vx / MOTION_SCALE:.4f}, {vy / MOTION_SCALE:.4f}) px^2, model "
+                f"({model.vx:.4f}, {model.vy:.4f}), squared widths ({model.sx:.4f}, "
+                f"{model.sy:.4f})")
 
     def report(self, strict=True):
         self.log.info("checked %d ions: %d problems, %d positions off by more than 1/64 pixel, "
                       "%d flags and %d ions too close to a limit to compare", self.ions,
                       len(self.failures), len(self.position_failures), self.flags_skipped,
                       self.ions_skipped)
-        for line in (self.failures + self.position_failures)[:20]:
+        if self.estimates or self.estimates_skipped:
+            worst = max((max(abs(dx), abs(dy)) for dx, dy, _ in self.estimates), default=0.0)
+            self.log.info("checked %d motion estimates: %d problems, largest difference %.4f "
+                          "px^2, %d flags and %d estimates too close to a limit to compare",
+                          len(self.estimates), len(self.motion_failures), worst / MOTION_SCALE,
+                          self.motion_flags_skipped, self.estimates_skipped)
+        problems = self.failures + self.position_failures + self.motion_failures
+        for line in problems[:20]:
             self.log.error(line)
         if strict:
-            problems = self.failures + self.position_failures
             assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
 LIMIT_MARGIN = 2.0 ** -10
+
+# Motion estimates are signed Q5.9 px^2, so 8 codes is the 1/64 px^2 bound
+MOTION_W = 14
+MOTION_SCALE = 512.0
+MOTION_CODE_RANGE = (-8192, 8191)
+MOTION_TOLERANCE = 8
+WIDTH_STEP_LIMIT = 2.0
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
 
 
 def near(value, limit):
@@ -324,3 +433,29 @@ def clipped_decided(res, cfg):
     return not (near(abs(res.step[0]), 1.0) or near(abs(res.step[1]), 1.0)
                 or near(res.moved[0], 0.0) or near(res.moved[0], x_max)
                 or near(res.moved[1], 0.0) or near(res.moved[1], y_max))
+
+
+def width_pivots_decided(motion):
+    return not any(2.0 ** -13 <= ratio <= 2.0 ** -11 for _, ratio in motion.history)
+
+
+def width_band(cfg, species):
+    variance = cfg.sigma(species) ** 2
+    return variance / 2.0, variance + 2.5
+
+
+def width_converged_decided(motion, cfg):
+    if motion.step is None:
+        return True
+    threshold = cfg.width_threshold
+    return not (near(abs(motion.step[0]), threshold) or near(abs(motion.step[1]), threshold))
+
+
+def width_clipped_decided(motion, band):
+    """False when a width round's step or width before the band lies within 2^-10 of a limit."""
+    if motion.step is None:
+        return True
+    low, high = band
+    return not (near(abs(motion.step[0]), WIDTH_STEP_LIMIT)
+                or near(abs(motion.step[1]), WIDTH_STEP_LIMIT)
+                or any(near(value, low) or near(value, high) for value in motion.moved))

@@ -38,11 +38,22 @@ def psf_code(sigma):
     return int(np.clip(np.floor(sigma * 16.0 + 0.5), 1, 255))
 
 
-def render_codes(rng, width, height, xs, ys, photons, sigmas, background):
-    """Poisson image of the ions in Q12.4 codes; saturated pixels get FLAG_HIGH."""
+def render_codes(rng, width, height, xs, ys, photons, sigmas, background, motion=None,
+                 direction=None):
+    """Poisson image of the ions in Q12.4 codes; saturated pixels get FLAG_HIGH.
+
+    ``motion`` and ``direction`` give each ion's micromotion amplitude in
+    pixels and its direction in radians from the x axis.
+    """
     expected = np.full((height, width), float(background))
-    for x, y, count, sigma in zip(xs, ys, photons, sigmas):
-        expected += count * frames.pixel_fractions(x, y, sigma, height, width)
+    if motion is None:
+        for x, y, count, sigma in zip(xs, ys, photons, sigmas):
+            expected += count * frames.pixel_fractions(x, y, sigma, height, width)
+    else:
+        for x, y, count, sigma, amplitude, angle in zip(xs, ys, photons, sigmas, motion,
+                                                        direction):
+            expected += count * frames.ion_fractions(x, y, sigma, height, width,
+                                                     float(amplitude), float(angle))
     electrons = rng.poisson(expected).astype(np.int64)
     codes = electrons * 16
     return np.where(codes > CODE_MAX - 1, FLAG_HIGH, codes)
@@ -100,12 +111,14 @@ def window_centre(x, y, width, height):
 
 def make_scene(rng, width, height, xs, ys, photons, species, sigma_true, background,
                fit_iters=4, converge_code=0x10, sizes=(9, 9, 9, 9), species_count=None,
-               centres=None, saturate=None):
+               centres=None, saturate=None, motion=None, direction=None, psf_codes=None):
     """One frame with its ions, windows and initial estimates.
 
     ``sigma_true`` gives the drawn width of each species. The configuration
-    carries the nearest Q4.4 code of it. ``centres`` overrides the window
-    centres, and ``saturate`` lists pixels (x, y) forced to the high flag.
+    carries the nearest Q4.4 code of it, or ``psf_codes`` when given.
+    ``centres`` overrides the window centres, ``saturate`` lists pixels
+    (x, y) forced to the high flag, and ``motion`` and ``direction`` move
+    the ions as ``render_codes`` describes.
     """
     xs = np.asarray(xs, dtype=np.float64)
     ys = np.asarray(ys, dtype=np.float64)
@@ -114,8 +127,12 @@ def make_scene(rng, width, height, xs, ys, photons, species, sigma_true, backgro
     if species_count is None:
         species_count = int(species.max()) + 1 if species.size else 1
     sigma_true = tuple(sigma_true) + (sigma_true[-1],) * (4 - len(sigma_true))
+    if motion is not None:
+        motion = np.broadcast_to(np.asarray(motion, dtype=np.float64), xs.shape)
+        direction = np.broadcast_to(np.asarray(0.0 if direction is None else direction,
+                                               dtype=np.float64), xs.shape)
     cfg = FitConfig(
-        psf_code=tuple(psf_code(s) for s in sigma_true),
+        psf_code=tuple(psf_codes) if psf_codes else tuple(psf_code(s) for s in sigma_true),
         tmpl_size=tuple(sizes),
         fit_iters=fit_iters,
         converge_code=converge_code,
@@ -123,13 +140,15 @@ def make_scene(rng, width, height, xs, ys, photons, species, sigma_true, backgro
         win_height=height,
     )
     codes = render_codes(rng, width, height, xs, ys, photons,
-                         [sigma_true[s] for s in species], background)
+                         [sigma_true[s] for s in species], background, motion, direction)
     for px, py in saturate or []:
         codes[py, px] = FLAG_HIGH
 
     scene = Scene(width=width, height=height, cfg=cfg, species_count=species_count,
                   codes=codes, truth_x=xs, truth_y=ys, photons=photons, species=species,
                   sigma_true=sigma_true, background=float(background))
+    if motion is not None:
+        scene.notes["motion"] = list(zip(*frames.motion_truth(motion, direction)))
     for i in range(xs.size):
         if centres is not None:
             cx, cy = centres[i]

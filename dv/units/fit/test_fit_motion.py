@@ -1,0 +1,484 @@
+"""pxt_fitter width rounds against the float64 fitter model"""
+
+import dataclasses
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+import fit_beats as fb
+import fit_frames as ff
+import fit_model as fm
+from fit_bench import FitBench, FrameCheck, MotionLive, expected_frame, stimulus_seed
+from test_fit_neighbours import counted_scene
+from test_fit_review import block_scene, ion_round_cycles, mixed_scene
+
+ALL_SPECIES = 0xF
+DIAGONAL = np.pi / 4
+DIRECTIONS = {"x": 0.0, "y": np.pi / 2, "diagonal": DIAGONAL}
+AMPLITUDES = (0.0, 0.5, 1.0, 1.5)
+
+# Frame period of the 2D throughput target
+FRAME_BUDGET = 32768
+
+POSITION_FIELDS = ("x", "y", "species", "best_score", "margin", "scores", "flags")
+
+
+def with_motion(scene, rounds, enable=ALL_SPECIES, base=(0, 0, 0, 0), converge=0x40):
+    """The scene with MOTION_CTRL, MOTION_BASE and MOTION_CONVERGE in its configuration."""
+    cfg = dataclasses.replace(scene.cfg, motion_rounds=rounds, motion_enable=enable,
+                              motion_base=tuple(base), motion_converge=converge)
+    return dataclasses.replace(scene, cfg=cfg)
+
+
+def isolated_scene(rng, sigma, rounds, photons=5000, background=5, pitch=None):
+    """Twelve still or moving ions, far enough apart to have no neighbours.
+
+    Each amplitude of AMPLITUDES is drawn along x, y and the diagonal.
+    """
+    if pitch is None:
+        pitch = int(np.ceil(4 + 3 * sigma + 4))
+    cases = [(a, angle) for a in AMPLITUDES for angle in DIRECTIONS.values()]
+    columns = 6
+    xs = [pitch * (1 + k % columns) + rng.uniform(-0.4, 0.4) for k in range(len(cases))]
+    ys = [pitch * (1 + k // columns) + rng.uniform(-0.4, 0.4) for k in range(len(cases))]
+    width = pitch * (columns + 1)
+    height = pitch * (len(cases) // columns + 1)
+    scene = ff.make_scene(rng, width, height, xs, ys, [photons] * len(cases), [0] * len(cases),
+                          (sigma,), background, fit_iters=rounds,
+                          motion=[a for a, _ in cases], direction=[d for _, d in cases])
+    assert not any(fm.find_neighbours(scene.ions, scene.cfg)), "isolated ions with neighbours"
+    return scene
+
+
+def position_fields(frame):
+    return [{name: beat["ion"][name] for name in POSITION_FIELDS} for beat in frame["ions"]]
+
+
+def motion_groups(scenes):
+    """Runs of consecutive scenes that share their MOTION_* settings."""
+    groups = []
+    for scene in scenes:
+        live = MotionLive.of(scene.cfg)
+        if groups and groups[-1][0] == live:
+            groups[-1][1].append(scene)
+        else:
+            groups.append((live, [scene]))
+    return groups
+
+
+async def run_motion(dut, seed, scenes, p_valid=1.0, p_ready=1.0, bench=None, strict=True):
+    """Fit the scenes and check every frame with the model.
+
+    Scenes that share their MOTION_* settings go back to back. The settings
+    change only once the frames before them have left the fitter.
+    """
+    if bench is None:
+        bench = FitBench(dut, seed)
+        await bench.start()
+    bench.p_valid = p_valid
+    bench.p_ready = p_ready
+    check = FrameCheck(dut._log)
+    frames = []
+    number = 0
+    for live, group in motion_groups(scenes):
+        bench.set_live(bench.converge_code, live)
+        expected = []
+        for scene in group:
+            ctx, results = expected_frame(scene, 500 + number)
+            bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg))
+            expected.append((ctx, results))
+            dut._log.info("frame %d: %d ions, widths %s, %d position and %d width rounds, "
+                          "ENABLE %#x", number, len(scene.ions),
+                          scene.cfg.psf_code[:scene.species_count], scene.cfg.rounds,
+                          live.rounds, live.enable)
+            number += 1
+        await bench.wait_frames(len(group))
+        got = bench.take_frames()
+        for got_frame, scene, (ctx, results) in zip(got, group, expected):
+            check.check(f"frame {len(frames)}", got_frame, scene, ctx, results)
+            frames.append(got_frame)
+    check.report(strict)
+    return bench, frames, check
+
+
+async def same_positions(dut, seed, scenes, frames, p_valid=1.0, p_ready=1.0):
+    """Fit the scenes again with ROUNDS = 0 and require equal positions, flags and scores."""
+    still = [with_motion(scene, 0, enable=scene.cfg.motion_enable, base=scene.cfg.motion_base)
+             for scene in scenes]
+    _, plain, _ = await run_motion(dut, seed, still, p_valid, p_ready)
+    for n, (got, reference) in enumerate(zip(frames, plain)):
+        assert position_fields(got) == position_fields(reference), (
+            f"frame {n}: positions, flags or scores differ from the frame without width rounds")
+    dut._log.info("%d frames: positions, flags and scores equal to ROUNDS = 0", len(frames))
+
+
+def log_truth(dut, scene, results, label):
+    """Fitted growth of the squared widths beside the true a^2 / 2, for the log."""
+    sigma_sq = scene.cfg.sigma(0) ** 2
+    for (true_x, true_y), res in zip(scene.notes["motion"], results):
+        motion = res.motion
+        dut._log.info("%s: true (%.3f, %.3f), model (%.3f, %.3f) px^2 above sigma^2", label,
+                      true_x, true_y, motion.sx - sigma_sq, motion.sy - sigma_sq)
+
+
+@cocotb.test()
+async def test_estimate_amplitudes(dut):
+    """Motion of 0, 0.5, 1.0 and 1.5 pixel along x, y and the diagonal at widths 1.2 and 2.0, W = 1 and 2."""
+    rng = np.random.default_rng(stimulus_seed(8101))
+    scenes = []
+    for sigma in (1.2, 2.0):
+        for width_rounds, rounds in ((1, 4), (2, 2)):
+            scene = with_motion(isolated_scene(rng, sigma, rounds), width_rounds)
+            log_truth(dut, scene, expected_frame(scene, 0)[1],
+                      f"width {sigma}, W = {width_rounds}")
+            scenes.append(scene)
+    _, frames, _ = await run_motion(dut, stimulus_seed(81), scenes, p_valid=0.9, p_ready=0.8)
+    await same_positions(dut, stimulus_seed(82), scenes, frames)
+
+
+@cocotb.test()
+async def test_estimate_lane_counts(dut):
+    """Neighbour counts around the lane passes up to 63, every ion estimated."""
+    rng = np.random.default_rng(stimulus_seed(8102))
+    scenes = []
+    for k, count in enumerate((0, 1, 7, 8, 9, 15, 16, 17, 24, 62, 63)):
+        scene = counted_scene(rng, count, rounds=1 + k % 2, probe_index=(0, count // 2)[k % 2],
+                              outsiders=min(3, 63 - count))
+        scene = with_motion(scene, 2 - k % 2, converge=(0x40, 0x200)[k % 2])
+        counts = [len(n) for n in fm.find_neighbours(scene.ions, scene.cfg)]
+        dut._log.info("probe with %d neighbours, ions with up to %d", count, max(counts))
+        scenes.append(scene)
+    await run_motion(dut, stimulus_seed(83), scenes, p_valid=0.9, p_ready=0.8)
+
+
+@cocotb.test()
+async def test_estimate_clips(dut):
+    """The step clip and both ends of the band: motion far above the band and an ion narrower than programmed."""
+    rng = np.random.default_rng(stimulus_seed(8103))
+    scenes = []
+    for width_rounds in (1, 2):
+        # Large motion along x, y and the diagonal reach the top of the band
+        wide = ff.make_scene(rng, 96, 32, [12.2, 36.0, 60.3, 84.0], [12.0, 16.3, 12.4, 18.0],
+                             [5000] * 4, [0, 0, 1, 1], (1.2, 2.0), 5, fit_iters=2,
+                             motion=[3.0, 2.5, 3.5, 0.0], direction=[0.0, np.pi / 2, DIAGONAL, 0.0],
+                             species_count=2)
+        scenes.append(with_motion(wide, width_rounds))
+
+        # Ions drawn at width 1.0 and fitted as 2.0 fall below the band
+        narrow = ff.make_scene(rng, 96, 32, [12.0, 40.3, 70.6], [12.0, 16.4, 14.0], [5000] * 3,
+                               [0, 0, 0], (1.0,), 5, fit_iters=2, psf_codes=(32, 32, 32, 32))
+        scenes.append(with_motion(narrow, width_rounds))
+    high = low = step = 0
+    for scene in scenes:
+        for ion, res in zip(scene.ions, expected_frame(scene, 0)[1]):
+            motion = res.motion
+            if motion.step is None:
+                continue
+            variance = scene.cfg.sigma(ion.species) ** 2
+            high += max(motion.moved) > variance + 2.5
+            low += min(motion.moved) < variance / 2
+            step += max(abs(motion.step[0]), abs(motion.step[1])) > 2.0
+    dut._log.info("model, last width round: %d widths above the band, %d below it, %d steps "
+                  "clipped", high, low, step)
+    assert high and low and step, "the frames do not reach every clip"
+    await run_motion(dut, stimulus_seed(84), scenes, p_ready=0.7)
+
+
+def symmetric_window(sigma, amplitude, background, size=9):
+    """Noiseless window of an ion on the centre pixel, exactly symmetric in x and y."""
+    offsets = np.arange(size) - size // 2
+    shape = np.exp(-(offsets[None, :] ** 2 + offsets[:, None] ** 2) / (2 * sigma * sigma))
+    pix = np.zeros((ff.MAX_SIZE, ff.MAX_SIZE), dtype=np.int64)
+    pix[:size, :size] = np.floor(16 * (amplitude * shape + background) + 0.5).astype(np.int64)
+    return pix
+
+
+@cocotb.test()
+async def test_estimate_singular(dut):
+    """Windows whose width system is singular: two columns either side of the ion, one pixel, none."""
+    rng = np.random.default_rng(stimulus_seed(8104))
+    scene = ff.make_scene(rng, 64, 20, [10.0, 25.3, 40.0, 54.0], [10.0, 9.6, 8.0, 10.2],
+                          [3000] * 4, [0] * 4, (1.5,), 6, fit_iters=2)
+    code = scene.cfg.psf_code[0]
+
+    # Only the columns next to the centre: every valid pixel has dx^2 = 1
+    pix = symmetric_window(code / 16.0, 600.0, 6.0)
+    columns = np.zeros((ff.MAX_SIZE, ff.MAX_SIZE), dtype=bool)
+    columns[:9, 3] = True
+    columns[:9, 5] = True
+    scene.ions[0] = dataclasses.replace(scene.ions[0], amplitude=int(pix[4, 4]) - 96,
+                                        background=96)
+    scene.windows[0] = (pix * columns, columns)
+    one = np.zeros_like(columns)
+    one[4, 4] = True
+    scene.windows[2] = (scene.windows[2][0] * one, one)
+    scene.windows[3] = (scene.windows[3][0] * 0, one & False)
+    scenes = [with_motion(scene, rounds) for rounds in (1, 2)]
+    for item in scenes:
+        results = expected_frame(item, 0)[1]
+        assert not results[0].singular and results[0].motion.singular, "ion 0 is not width-singular"
+        assert results[2].motion.singular and results[3].motion.singular
+        assert all(results[k].motion.saturated for k in (0, 2, 3))
+    _, frames, _ = await run_motion(dut, stimulus_seed(85), scenes)
+    await same_positions(dut, stimulus_seed(86), scenes, frames)
+
+
+@cocotb.test()
+async def test_estimate_saturated_and_edge(dut):
+    """Flagged pixels in estimated windows, and windows cut by every side of the frame window."""
+    rng = np.random.default_rng(stimulus_seed(8105))
+    width, height = 48, 24
+    scenes = []
+    for width_rounds, sigma, size in ((1, 1.2, 9), (2, 2.0, 9), (2, 1.5, 7)):
+        xs = [0.3, width - 1.2, 24.0, 10.0, 36.2, 0.2]
+        ys = [12.0, 11.6, 0.2, height - 0.7, 12.1, 0.4]
+        scene = ff.make_scene(rng, width, height, xs, ys, [4000] * 6, [0] * 6, (sigma,), 6,
+                              fit_iters=2, sizes=(size,) * 4, motion=[1.0, 0.5, 1.5, 0.0, 1.0, 1.0],
+                              direction=[0.0, DIAGONAL, np.pi / 2, 0.0, DIAGONAL, 0.0],
+                              saturate=[(37, 12), (35, 13), (1, 2)])
+        scenes.append(with_motion(scene, width_rounds))
+    results = expected_frame(scenes[0], 0)[1]
+    flags = [res.motion.saturated for res in results]
+    dut._log.info("saturated flags of the model: %s", flags)
+    assert flags[:4] == [False] * 4 and flags[4] and flags[5], "edge windows or flagged pixels"
+    _, frames, _ = await run_motion(dut, stimulus_seed(87), scenes, p_valid=0.8, p_ready=0.8)
+    await same_positions(dut, stimulus_seed(88), scenes, frames)
+
+
+def mixed_motion_scene(rng, rounds, width_rounds, enable):
+    """Three species with windows 5, 7 and 9, coupled across species, some ions moving."""
+    scene = mixed_scene(rng, rounds)
+    moving = ff.make_scene(rng, scene.width, scene.height, scene.truth_x, scene.truth_y,
+                           scene.photons, scene.species, scene.sigma_true[:3], 5,
+                           fit_iters=rounds, sizes=(5, 7, 9, 9), species_count=3,
+                           motion=rng.choice([0.0, 0.5, 1.0], len(scene.ions)),
+                           direction=rng.uniform(0.0, np.pi, len(scene.ions)))
+    return with_motion(moving, width_rounds, enable=enable)
+
+
+@cocotb.test()
+async def test_estimate_mixed_species(dut):
+    """Enabled and disabled species in one frame, neighbours across them."""
+    rng = np.random.default_rng(stimulus_seed(8106))
+    scenes = [mixed_motion_scene(rng, rounds, width_rounds, enable)
+              for rounds, width_rounds, enable in ((2, 2, 0b101), (3, 1, 0b010), (1, 2, 0b011),
+                                                   (2, 2, 0b1000))]
+    for scene in scenes:
+        lists = fm.find_neighbours(scene.ions, scene.cfg)
+        on = [scene.cfg.estimating(ion.species) for ion in scene.ions]
+        across = sum(1 for i, found in enumerate(lists) for j in found if on[i] != on[j])
+        dut._log.info("ENABLE %#x: %d estimated ions, %d neighbour pairs across the enable",
+                      scene.cfg.motion_enable, sum(on), across)
+        assert across or not any(on), "no neighbour across the enable"
+    _, frames, _ = await run_motion(dut, stimulus_seed(89), scenes, p_valid=0.8, p_ready=0.9)
+    await same_positions(dut, stimulus_seed(90), scenes, frames)
+
+
+@cocotb.test()
+async def test_estimate_baseline(dut):
+    """MOTION_BASE per species, a reading held at the top of Q5.9, and MOTION_CONVERGE of 0 and 1 px^2."""
+    rng = np.random.default_rng(stimulus_seed(8107))
+    # Species 3 is 6 pixels wide, so its squared width never falls below 18 px^2
+    sigmas = (1.2, 1.6, 2.0, 6.0)
+    xs = [8.0, 22.3, 36.6, 120.0, 66.4, 80.0]
+    ys = [10.0, 12.4, 9.7, 11.0, 10.5, 12.0]
+    species = [0, 1, 2, 3, 0, 2]
+    scenes = []
+    for width_rounds, converge in ((1, 0), (2, 0x1000), (2, 0x40)):
+        scene = ff.make_scene(rng, 140, 22, xs, ys, [5000] * 6, species, sigmas, 5, fit_iters=2,
+                              species_count=4, motion=[0.8, 0.0, 1.2, 0.0, 0.0, 0.6],
+                              direction=[0.0, 0.0, DIAGONAL, 0.0, 0.0, np.pi / 2])
+        base = [int(round(scene.cfg.sigma(s) ** 2 * 4096)) for s in range(3)] + [0]
+        base[1] = 0xFFFF
+        scenes.append(with_motion(scene, width_rounds, base=base, converge=converge))
+    results = expected_frame(scenes[0], 0)[1]
+    assert results[3].motion.vx_code == 8191, "the wide species does not reach the top of Q5.9"
+    assert results[1].motion.vx < -8.0
+    assert not any(res.motion.converged for res in results)
+    await run_motion(dut, stimulus_seed(91), scenes, p_ready=0.8)
+
+
+async def wait_for(dut, condition, limit=200000):
+    for _ in range(limit):
+        if condition():
+            return
+        await RisingEdge(dut.clk)
+    raise AssertionError("condition not reached")
+
+
+@cocotb.test()
+async def test_control_rounds_change(dut):
+    """MOTION_CTRL changed while the frame before is fitted: each frame uses the value at its own start."""
+    rng = np.random.default_rng(stimulus_seed(8201))
+    settings = [(2, ALL_SPECIES), (0, ALL_SPECIES), (1, 0b01), (2, 0b10), (1, ALL_SPECIES)]
+    base = ff.make_scene(rng, 64, 20, [10.0, 14.2, 30.1, 33.0, 50.0], [10.0, 10.6, 9.0, 10.4, 10.0],
+                         [3000] * 5, [0, 1, 0, 1, 0], (1.3, 1.8), 6, fit_iters=2, species_count=2,
+                         motion=[1.0, 0.0, 0.5, 1.2, 0.0], direction=[0.0, 0.0, DIAGONAL, 0.0, 0.0])
+    scenes = [with_motion(base, rounds, enable=enable) for rounds, enable in settings]
+    bench = FitBench(dut, stimulus_seed(92), motion=MotionLive.of(scenes[0].cfg))
+    await bench.start()
+    expected = []
+    sent = []
+    for n, scene in enumerate(scenes):
+        ctx, results = expected_frame(scene, 600 + n)
+        beats = fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg)
+        bench.send(beats)
+        sent.append(len(beats))
+        expected.append((ctx, results))
+
+    # Change the settings once the frame before has started its fit
+    for n in range(1, len(scenes)):
+        taken = sum(sent[:n])
+        await wait_for(dut, lambda: bench.in_taken >= taken and bench.eofs >= n - 1)
+        await ClockCycles(dut.clk, 40)
+        assert bench.eofs == n - 1, "the frame before left before the settings changed"
+        bench.set_live(bench.converge_code, MotionLive.of(scenes[n].cfg))
+        dut._log.info("MOTION_CTRL set for frame %d while frame %d is fitted", n, n - 1)
+    await bench.wait_frames(len(scenes))
+    check = FrameCheck(dut._log)
+    for n, (got, scene, (ctx, results)) in enumerate(zip(bench.take_frames(), scenes, expected)):
+        check.check(f"frame {n}", got, scene, ctx, results)
+    check.report()
+
+
+@cocotb.test()
+async def test_control_abort_backpressure(dut):
+    """Width rounds on: an aborted frame between two frames, with and without backpressure."""
+    rng = np.random.default_rng(stimulus_seed(8202))
+    first = with_motion(ff.chain(rng, 6, 2.5, 1.5, 3000, 8, fit_iters=2, motion=0.8), 2)
+    last = with_motion(ff.chain(rng, 4, 3.0, 1.3, 2500, 6, fit_iters=3, motion=1.0,
+                                direction=DIAGONAL), 2)
+    results = []
+    for seed, p_valid, p_ready in ((93, 1.0, 1.0), (94, 0.5, 0.3)):
+        bench = FitBench(dut, stimulus_seed(seed), motion=MotionLive.of(first.cfg))
+        await bench.start()
+        bench.p_valid = p_valid
+        bench.p_ready = p_ready
+        ctx_first, model_first = expected_frame(first, 700)
+        ctx_last, model_last = expected_frame(last, 702)
+        ctx_abort = fb.make_ctx(701, first.cfg, 1)
+        aborted = fb.with_status(ctx_abort, aborted=1)
+        bench.send(fb.frame_beats(ctx_first, first.ions, first.windows, first.cfg))
+        bench.send(fb.frame_beats(ctx_abort, first.ions[:4], first.windows[:4], first.cfg,
+                                  eof_ctx=aborted))
+        bench.send(fb.frame_beats(ctx_last, last.ions, last.windows, last.cfg))
+        await bench.wait_frames(3)
+        frames = bench.take_frames()
+        assert not frames[1]["ions"] and frames[1]["eof"]["ctx"] == aborted, "aborted frame"
+        check = FrameCheck(dut._log)
+        check.check("first frame", frames[0], first, ctx_first, model_first)
+        check.check("frame after the abort", frames[2], last, ctx_last, model_last)
+        check.report()
+        results.append([[beat["ion"] for beat in frame["ions"]] for frame in frames])
+        dut._log.info("p_valid %.1f, p_ready %.1f: aborted frame gave SOF and EOF only", p_valid,
+                      p_ready)
+    assert results[0] == results[1], "backpressure changed a result"
+
+
+@cocotb.test()
+async def test_control_reset(dut):
+    """Reset while the width rounds run, no beat in reset or the cycle after, then a whole frame."""
+    rng = np.random.default_rng(stimulus_seed(8203))
+    scene = with_motion(ff.chain(rng, 12, 2.0, 1.5, 3000, 8, fit_iters=2, motion=1.0), 2)
+    lists = fm.find_neighbours(scene.ions, scene.cfg)
+    sizes = [scene.cfg.tmpl_size[ion.species] for ion in scene.ions]
+    round_cycles = ion_round_cycles(sizes, [len(n) for n in lists])
+    bench = FitBench(dut, stimulus_seed(95), motion=MotionLive.of(scene.cfg))
+    await bench.start()
+    ctx = fb.make_ctx(1, scene.cfg, 1)
+    beats = fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg)
+    bench.send(beats)
+    await wait_for(dut, lambda: bench.in_taken >= len(beats))
+
+    # Wait for the position rounds and half of the first width round
+    await ClockCycles(dut.clk, 2 * round_cycles + round_cycles // 2)
+    assert not bench.beats_out, "beats out before the width rounds ended"
+    await bench.stop()
+    dut._log.info("reset %d cycles after the EOF beat, in width round 1 of %d cycles",
+                  bench.cycle - bench.last_in_cycle, round_cycles)
+    dut.match_fit_beat.value = beats[0]
+    dut.match_fit_valid.value = 1
+    dut.fit_track_ready.value = 1
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+        assert int(dut.match_fit_ready.value) == 0, "ready asserted in reset"
+        assert int(dut.fit_track_valid.value) == 0, "valid asserted in reset"
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    assert int(dut.match_fit_ready.value) == 0, "ready asserted in the first cycle after reset"
+    assert int(dut.fit_track_valid.value) == 0, "valid asserted in the first cycle after reset"
+    await FallingEdge(dut.clk)
+    dut.match_fit_valid.value = 0
+    bench.restart()
+    after = with_motion(ff.chain(rng, 5, 3.0, 1.4, 2000, 6, fit_iters=2, motion=0.7,
+                                 direction=np.pi / 2), 1)
+    await run_motion(dut, 0, [after], bench=bench)
+
+
+def motion_formula(scene):
+    """Chapter cycles of a frame: R rounds over every ion, W over the estimated ones."""
+    ions = scene.ions[:64]
+    lists = fm.find_neighbours(ions, scene.cfg)
+    sizes = [scene.cfg.tmpl_size[ion.species] for ion in ions]
+    counts = [len(n) for n in lists]
+    total = scene.cfg.rounds * ion_round_cycles(sizes, counts) + len(ions) + 6
+    estimated = [i for i, ion in enumerate(ions) if scene.cfg.estimating(ion.species)]
+    if estimated and scene.cfg.width_rounds:
+        total += scene.cfg.width_rounds * ion_round_cycles([sizes[i] for i in estimated],
+                                                           [counts[i] for i in estimated])
+    return total, len(estimated)
+
+
+async def frame_cycles(dut, scene, seed):
+    """Cycles from the EOF beat taken to the EOF beat sent, ready held high, idle before."""
+    bench = FitBench(dut, seed, motion=MotionLive.of(scene.cfg))
+    await bench.start()
+    ctx, _ = expected_frame(scene, 1)
+    bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg))
+    await bench.wait_frames(1)
+    got = bench.take_frames()[0]
+    assert len(got["ions"]) == len(scene.ions), f"{len(got['ions'])} ion beats"
+    return got["eof"]["cycle"] - bench.last_in_cycle
+
+
+@cocotb.test()
+async def test_cycles_mixed_species(dut):
+    """Frame cycles with enabled and disabled species, against the chapter's schedule."""
+    rng = np.random.default_rng(stimulus_seed(8204))
+    wrong = []
+    cases = [(rounds, width_rounds, enable) for rounds in (1, 2, 4) for width_rounds, enable in
+             ((1, 0b101), (2, 0b010), (2, 0b111), (0, 0b111))]
+    for rounds, width_rounds, enable in cases:
+        scene = mixed_motion_scene(rng, rounds, width_rounds, enable)
+        formula, estimated = motion_formula(scene)
+        cycles = await frame_cycles(dut, scene, stimulus_seed(96))
+        dut._log.info("%d rounds, W = %d, ENABLE %#x, %d of %d ions estimated: %d cycles, "
+                      "formula %d", rounds, width_rounds, enable, estimated, len(scene.ions),
+                      cycles, formula)
+        if cycles != formula:
+            wrong.append(f"{rounds} rounds, W = {width_rounds}, ENABLE {enable:#x}: {cycles} "
+                         f"cycles, formula {formula}")
+
+    # Width rounds with no species of the frame enabled are logged, the chapter gives no figure
+    scene = mixed_motion_scene(rng, 2, 2, 0b1000)
+    cycles = await frame_cycles(dut, scene, stimulus_seed(97))
+    dut._log.info("W = 2 with no ion estimated: %d cycles, %d without width rounds", cycles,
+                  motion_formula(with_motion(scene, 0))[0])
+    assert not wrong, "; ".join(wrong)
+
+
+@cocotb.test()
+async def test_cycles_budget(dut):
+    """64 ions with 63 neighbours each, four position and two width rounds, within the frame period."""
+    rng = np.random.default_rng(stimulus_seed(8205))
+    scene = with_motion(block_scene(rng, 4), 2)
+    formula, estimated = motion_formula(scene)
+    assert estimated == 64
+    cycles = await frame_cycles(dut, scene, stimulus_seed(98))
+    dut._log.info("64 ions, 63 neighbours, R = 4, W = 2: %d cycles, formula %d, budget %d",
+                  cycles, formula, FRAME_BUDGET)
+    assert cycles == formula, f"{cycles} cycles, formula {formula}"
+    assert cycles <= FRAME_BUDGET, f"{cycles} cycles, above the {FRAME_BUDGET}-cycle frame period"

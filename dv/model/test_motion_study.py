@@ -57,3 +57,11 @@ def test_study_subset_detection():
         print(f"miss: {miss}")
     assert row["moving"] == 3 * (study.DETECT_FRAMES - study.DETECT_FROM)
     assert row["moving_up"] == row["moving"] and row["still_up"] == 0
+
+
+def test_warm_up_variant():
+    # Check that the variant halves on the second estimate where the rule moves by 1/8
+    assert study.track_alarm([(0, 0), (64, 0)], 3, 32) == [False, False]
+    codes = [(0, 0), (64, 0)] + [(32, 0)] * 6
+    assert study.track_alarm(codes, 3, 32) == [False] * 8
+    assert study.track_alarm(codes, 3, 32, warm_up=True) == [False] * 7 + [True]

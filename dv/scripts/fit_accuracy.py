@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Fitter position accuracy over the full parameter grid"""
+"""Fitter position and motion accuracy over the full parameter grid"""
 
 import argparse
 import json
@@ -28,7 +28,8 @@ def main():
                extra=[w for w in row["extra"] if not w.startswith("timeout=")]
                + [f"timeout={args.timeout}"])
     os.environ["PXT_FIT_ACCURACY_IONS"] = str(args.ions)
-    print(f"fit accuracy: {args.ions} ions, row {CI_ROW} run as {RUN_ID}", flush=True)
+    print(f"fit accuracy: {args.ions} ions, half with two width rounds and half with one, "
+          f"row {CI_ROW} run as {RUN_ID}", flush=True)
     run_test.run(row)
     verdict = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "check_results.py"), RUN_ID],
                              cwd=ROOT)
@@ -55,8 +56,25 @@ def main():
         print(f"{kind:<14} {part['ions']:5d} ions, {100 * part['within_fraction']:.3f}% within "
               f"1/64 pixel, largest {max(part['max_dx'], part['max_dy']):.5f} pixel, RMS ratio "
               f"{part['rms_ratio_x']:.4f}, {part['rms_ratio_y']:.4f}")
+    motion = result.get("motion")
+    if motion is None:
+        print("fit accuracy: no motion figures in the results")
+        return 1
+    print(f"motion estimates              {motion['estimates']} ({motion['not_compared']} "
+          f"too close to a pivot limit to compare)")
+    print(f"within 1/64 px^2 of model     {100 * motion['within_fraction']:.3f}% "
+          f"({motion['outside']} outside)")
+    print(f"largest difference vx, vy     {motion['max_dvx']:.5f}, {motion['max_dvy']:.5f} px^2")
+    print(f"RMS difference vx, vy         {motion['rms_dvx']:.5f}, {motion['rms_dvy']:.5f} px^2")
+    print(f"motion flag problems          {motion['flag_problems']}")
+    for kind, part in motion.get("kinds", {}).items():
+        print(f"{kind:<19} {part['estimates']:5d} estimates, {100 * part['within_fraction']:.3f}% "
+              f"within 1/64 px^2, largest {max(part['max_dvx'], part['max_dvy']):.5f} px^2")
     if result["ions"] < 5000 and args.ions >= 5000:
         print("fit accuracy: fewer than 5,000 ions compared")
+        return 1
+    if motion["estimates"] < 5000 and args.ions >= 5000:
+        print("fit accuracy: fewer than 5,000 motion estimates compared")
         return 1
     return verdict.returncode
 

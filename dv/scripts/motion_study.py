@@ -282,17 +282,24 @@ def choose(table, eligible):
     return chosen
 
 
-def track_alarm(codes, k, limit):
-    """Alarm after every frame of one track, by the track table's rule; codes is (frames, 2) or None."""
+def track_alarm(codes, k, limit, warm_up=False):
+    """Alarm after every frame of one track, by the track table's rule; codes is (frames, 2) or None.
+
+    With warm_up, the shift grows with the count (0, 1, 2, 2, 3, ... up to
+    k), so that the first estimate does not weigh more than the others. It
+    is a variant for comparison, not the specification's rule.
+    """
     average = [0, 0]
     count = 0
     alarm = False
     out = []
     for frame in codes:
         if frame is not None:
+            shift = min(k, count.bit_length()) if warm_up else k
             for axis in range(2):
                 scaled = int(frame[axis]) * 128
-                average[axis] = scaled if count == 0 else average[axis] + ((scaled - average[axis]) >> k)
+                average[axis] = (scaled if count == 0
+                                 else average[axis] + ((scaled - average[axis]) >> shift))
             count = min(count + 1, 255)
         total = (average[0] >> 7) + (average[1] >> 7)
         if not alarm and count >= (1 << k) and total >= limit:
@@ -325,9 +332,11 @@ def detection_sequence(job):
             taken = m.estimated and not (m.clipped or m.singular or m.saturated)
             codes[i].append((m.vx_code, m.vy_code) if taken else None)
     k, limit = detect_rule(sigma)
-    alarms = [track_alarm(c, k, limit) for c in codes]
     return {"sigma": sigma, "index": index, "kind": kind, "moving": moving.tolist(),
-            "alarms": alarms, "skipped": [sum(c is None for c in track) for track in codes]}
+            "alarms": [track_alarm(c, k, limit) for c in codes],
+            "warm_up": [track_alarm(c, k, limit, warm_up=True) for c in codes],
+            "sums": [[(c[0] + c[1]) / 512.0 for c in track if c is not None] for track in codes],
+            "skipped": [sum(c is None for c in track) for track in codes]}
 
 
 def detection_baseline(sigma, kind, rounds, scheme, seed, frames_count=CALIBRATION_FRAMES):
@@ -351,12 +360,16 @@ def judge_detection(sequences):
     for seq in sequences:
         row = rows.setdefault((seq["sigma"], seq["kind"]),
                               {"moving": 0, "moving_up": 0, "still": 0, "still_up": 0,
-                               "skipped": 0})
+                               "skipped": 0, "warm_moving_up": 0, "warm_still_up": 0,
+                               "moving_sums": [], "still_sums": []})
         for ion, (moving, alarms) in enumerate(zip(seq["moving"], seq["alarms"])):
             judged = alarms[DETECT_FROM:]
             up = sum(judged)
+            warm = sum(seq["warm_up"][ion][DETECT_FROM:])
             row["skipped"] += seq["skipped"][ion]
+            row["moving_sums" if moving else "still_sums"].extend(seq["sums"][ion])
             if moving:
+                row["warm_moving_up"] += warm
                 row["moving"] += len(judged)
                 row["moving_up"] += up
                 if up < len(judged):
@@ -364,6 +377,7 @@ def judge_detection(sequences):
                                   f"moving ion {ion}: alarm down in {len(judged) - up} of "
                                   f"{len(judged)} frames")
             else:
+                row["warm_still_up"] += warm
                 row["still"] += len(judged)
                 row["still_up"] += up
                 if up:
@@ -373,6 +387,12 @@ def judge_detection(sequences):
         row["hit"] = row["moving_up"] / row["moving"]
         row["false"] = row["still_up"] / row["still"]
         row["meets"] = row["hit"] >= DETECT_HIT and row["false"] <= DETECT_FALSE
+        row["warm_hit"] = row["warm_moving_up"] / row["moving"]
+        row["warm_false"] = row["warm_still_up"] / row["still"]
+        for name in ("moving", "still"):
+            sums = np.array(row.pop(f"{name}_sums"))
+            row[f"{name}_mean"] = float(sums.mean())
+            row[f"{name}_std"] = float(sums.std())
     return rows, misses
 
 
@@ -469,13 +489,18 @@ def main():
         all_misses[rounds] = misses
         print(f"motion study: detection with W={rounds}, {time.time() - started:.0f} s")
         print(f"{'width':>6} {'geometry':<10} {'k':>2} {'L px^2':>7} {'moving up':>17} "
-              f"{'still up':>15} {'skipped':>8}")
+              f"{'still up':>15} {'skipped':>8} {'vx+vy moving':>14} {'vx+vy still':>14} "
+              f"{'warm-up variant':>16}")
         for (sigma, kind), row in sorted(rows.items()):
             k, limit = detect_rule(sigma)
             print(f"{sigma:>6} {kind:<10} {k:>2} {limit / 512:>7.3f} "
                   f"{row['moving_up']:>5} of {row['moving']:<4} "
                   f"{100 * row['hit']:5.1f}% {row['still_up']:>4} of {row['still']:<4} "
-                  f"{100 * row['false']:4.1f}% {row['skipped']:>6}" + ("" if row["meets"] else "  miss"))
+                  f"{100 * row['false']:4.1f}% {row['skipped']:>6} "
+                  f"{row['moving_mean']:6.3f}+-{row['moving_std']:.3f} "
+                  f"{row['still_mean']:6.3f}+-{row['still_std']:.3f} "
+                  f"{100 * row['warm_hit']:6.1f}% {100 * row['warm_false']:5.1f}%"
+                  + ("" if row["meets"] else "  miss"))
         for miss in misses:
             print(f"motion study: miss: {miss}")
         print(flush=True)

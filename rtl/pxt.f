@@ -62,6 +62,9 @@ rtl/fit/pxt_fit_scale.sv
 rtl/fit/pxt_fit_ldl.sv
 rtl/fit/pxt_fit_update.sv
 rtl/fit/pxt_fit_solve.sv
+rtl/fit/pxt_fit_rsqrt.sv
+rtl/fit/pxt_fit_motion.sv
+rtl/fit/pxt_fit_out.sv
 // perm:
 rtl/perm/pxt_perm_pkg.sv
 rtl/perm/pxt_perm_rank.sv

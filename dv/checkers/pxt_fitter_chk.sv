@@ -3,60 +3,73 @@
 module pxt_fitter_chk
   import pxt_pkg::*;
 (
-    input logic                          clk,
+    input logic                              clk,
     // The reset clears the checker's flops and disables its properties
     /* verilator lint_off SYNCASYNCNET */
-    input logic                          rst_n,
+    input logic                              rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                          match_fit_valid,
-    input logic                          match_fit_ready,
-    input pxt_fit_beat_t                 match_fit_beat,
-    input logic                          fit_track_valid,
-    input logic                          fit_track_ready,
-    input pxt_ion_beat_t                 fit_track_beat,
-    input logic                          upd_valid,
-    input logic                          engine_in_round,
-    input logic          [  IonCntW-1:0] engine_count,
-    input logic          [  IonCntW-1:0] engine_updates,
-    input logic          [          1:0] half_empty,
-    input logic          [          1:0] half_filling,
-    input logic          [          1:0] half_full,
-    input logic                          fill_half,
-    input logic                          fit_half,
-    input logic          [          1:0] win_en,
-    input logic          [          1:0] win_we,
-    input logic                          release_half,
-    input logic                          engine_idle,
-    input logic                          engine_output,
-    input logic          [ FitIterW-1:0] round,
-    input logic          [ FitIterW-1:0] rounds,
-    input logic                          round_rd_en,
-    input logic          [    IonIdxW:0] round_rd_addr,
-    input logic                          round_start,
-    input logic                          solve_sys_valid,
-    input logic                          solve_queue_ready,
-    input logic          [          1:0] solve_queue_count,
-    input logic                          solve_queue_pop,
-    input logic                          solve_entry_early,
-    input logic          [          6:0] solve_stages_busy,
-    input logic                          rows_issuing,
-    input logic          [TmplSizeW-1:0] rows_size,
-    input logic                          solve_busy,
+    input logic                              match_fit_valid,
+    input logic                              match_fit_ready,
+    input pxt_fit_beat_t                     match_fit_beat,
+    input logic                              fit_track_valid,
+    input logic                              fit_track_ready,
+    input pxt_ion_beat_t                     fit_track_beat,
+    input logic                              upd_valid,
+    input logic                              engine_in_round,
+    input logic          [      IonCntW-1:0] engine_count,
+    input logic          [      IonCntW-1:0] engine_updates,
+    input logic          [              1:0] half_empty,
+    input logic          [              1:0] half_filling,
+    input logic          [              1:0] half_full,
+    input logic                              fill_half,
+    input logic                              fit_half,
+    input logic          [              1:0] win_en,
+    input logic          [              1:0] win_we,
+    input logic                              release_half,
+    input logic                              engine_idle,
+    input logic                              engine_output,
+    input logic          [     FitIterW-1:0] round,
+    input logic          [     FitIterW-1:0] rounds,
+    input logic                              round_rd_en,
+    input logic          [        IonIdxW:0] round_rd_addr,
+    input logic                              round_start,
+    input logic                              solve_sys_valid,
+    input logic                              solve_queue_ready,
+    input logic          [              1:0] solve_queue_count,
+    input logic                              solve_queue_pop,
+    input logic                              solve_entry_early,
+    input logic          [              6:0] solve_stages_busy,
+    input logic                              rows_issuing,
+    input logic          [    TmplSizeW-1:0] rows_size,
+    input logic                              solve_busy,
     // Neighbour store and its sets
-    input logic          [          3:0] set_busy,
-    input logic          [          3:0] set_taken,
-    input logic                          par_rd_en,
-    input logic          [          1:0] par_rd_set,
-    input logic                          col_rd_en,
-    input logic          [          1:0] col_rd_set,
-    input logic                          par_wr_en,
-    input logic          [          1:0] par_wr_set,
-    input logic                          col_wr_en,
-    input logic          [          1:0] col_wr_set,
-    input logic                          own_fx_wr_en,
-    input logic          [          1:0] own_fx_wr_set,
-    input logic                          own_agx_wr_en,
-    input logic          [          1:0] own_agx_wr_set
+    input logic          [              3:0] set_busy,
+    input logic          [              3:0] set_taken,
+    input logic                              par_rd_en,
+    input logic          [              1:0] par_rd_set,
+    input logic                              col_rd_en,
+    input logic          [              1:0] col_rd_set,
+    input logic                              par_wr_en,
+    input logic          [              1:0] par_wr_set,
+    input logic                              col_wr_en,
+    input logic          [              1:0] col_wr_set,
+    input logic                              own_fx_wr_en,
+    input logic          [              1:0] own_fx_wr_set,
+    input logic                              own_agx_wr_en,
+    input logic          [              1:0] own_agx_wr_set,
+    // Width rounds
+    input logic                              width,
+    input logic          [MotionRoundsW-1:0] width_round,
+    input logic          [MotionRoundsW-1:0] widths,
+    input logic          [   MaxSpecies-1:0] motion_enable,
+    input logic          [      IonCntW-1:0] estimated_count,
+    input logic                              round_wr_en,
+    input logic          [      MaxIons-1:0] position_converged,
+    input logic          [      MaxIons-1:0] position_clipped,
+    input logic                              width_wr_en,
+    input logic                              width_wr_parity,
+    input logic                              width_rd_en,
+    input logic                              out_rd_en
 );
 
   logic             beat_accept;
@@ -104,7 +117,8 @@ module pxt_fitter_chk
         fit_track_beat.ion.y
     );
 
-  // Solver results arrive only inside a round, at most one per ion
+  // Solver results arrive only inside a round, at most one per ion of the
+  // round (the estimated ions in a width round)
   a_update_in_round :
   assert property (@(posedge clk) disable iff (!rst_n)
       upd_valid |-> engine_in_round && engine_updates < engine_count)
@@ -228,11 +242,74 @@ module pxt_fitter_chk
       release_half |-> engine_output && half_full[fit_half])
   else $error("pxt_fitter_chk: window half released outside the output");
 
+  // The width rounds read the table of the last position round and write
+  // none
   a_round_table :
   assert property (@(posedge clk) disable iff (!rst_n)
       round_rd_en |-> (engine_output ? round_rd_addr[IonIdxW] == round[0] && round == rounds :
-      round_rd_addr[IonIdxW] == !round[0]) && !(upd_valid && round_rd_addr[IonIdxW] == round[0]))
+      width ? round_rd_addr[IonIdxW] == round[0] && round == rounds :
+      round_rd_addr[IonIdxW] == !round[0]) &&
+      !(round_wr_en && round_rd_addr[IonIdxW] == round[0]))
   else $error("pxt_fitter_chk: round table read from the round being written");
+
+  // Width rounds change no position and no position flag
+  a_width_positions :
+  assert property (@(posedge clk) disable iff (!rst_n) (width |-> !round_wr_en) and(width && $past(
+      width
+  ) |-> $stable(
+      position_converged
+  ) && $stable(
+      position_clipped
+  )))
+  else $error("pxt_fitter_chk: a width round changed a position or its flags");
+
+  // An ion is estimated exactly when its frame has width rounds and its
+  // species the estimator, and its motion fields are zero otherwise
+  logic beat_ion;
+  logic motion_on;
+
+  assign beat_ion  = fit_track_valid && fit_track_beat.kind == BeatItem;
+  assign motion_on = widths != '0 && motion_enable[fit_track_beat.ion.species];
+
+  a_motion_estimated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_ion |-> fit_track_beat.ion.motion.flags.estimated == motion_on)
+  else
+    $error(
+        "pxt_fitter_chk: estimated flag %0d for species %0d at %0d width rounds",
+        fit_track_beat.ion.motion.flags.estimated,
+        fit_track_beat.ion.species,
+        widths
+    );
+
+  a_motion_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_ion && !fit_track_beat.ion.motion.flags.estimated |-> fit_track_beat.ion.motion == '0)
+  else $error("pxt_fitter_chk: motion fields set on an ion not estimated");
+
+  // Every width-table read of round w comes after the last write of round
+  // w - 1, whose inverse widths leave their pipeline after the update
+  logic [1:0][IonCntW-1:0] width_writes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      width_writes_q <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (round_start && width && width_round[0] == 1'(p)) begin
+          width_writes_q[p] <= '0;
+        end else if (width_wr_en && width_wr_parity == 1'(p)) begin
+          width_writes_q[p] <= width_writes_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_width_table_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      width_rd_en && !out_rd_en |->
+      width_round > MotionRoundsW'(1) && width_writes_q[!width_round[0]] == estimated_count)
+  else $error("pxt_fitter_chk: width table read before round %0d was written", width_round - 1);
 
   // Frame order through the window halves
   logic                      frame_in;

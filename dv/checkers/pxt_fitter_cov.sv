@@ -9,7 +9,13 @@ module pxt_fitter_cov (
     input logic [3:0] ion_passes,
     input logic [3:0] lanes_on,
     input logic pass_launch,
-    input logic generator_ahead
+    input logic generator_ahead,
+    input logic ion_out,
+    input pxt_pkg::pxt_motion_flags_t motion_flags,
+    input logic band_clip,
+    input logic frame_done,
+    input logic [1:0] widths,
+    input logic width_ions
 );
 
   // Every FIFO full
@@ -38,5 +44,31 @@ module pxt_fitter_cov (
 
   c_sets_ahead :
   cover property (@(posedge clk) disable iff (!rst_n) generator_ahead);
+
+  // Width rounds: every motion flag on an ion beat, a squared width clamped
+  // to its band, and frames of one and of two width rounds
+  c_motion_estimated :
+  cover property (@(posedge clk) disable iff (!rst_n) ion_out && motion_flags.estimated);
+
+  c_motion_converged :
+  cover property (@(posedge clk) disable iff (!rst_n) ion_out && motion_flags.converged);
+
+  c_motion_clipped :
+  cover property (@(posedge clk) disable iff (!rst_n) ion_out && motion_flags.clipped);
+
+  c_motion_singular :
+  cover property (@(posedge clk) disable iff (!rst_n) ion_out && motion_flags.singular);
+
+  c_motion_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) ion_out && motion_flags.saturated);
+
+  c_band_clip :
+  cover property (@(posedge clk) disable iff (!rst_n) band_clip);
+
+  c_one_width_round :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_done && width_ions && widths == 2'd1);
+
+  c_two_width_rounds :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_done && width_ions && widths == 2'd2);
 
 endmodule

@@ -40,10 +40,13 @@ module pxt_fitter_prop
     input logic                                      engine_output,
     input logic      [   IonCntW-1:0]                engine_count,
     input logic      [   IonCntW-1:0]                engine_updates,
+    input logic      [   IonCntW-1:0]                round_count,
     input logic      [  FitIterW-1:0]                round,
     input logic      [  FitIterW-1:0]                rounds,
+    input logic                                      width,
     input logic                                      round_rd_en,
     input logic      [TableAddrW-1:0]                round_rd_addr,
+    input logic                                      round_wr_en,
     input logic                                      upd_valid
 );
 
@@ -112,11 +115,11 @@ module pxt_fitter_prop
     end
   end
 
-  // Environment: solver results only inside a round, one per ion (the
-  // fitter checker holds the RTL to this)
+  // Environment: solver results only inside a round, one per ion of the
+  // round (the fitter checker holds the RTL to this)
   always_comb begin
     if (rst_n) begin
-      assume (!upd_valid || (engine_round && engine_updates < engine_count));
+      assume (!upd_valid || (engine_round && engine_updates < round_count));
     end
   end
 
@@ -126,6 +129,7 @@ module pxt_fitter_prop
       cover (half_full == 2'b11);
       cover (token_q && token_ahead_q && release_half && fit_track_ready);
       cover (round_rd_en && upd_valid && round == FitIterW'(2));
+      cover (round_rd_en && width && engine_round);
     end
   end
 
@@ -172,11 +176,14 @@ module pxt_fitter_prop
   end
 
   // Round tables: a round reads the table of the round before, never the
-  // one being written, and the output reads the last round's table
+  // one being written, and the output reads the last round's table. The
+  // width rounds read the last position round's table and write none.
   always_comb begin
     if (rst_n) begin
-      assert (!(round_rd_en && upd_valid) || round_rd_addr[TableAddrW-1] != round[0]);
-      assert (!round_rd_en || engine_output || round_rd_addr[TableAddrW-1] == !round[0]);
+      assert (!(round_rd_en && round_wr_en) || round_rd_addr[TableAddrW-1] != round[0]);
+      assert (!round_rd_en || engine_output ||
+              round_rd_addr[TableAddrW-1] == (width ? round[0] : !round[0]));
+      assert (!width || (round == rounds && !round_wr_en && !engine_idle && !engine_output));
       assert (!(round_rd_en && engine_output) ||
               (round_rd_addr[TableAddrW-1] == round[0] && round == rounds));
     end
@@ -204,27 +211,30 @@ bind pxt_fitter pxt_fitter_prop u_pxt_fitter_prop (
     .win_we(win_we),
     .release_half(release_half),
     .out_kind({
-      u_out.g_flops.mem[3][$bits(out_entry_t)-1-:2],
-      u_out.g_flops.mem[2][$bits(out_entry_t)-1-:2],
-      u_out.g_flops.mem[1][$bits(out_entry_t)-1-:2],
-      u_out.g_flops.mem[0][$bits(out_entry_t)-1-:2]
+      u_output.u_out.g_flops.mem[3][$bits(pxt_pkg::pxt_ion_t)+1-:2],
+      u_output.u_out.g_flops.mem[2][$bits(pxt_pkg::pxt_ion_t)+1-:2],
+      u_output.u_out.g_flops.mem[1][$bits(pxt_pkg::pxt_ion_t)+1-:2],
+      u_output.u_out.g_flops.mem[0][$bits(pxt_pkg::pxt_ion_t)+1-:2]
     }),
-    .out_rd_ptr(u_out.rd_ptr_q),
-    .out_wr_ptr(u_out.wr_ptr_q),
-    .out_count(out_count),
-    .out_eof_sent(out_eof_sent_q),
-    .out_sof_sent(out_sof_sent_q),
-    .out_read(out_rd_q),
-    .out_next(out_next_q),
+    .out_rd_ptr(u_output.u_out.rd_ptr_q),
+    .out_wr_ptr(u_output.u_out.wr_ptr_q),
+    .out_count(u_output.out_count),
+    .out_eof_sent(u_output.out_eof_sent_q),
+    .out_sof_sent(u_output.out_sof_sent_q),
+    .out_read(u_output.out_rd_q),
+    .out_next(u_output.out_next_q),
     .half_eof_frame({ctx_eof_q[1].frame_num, ctx_eof_q[0].frame_num}),
     .engine_idle(state_q == EngIdle),
     .engine_round(state_q == EngRound),
     .engine_output(state_q == EngOutput),
     .engine_count(count_q),
     .engine_updates(updates_q),
+    .round_count(round_count),
     .round(round_q),
     .rounds(rounds_q),
+    .width(width),
     .round_rd_en(round_rd_en),
     .round_rd_addr(round_rd_addr),
+    .round_wr_en(upd_valid && !width),
     .upd_valid(upd_valid)
 );

@@ -18,7 +18,7 @@ cover: smtbmc yices
 read_slang pxt_pkg.sv pxt_fit_pkg.sv pxt_fifo.sv pxt_recip.sv pxt_fit_delay.sv pxt_fit_hold.sv pxt_fit_mac.sv pxt_fit_scale.sv pxt_fit_ldl.sv pxt_fit_update.sv pxt_fit_solve.sv pxt_formal_reset.sv pxt_review_solve_prop.sv --top pxt_fit_solve
 prep -top pxt_fit_solve
 # Drop the results, so that only the control is left to prove
-delete -port pxt_fit_solve/upd_ion pxt_fit_solve/upd_param pxt_fit_solve/upd_converged pxt_fit_solve/upd_clipped
+delete -port pxt_fit_solve/upd_ion pxt_fit_solve/upd_param pxt_fit_solve/upd_converged pxt_fit_solve/upd_clipped pxt_fit_solve/upd_singular
 opt_clean
 
 [files]

@@ -12,6 +12,11 @@ module pxt_fit_exp
     input  logic signed     [       11:0] in_coord,
     input  logic signed     [FitPosW-1:0] in_pos,
     input  logic            [InvSigW-1:0] in_inv_sigma,
+    // Only the own model's factors depend on the round's kind
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                          width,
+    input  logic            [ RatioW-1:0] in_ratio,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic            [   TagW-1:0] in_tag,
     output logic                          out_valid,
     output pxt_fit_factor_t               out_factor,
@@ -117,10 +122,16 @@ module pxt_fit_exp
     end
   end
 
-  // Products g u and g^2, then g^2 u and g^2 u^2, for the own model only
+  // Products g u and g^2, then g^2 u and g^2 u^2, for the own model only.
+  // A width round puts w = t r in place of u, with t = u^2 / 2 and the
+  // ratio r = 2^k / s of the axis.
   if (Full) begin : g_full
     logic prod_valid;
     logic [UW-1:0] u_d;
+    logic [RatioW-1:0] ratio_q;
+    logic [RatioW-1:0] ratio_d;
+    logic signed [WFacW-1:0] w;
+    logic signed [WFacW-1:0] factor;
     logic signed [UW-1:0] gu;
     logic signed [UW-1:0] g2;
     logic [GW-1:0] g_d;
@@ -142,9 +153,44 @@ module pxt_fit_exp
         .out_data(u_d)
     );
 
+    always_ff @(posedge clk) begin
+      if (in_valid) begin
+        ratio_q <= in_ratio;
+      end
+    end
+
+    pxt_fit_delay #(
+        .Width(RatioW),
+        .Depth(4)
+    ) u_ratio_delay (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_valid(valid_q[0]),
+        .in_data (ratio_q),
+        .out_data(ratio_d)
+    );
+
+    // Scale t, which the square holds with 16 fraction bits
+    pxt_fit_mul #(
+        .AW   (SqW),
+        .BW   (RatioW + 1),
+        .Shift(16 + RatioFrac - UFrac),
+        .OutW (WFacW)
+    ) u_w (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_valid(sq_valid),
+        .a       (sq),
+        .b       ({1'b0, ratio_d}),
+        .p       (w)
+    );
+
+    // The kind is held for the whole round, while the pipeline is empty
+    assign factor = width ? w : WFacW'($signed(u_d));
+
     pxt_fit_mul #(
         .AW   (GW + 1),
-        .BW   (UW),
+        .BW   (WFacW),
         .Shift(UFrac),
         .OutW (UW)
     ) u_gu (
@@ -152,7 +198,7 @@ module pxt_fit_exp
         .rst_n   (rst_n),
         .in_valid(valid_q[6]),
         .a       ({1'b0, g_q}),
-        .b       (u_d),
+        .b       (factor),
         .p       (gu)
     );
 

@@ -31,6 +31,24 @@ package pxt_fit_pkg;
   localparam logic [AmpW-1:0] AmpMin = 19'd64;
   localparam logic [AmpW-1:0] AmpMax = {AmpW{1'b1}};
   localparam int unsigned InvSigW = 18;
+  localparam int unsigned InvFrac = 16;
+  localparam logic [InvSigW-1:0] InvOne = InvSigW'(1 << InvFrac);
+
+  // Squared widths of the width rounds, unsigned Q9.14 px^2, and for each
+  // one a ratio r = 2^k / s in [1/4, 1], unsigned Q1.17, with its shift k
+  localparam int unsigned VarW = 23;
+  localparam int unsigned VarFrac = 14;
+  localparam int unsigned RatioW = 18;
+  localparam int unsigned RatioFrac = 17;
+  localparam int unsigned VarShiftW = 5;
+
+  // Width-round update: step clip C = 2 px^2, band from sigma^2 / 2 to
+  // sigma^2 + 5/2 px^2, and full steps (set WidthDamp to halve them as the
+  // position rounds do)
+  localparam logic [VarW-1:0] WidthStepClip = VarW'(2 << VarFrac);
+  localparam int unsigned WidthBandLowShift = 1;
+  localparam logic [VarW-1:0] WidthBandHigh = VarW'(5 << (VarFrac - 1));
+  localparam bit WidthDamp = 1'b0;
 
   // Separable factors: g and its products, 17 fraction bits
   localparam int unsigned GW = 18;
@@ -85,6 +103,9 @@ package pxt_fit_pkg;
     logic signed [BgW-1:0]     bg;
   } pxt_fit_param_t;
 
+  // Width-round factor w = dx^2 / (2 s^2), which takes the place of u
+  localparam int unsigned WFacW = 24;
+
   typedef struct packed {
     logic [GW-1:0]      g;
     logic signed [GW:0] gu;
@@ -94,7 +115,8 @@ package pxt_fit_pkg;
   } pxt_fit_factor_t;
 
   // Neighbour store: amplitude times column factor, unsigned Q13.10, and the
-  // row position, unsigned Q7.14 (positions are clamped to the window)
+  // row position, unsigned Q7.14 (positions are clamped to the window), with
+  // the inverse width along y
   localparam int unsigned AgxW = 23;
   localparam int unsigned AgxFrac = 10;
   localparam int unsigned StoreYW = YW + FitPosFrac;
@@ -102,9 +124,22 @@ package pxt_fit_pkg;
   typedef logic [AgxW-1:0] pxt_fit_agx_t;
 
   typedef struct packed {
-    logic [SpeciesW-1:0] species;
-    logic [StoreYW-1:0]  y;
+    logic [InvSigW-1:0] inv_y;
+    logic [StoreYW-1:0] y;
   } pxt_fit_lane_par_t;
+
+  // Squared width of one axis with its inverse and ratio
+  typedef struct packed {
+    logic [VarW-1:0]             square;
+    logic [InvSigW-1:0]          inv;
+    logic [RatioW-1:0]           ratio;
+    logic signed [VarShiftW-1:0] shift;
+  } pxt_fit_axis_t;
+
+  typedef struct packed {
+    pxt_fit_axis_t x;
+    pxt_fit_axis_t y;
+  } pxt_fit_width_t;
 
   typedef struct packed {
     logic [SpeciesW-1:0]      species;
@@ -131,11 +166,14 @@ package pxt_fit_pkg;
     logic signed [AccW-1:0] bb;
   } pxt_fit_sys_t;
 
-  // Own parameters that travel with a system to the update
+  // Own parameters that travel with a system to the update. A width round
+  // carries the squared widths in x and y.
   typedef struct packed {
-    logic [IonIdxW-1:0] ion;
-    pxt_fit_param_t     param;
-    logic [InvSigW-1:0] inv_sigma;
+    logic [IonIdxW-1:0]          ion;
+    pxt_fit_param_t              param;
+    logic [InvSigW-1:0]          inv_sigma;
+    logic signed [VarShiftW-1:0] shift_x;
+    logic signed [VarShiftW-1:0] shift_y;
   } pxt_fit_own_t;
 
 endpackage

@@ -7,10 +7,13 @@ module pxt_fit_prep
     input logic clk,
     input logic rst_n,
     input logic round_start,
+    input logic width,
     input logic [IonCntW-1:0] ion_count,
+    // Ions of the round, taken in index order
+    input logic [MaxIons-1:0] take_mask,
+    input logic [IonCntW-1:0] take_count,
     input logic [MaxSpecies-1:0][TmplSizeW-1:0] tmpl_size,
     input logic [MaxSpecies-1:0][PsfWidthW-1:0] psf_width,
-    input logic [MaxSpecies-1:0][InvSigW-1:0] inv_sigma,
     input logic [MaxIons-1:0][XW-1:0] cx,
     input logic [MaxIons-1:0][YW-1:0] cy,
     input logic [MaxIons-1:0][SpeciesW-1:0] species,
@@ -18,6 +21,7 @@ module pxt_fit_prep
     output logic param_rd_en,
     output logic [IonIdxW-1:0] param_rd_ion,
     input pxt_fit_param_t param_rd_data,
+    input pxt_fit_width_t width_rd_data,
     // Whether each ion has neighbours
     output logic nbr_valid,
     output logic [IonIdxW-1:0] nbr_ion,
@@ -34,7 +38,7 @@ module pxt_fit_prep
     output logic [NumSets-1:0][NbrCntW-1:0] set_count,
     output logic [NumSets-1:0][PassCntW-1:0] set_passes,
     output pxt_fit_param_t [NumSets-1:0] set_own,
-    output logic [NumSets-1:0][InvSigW-1:0] set_own_inv,
+    output pxt_fit_width_t [NumSets-1:0] set_own_width,
     output pxt_fit_factor_t [NumSets-1:0][MaxTmplSize-1:0] set_own_fx,
     output pxt_fit_agx_t [NumSets-1:0][MaxTmplSize-1:0] set_own_agx,
     // Neighbour store, read a pass of lanes at a time
@@ -54,7 +58,8 @@ module pxt_fit_prep
     logic signed [FitPosW-1:0] x;
     logic [StoreYW-1:0]        y;
     logic [AmpW-1:0]           amp;
-    logic [SpeciesW-1:0]       species;
+    logic [InvSigW-1:0]        inv_x;
+    logic [InvSigW-1:0]        inv_y;
   } stage_t;
 
   typedef struct packed {
@@ -74,7 +79,9 @@ module pxt_fit_prep
   // Round and mask requests
   logic running_q;
   logic [IonCntW-1:0] count_q;
-  logic [IonCntW-1:0] req_next_q;
+  logic [MaxIons-1:0] req_left_q;
+  logic [IonIdxW-1:0] req_ion;
+  logic [IonCntW-1:0] take_seq_q;
   logic req_busy_q;
   logic req_valid;
   logic mask_valid;
@@ -110,7 +117,6 @@ module pxt_fit_prep
   logic rd_last_q;
   logic [SetW-1:0] rd_set_q;
   logic [PassW-1:0] rd_pass_q;
-  logic [SpeciesW-1:0] rd_species_q;
 
   // Staged group and lanes
   stage_t [Lanes-1:0] stage_q;
@@ -139,6 +145,7 @@ module pxt_fit_prep
   logic [TmplSizeW-1:0] own_size_q;
   logic signed [FitPosW-1:0] own_x_q;
   logic [InvSigW-1:0] own_inv_q;
+  logic [RatioW-1:0] own_ratio_q;
   logic own_free;
 
   // Set state
@@ -152,7 +159,14 @@ module pxt_fit_prep
   logic [SetW-1:0] lane_done_set;
 
   // Neighbour masks, one ion ahead of the reader
-  assign req_valid = running_q && (!req_busy_q || take_ion) && (req_next_q < count_q);
+  always_comb begin
+    req_ion = '0;
+    for (int j = MaxIons - 1; j >= 0; j--) begin
+      if (req_left_q[j]) req_ion = IonIdxW'(j);
+    end
+  end
+
+  assign req_valid = running_q && (!req_busy_q || take_ion) && (req_left_q != '0);
 
   pxt_fit_nbr u_nbr (
       .clk       (clk),
@@ -165,7 +179,7 @@ module pxt_fit_prep
       .cy        (cy),
       .species   (species),
       .req_valid (req_valid),
-      .req_ion   (IonIdxW'(req_next_q)),
+      .req_ion   (req_ion),
       .mask_valid(mask_valid),
       .mask_ion  (mask_ion),
       .mask      (mask),
@@ -176,28 +190,31 @@ module pxt_fit_prep
     if (!rst_n) begin
       running_q    <= 1'b0;
       count_q      <= '0;
-      req_next_q   <= '0;
+      req_left_q   <= '0;
+      take_seq_q   <= '0;
       req_busy_q   <= 1'b0;
       held_valid_q <= 1'b0;
     end else if (round_start) begin
-      running_q    <= 1'b1;
-      count_q      <= ion_count;
-      req_next_q   <= '0;
+      running_q    <= take_count != '0;
+      count_q      <= take_count;
+      req_left_q   <= take_mask;
+      take_seq_q   <= '0;
       req_busy_q   <= 1'b0;
       held_valid_q <= 1'b0;
     end else begin
       if (take_ion) begin
         req_busy_q   <= 1'b0;
         held_valid_q <= 1'b0;
+        take_seq_q   <= take_seq_q + 1'b1;
       end
       if (req_valid) begin
         req_busy_q <= 1'b1;
-        req_next_q <= req_next_q + 1'b1;
+        req_left_q[req_ion] <= 1'b0;
       end
       if (mask_valid) begin
         held_valid_q <= 1'b1;
       end
-      if (take_ion && IonCntW'(held_ion_q) + 1'b1 == count_q) begin
+      if (take_ion && take_seq_q + 1'b1 == count_q) begin
         running_q <= 1'b0;
       end
     end
@@ -212,8 +229,9 @@ module pxt_fit_prep
   end
 
   // Take the next ion once its set is free and the own model unit has room:
-  // read its own parameters, then its neighbours' in index order
-  assign held_set = SetW'(held_ion_q);
+  // read its own parameters, then its neighbours' in index order. Sets go by
+  // the order of the round's ions, which the row pipeline follows.
+  assign held_set = SetW'(take_seq_q);
   assign held_species = species[held_ion_q];
   assign held_size = tmpl_size[held_species];
   assign own_free = !own_busy_q || (32'(own_col_q) + 2 >= 32'(own_size_q));
@@ -290,15 +308,13 @@ module pxt_fit_prep
 
   always_ff @(posedge clk) begin
     if (take_ion) begin
-      rd_set_q    <= held_set;
-      rd_species_q <= held_species;
+      rd_set_q <= held_set;
     end else if (nbr_rd) begin
       rd_slot_q      <= fill_q;
       rd_group_end_q <= group_end;
       rd_last_q      <= remain_next == '0;
       rd_set_q       <= cur_set_q;
       rd_pass_q      <= fill_pass_q;
-      rd_species_q   <= species[first_nbr];
     end
   end
 
@@ -311,7 +327,6 @@ module pxt_fit_prep
       set_passes[held_set] <= PassCntW'(((NbrCntW + 1)'(held_count_q) + (NbrCntW + 1)'(Lanes - 1)) >> LaneW);
       set_row0[held_set] <= $signed({5'b0, cy[held_ion_q]}) - $signed(12'(held_size >> 1));
       set_col0_q[held_set] <= $signed({3'b0, cx[held_ion_q]}) - $signed(12'(held_size >> 1));
-      set_own_inv[held_set] <= inv_sigma[held_species];
     end
   end
 
@@ -333,10 +348,11 @@ module pxt_fit_prep
   // Stage the neighbours of one pass
   always_ff @(posedge clk) begin
     if (rd_nbr_q) begin
-      stage_q[rd_slot_q].x       <= param_rd_data.x;
-      stage_q[rd_slot_q].y       <= StoreYW'(param_rd_data.y);
-      stage_q[rd_slot_q].amp     <= param_rd_data.amp;
-      stage_q[rd_slot_q].species <= rd_species_q;
+      stage_q[rd_slot_q].x     <= param_rd_data.x;
+      stage_q[rd_slot_q].y     <= StoreYW'(param_rd_data.y);
+      stage_q[rd_slot_q].amp   <= param_rd_data.amp;
+      stage_q[rd_slot_q].inv_x <= width_rd_data.x.inv;
+      stage_q[rd_slot_q].inv_y <= width_rd_data.y.inv;
       if (rd_group_end_q) begin
         stage_set_q   <= rd_set_q;
         stage_pass_q  <= rd_pass_q;
@@ -395,7 +411,7 @@ module pxt_fit_prep
       for (int l = 0; l < Lanes; l++) begin
         if ((LaneW + 1)'(l) < stage_count_q) begin
           lane_x_q[l] <= stage_q[l].x;
-          lane_inv_q[l] <= inv_sigma[stage_q[l].species];
+          lane_inv_q[l] <= stage_q[l].inv_x;
           lane_amp_q[next_bank][l] <= stage_q[l].amp;
         end else begin
           lane_x_q[l] <= '0;
@@ -406,14 +422,14 @@ module pxt_fit_prep
     end
   end
 
-  // Row positions and species of the pass, for the row pipeline
+  // Row positions and inverse widths of the pass, for the row pipeline
   pxt_fit_lane_par_t [Lanes-1:0] par_wr_data;
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
       if ((LaneW + 1)'(l) < stage_count_q) begin
-        par_wr_data[l].y       = stage_q[l].y;
-        par_wr_data[l].species = stage_q[l].species;
+        par_wr_data[l].y     = stage_q[l].y;
+        par_wr_data[l].inv_y = stage_q[l].inv_y;
       end else begin
         par_wr_data[l] = '0;
       end
@@ -456,10 +472,12 @@ module pxt_fit_prep
       ) u_exp (
           .clk         (clk),
           .rst_n       (rst_n),
+          .width       (width),
           .in_valid    (lanes_busy_q),
           .in_coord    (set_col0_q[lane_set_q] + 12'(lane_col_q)),
           .in_pos      (lane_x_q[l]),
           .in_inv_sigma(lane_inv_q[l]),
+          .in_ratio    ('0),
           .in_tag      ({lane_set_q, lane_pass_q, lane_col_q, lane_bank_q, lane_last_q}),
           .out_valid   (lane_out_valid),
           .out_factor  (lane_factor[l]),
@@ -478,10 +496,12 @@ module pxt_fit_prep
       ) u_exp (
           .clk         (clk),
           .rst_n       (rst_n),
+          .width       (width),
           .in_valid    (lanes_busy_q),
           .in_coord    (set_col0_q[lane_set_q] + 12'(lane_col_q)),
           .in_pos      (lane_x_q[l]),
           .in_inv_sigma(lane_inv_q[l]),
+          .in_ratio    ('0),
           .in_tag      (1'b0),
           .out_valid   (unused_valid),
           .out_factor  (lane_factor[l]),
@@ -580,8 +600,10 @@ module pxt_fit_prep
       own_set_q  <= rd_set_q;
       own_size_q <= set_size[rd_set_q];
       own_x_q    <= param_rd_data.x;
-      own_inv_q  <= set_own_inv[rd_set_q];
+      own_inv_q  <= width_rd_data.x.inv;
+      own_ratio_q <= width_rd_data.x.ratio;
       set_own[rd_set_q] <= param_rd_data;
+      set_own_width[rd_set_q] <= width_rd_data;
     end
   end
 
@@ -602,10 +624,12 @@ module pxt_fit_prep
   ) u_own_exp (
       .clk         (clk),
       .rst_n       (rst_n),
+      .width       (width),
       .in_valid    (own_busy_q),
       .in_coord    (set_col0_q[own_set_q] + 12'(own_col_q)),
       .in_pos      (own_x_q),
       .in_inv_sigma(own_inv_q),
+      .in_ratio    (own_ratio_q),
       .in_tag      ({own_set_q, own_col_q, 32'(own_col_q) + 1 == 32'(own_size_q)}),
       .out_valid   (own_out_valid),
       .out_factor  (own_factor),

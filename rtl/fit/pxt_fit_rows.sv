@@ -7,8 +7,8 @@ module pxt_fit_rows
     input  logic                                                 clk,
     input  logic                                                 rst_n,
     input  logic                                                 round_start,
+    input  logic                                                 width,
     input  logic              [    IonCntW-1:0]                  ion_count,
-    input  logic              [ MaxSpecies-1:0][    InvSigW-1:0] inv_sigma,
     // Sets from the column factor unit
     input  logic              [    NumSets-1:0]                  set_ready,
     input  logic              [    NumSets-1:0][    IonIdxW-1:0] set_ion,
@@ -17,7 +17,7 @@ module pxt_fit_rows
     input  logic              [    NumSets-1:0][    NbrCntW-1:0] set_count,
     input  logic              [    NumSets-1:0][   PassCntW-1:0] set_passes,
     input  pxt_fit_param_t    [    NumSets-1:0]                  set_own,
-    input  logic              [    NumSets-1:0][    InvSigW-1:0] set_own_inv,
+    input  pxt_fit_width_t    [    NumSets-1:0]                  set_own_width,
     input  pxt_fit_factor_t   [    NumSets-1:0][MaxTmplSize-1:0] set_own_fx,
     input  pxt_fit_agx_t      [    NumSets-1:0][MaxTmplSize-1:0] set_own_agx,
     output logic                                                 take_valid,
@@ -218,6 +218,7 @@ module pxt_fit_rows
   // Neighbour lanes beside the own model, which takes lane 0
   logic signed [Lanes-1:0][FitPosW-1:0] lane_pos;
   logic [Lanes-1:0][InvSigW-1:0] lane_inv;
+  logic [RatioW-1:0] own_ratio;
   pxt_fit_agx_t [Lanes-1:0][MaxTmplSize-1:0] lane_agx;
   val_t [Lanes-1:0][MaxTmplSize-1:0] lane_model;
 
@@ -225,10 +226,10 @@ module pxt_fit_rows
     for (int l = 0; l < Lanes; l++) begin
       if (front_q.own) begin
         lane_pos[l] = (l == 0) ? set_own[front_q.set].y : '0;
-        lane_inv[l] = (l == 0) ? set_own_inv[front_q.set] : '0;
+        lane_inv[l] = (l == 0) ? set_own_width[front_q.set].y.inv : '0;
       end else begin
         lane_pos[l] = FitPosW'(par_rd_data[l].y);
-        lane_inv[l] = inv_sigma[par_rd_data[l].species];
+        lane_inv[l] = par_rd_data[l].inv_y;
       end
       for (int c = 0; c < MaxTmplSize; c++) begin
         if (y_tag.own) begin
@@ -239,6 +240,8 @@ module pxt_fit_rows
       end
     end
   end
+
+  assign own_ratio = front_q.own ? set_own_width[front_q.set].y.ratio : '0;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     if (l == 0) begin : g_own
@@ -252,6 +255,8 @@ module pxt_fit_rows
           .in_coord    (coord_q),
           .in_pos      (lane_pos[l]),
           .in_inv_sigma(lane_inv[l]),
+          .width       (width),
+          .in_ratio    (own_ratio),
           .in_tag      (front_q),
           .row_valid   (y_valid),
           .row_factor  (gy),
@@ -277,6 +282,8 @@ module pxt_fit_rows
           .in_coord    (coord_q),
           .in_pos      (lane_pos[l]),
           .in_inv_sigma(lane_inv[l]),
+          .width       (width),
+          .in_ratio    ('0),
           .in_tag      (1'b0),
           .row_valid   (unused_valid),
           .row_factor  (row_factor),
@@ -618,11 +625,25 @@ module pxt_fit_rows
     end
   end
 
+  // A width round sends the squared widths in place of the positions, and
+  // a = A, with the shifts of the two width columns
   always_ff @(posedge clk) begin
     if (valid_q[10] && tag_q[10].own && tag_q[10].last_row) begin
-      sys_own.ion       <= set_ion[tag_q[10].set];
-      sys_own.param     <= set_own[tag_q[10].set];
-      sys_own.inv_sigma <= set_own_inv[tag_q[10].set];
+      pxt_fit_width_t own_width;
+      own_width = set_own_width[tag_q[10].set];
+      sys_own.ion   <= set_ion[tag_q[10].set];
+      sys_own.param <= set_own[tag_q[10].set];
+      if (width) begin
+        sys_own.param.x   <= FitPosW'(own_width.x.square);
+        sys_own.param.y   <= FitPosW'(own_width.y.square);
+        sys_own.inv_sigma <= InvOne;
+        sys_own.shift_x   <= own_width.x.shift;
+        sys_own.shift_y   <= own_width.y.shift;
+      end else begin
+        sys_own.inv_sigma <= own_width.y.inv;
+        sys_own.shift_x   <= '0;
+        sys_own.shift_y   <= '0;
+      end
     end
   end
 

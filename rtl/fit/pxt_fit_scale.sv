@@ -119,12 +119,15 @@ module pxt_fit_scale
         bshift_q[k] <= shift_t'(13) + t_q[k] - e_now;
       end
     end
-    // Damping halves every step by one more place of the shifts back
+    // Damping halves every step by one more place of the shifts back, and
+    // the width columns of a width round carry a factor 2^-k each
     if (at[3]) begin
       for (int k = 0; k < 4; k++) begin
         bs[k]   <= VW'(shift_sat(80'(rhs[k]), bshift_q[k], VW));
         base[k] <= t_q[k] + e_q - shift_t'(damp_q);
       end
+      base[0] <= t_q[0] + e_q - shift_t'(damp_q) + shift_t'(own.shift_x);
+      base[1] <= t_q[1] + e_q - shift_t'(damp_q) + shift_t'(own.shift_y);
     end
   end
 

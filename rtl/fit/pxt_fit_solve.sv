@@ -4,21 +4,28 @@ module pxt_fit_solve
   import pxt_pkg::*;
   import pxt_fit_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         round_start,
-    input  logic                         sys_valid,
-    input  pxt_fit_sys_t                 sys,
-    input  pxt_fit_own_t                 sys_own,
-    input  logic           [MaxIons-1:0] damp_ion,
-    input  logic           [       15:0] converge_threshold,
-    input  logic           [ WidthW-1:0] win_width,
-    input  logic           [HeightW-1:0] win_height,
-    output logic                         upd_valid,
-    output logic           [IonIdxW-1:0] upd_ion,
-    output pxt_fit_param_t               upd_param,
-    output logic                         upd_converged,
-    output logic                         upd_clipped
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           round_start,
+    input  logic                                           sys_valid,
+    input  pxt_fit_sys_t                                   sys,
+    input  pxt_fit_own_t                                   sys_own,
+    input  logic           [    MaxIons-1:0]               damp_ion,
+    input  logic           [           15:0]               converge_threshold,
+    input  logic           [     WidthW-1:0]               win_width,
+    input  logic           [    HeightW-1:0]               win_height,
+    // Width rounds: threshold, species of every ion and band of each species
+    input  logic                                           width,
+    input  logic           [MotionConvW-1:0]               motion_converge,
+    input  logic           [    MaxIons-1:0][SpeciesW-1:0] species,
+    input  logic           [ MaxSpecies-1:0][    VarW-1:0] band_low,
+    input  logic           [ MaxSpecies-1:0][    VarW-1:0] band_high,
+    output logic                                           upd_valid,
+    output logic           [    IonIdxW-1:0]               upd_ion,
+    output pxt_fit_param_t                                 upd_param,
+    output logic                                           upd_converged,
+    output logic                                           upd_clipped,
+    output logic                                           upd_singular
 );
 
   // A system enters on the first cycle of a period and is at offset k when
@@ -382,8 +389,17 @@ module pxt_fit_solve
 
   // Shift back, damp, clip and update
   ion_t own_now;
+  logic [VarW-1:0] band_low_q;
+  logic [VarW-1:0] band_high_q;
 
   assign own_now = ion_t'(own_h[slot(0, Last)]);
+
+  always_ff @(posedge clk) begin
+    if (at[Last-1]) begin
+      band_low_q  <= band_low[species[own_now.ion]];
+      band_high_q <= band_high[species[own_now.ion]];
+    end
+  end
 
   pxt_fit_update #(
       .AtW(AtW)
@@ -405,11 +421,16 @@ module pxt_fit_solve
       .converge_threshold(converge_threshold),
       .win_width         (win_width),
       .win_height        (win_height),
+      .width             (width),
+      .motion_converge   (motion_converge),
+      .band_low          (band_low_q),
+      .band_high         (band_high_q),
       .upd_valid         (upd_valid),
       .upd_ion           (upd_ion),
       .upd_param         (upd_param),
       .upd_converged     (upd_converged),
-      .upd_clipped       (upd_clipped)
+      .upd_clipped       (upd_clipped),
+      .upd_singular      (upd_singular)
   );
 
 endmodule

@@ -6,28 +6,34 @@ module pxt_fit_update
 #(
     parameter int unsigned AtW = 90
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic           [      AtW-1:0] at,
-    input  logic signed    [SolveVecW-1:0] solve_b,
-    input  logic signed    [SolveVecW-1:0] solve_a,
-    input  logic signed    [  MacOutW-1:0] solve_y,
-    input  logic signed    [  MacOutW-1:0] solve_x,
-    input  pxt_fit_shift_t                 shift_b,
-    input  pxt_fit_shift_t                 shift_a,
-    input  pxt_fit_shift_t                 shift_y,
-    input  pxt_fit_shift_t                 shift_x,
-    input  logic                           singular,
-    input  logic           [  IonIdxW-1:0] ion,
-    input  pxt_fit_param_t                 now,
-    input  logic           [         15:0] converge_threshold,
-    input  logic           [   WidthW-1:0] win_width,
-    input  logic           [  HeightW-1:0] win_height,
-    output logic                           upd_valid,
-    output logic           [  IonIdxW-1:0] upd_ion,
-    output pxt_fit_param_t                 upd_param,
-    output logic                           upd_converged,
-    output logic                           upd_clipped
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic           [        AtW-1:0] at,
+    input  logic signed    [  SolveVecW-1:0] solve_b,
+    input  logic signed    [  SolveVecW-1:0] solve_a,
+    input  logic signed    [    MacOutW-1:0] solve_y,
+    input  logic signed    [    MacOutW-1:0] solve_x,
+    input  pxt_fit_shift_t                   shift_b,
+    input  pxt_fit_shift_t                   shift_a,
+    input  pxt_fit_shift_t                   shift_y,
+    input  pxt_fit_shift_t                   shift_x,
+    input  logic                             singular,
+    input  logic           [    IonIdxW-1:0] ion,
+    input  pxt_fit_param_t                   now,
+    input  logic           [           15:0] converge_threshold,
+    input  logic           [     WidthW-1:0] win_width,
+    input  logic           [    HeightW-1:0] win_height,
+    // Width rounds: threshold, and the band of the ion's species
+    input  logic                             width,
+    input  logic           [MotionConvW-1:0] motion_converge,
+    input  logic           [       VarW-1:0] band_low,
+    input  logic           [       VarW-1:0] band_high,
+    output logic                             upd_valid,
+    output logic           [    IonIdxW-1:0] upd_ion,
+    output pxt_fit_param_t                   upd_param,
+    output logic                             upd_converged,
+    output logic                             upd_clipped,
+    output logic                             upd_singular
 );
 
   // Offsets of the solver's schedule: the background step at 75, the
@@ -112,8 +118,10 @@ module pxt_fit_update
       .held (db_h)
   );
 
-  // Clip the position steps to one pixel, clamp to the window and limits
+  // Clip the position steps to one pixel, clamp to the window and limits.
+  // A width round clips its two steps to C and clamps to the band instead.
   localparam logic signed [StepW-1:0] OnePixel = StepW'(1 << FitPosFrac);
+  localparam logic signed [StepW-1:0] WidthClip = StepW'(WidthStepClip);
 
   // A step held at the limit of its format never counts as converged,
   // because the threshold can lie above that limit.
@@ -134,6 +142,9 @@ module pxt_fit_update
   logic signed [StepW-1:0] abs_x;
   logic signed [StepW-1:0] abs_y;
   logic [23:0] limit;
+  logic signed [StepW-1:0] clip;
+  logic signed [FitPosW:0] min_x;
+  logic signed [FitPosW:0] min_y;
   logic step_clip;
   logic step_held;
   logic pos_clip;
@@ -146,19 +157,31 @@ module pxt_fit_update
   always_comb begin
     abs_x = (step_x < 0) ? -step_x : step_x;
     abs_y = (step_y < 0) ? -step_y : step_y;
-    limit = {2'b0, converge_threshold, 6'b0};
-    clip_x = (step_x > OnePixel) ? OnePixel : (step_x < -OnePixel) ? -OnePixel : step_x;
-    clip_y = (step_y > OnePixel) ? OnePixel : (step_y < -OnePixel) ? -OnePixel : step_y;
-    step_clip = (abs_x > OnePixel) || (abs_y > OnePixel);
+    if (width) begin
+      limit = {6'b0, motion_converge, 2'b0};
+      clip  = WidthClip;
+      min_x = (FitPosW + 1)'(band_low);
+      min_y = (FitPosW + 1)'(band_low);
+      max_x = (FitPosW + 1)'(band_high);
+      max_y = (FitPosW + 1)'(band_high);
+    end else begin
+      limit = {2'b0, converge_threshold, 6'b0};
+      clip  = OnePixel;
+      min_x = '0;
+      min_y = '0;
+      max_x = (FitPosW + 1)'(win_width - 1'b1) <<< FitPosFrac;
+      max_y = (FitPosW + 1)'(win_height - 1'b1) <<< FitPosFrac;
+    end
+    clip_x = (step_x > clip) ? clip : (step_x < -clip) ? -clip : step_x;
+    clip_y = (step_y > clip) ? clip : (step_y < -clip) ? -clip : step_y;
+    step_clip = (abs_x > clip) || (abs_y > clip);
     step_held = (abs_x == StepHeld) || (abs_y == StepHeld);
     new_x = (FitPosW + 1)'(now.x) + (FitPosW + 1)'(clip_x);
     new_y = (FitPosW + 1)'(now.y) + (FitPosW + 1)'(clip_y);
-    max_x = (FitPosW + 1)'(win_width - 1'b1) <<< FitPosFrac;
-    max_y = (FitPosW + 1)'(win_height - 1'b1) <<< FitPosFrac;
-    pos_clip = (new_x < 0) || (new_x > max_x) || (new_y < 0) || (new_y > max_y);
-    if (new_x < 0) new_x = '0;
+    pos_clip = (new_x < min_x) || (new_x > max_x) || (new_y < min_y) || (new_y > max_y);
+    if (new_x < min_x) new_x = min_x;
     if (new_x > max_x) new_x = max_x;
-    if (new_y < 0) new_y = '0;
+    if (new_y < min_y) new_y = min_y;
     if (new_y > max_y) new_y = max_y;
     new_a = $signed((ParStepW + 1)'({1'b0, now.amp})) + (ParStepW + 1)'(step_a);
     new_b = (ParStepW + 1)'(now.bg) + (ParStepW + 1)'(step_b);
@@ -179,7 +202,8 @@ module pxt_fit_update
 
   always_ff @(posedge clk) begin
     if (at[Last]) begin
-      upd_ion <= ion;
+      upd_ion      <= ion;
+      upd_singular <= singular;
       if (singular) begin
         upd_param     <= now;
         upd_converged <= 1'b0;

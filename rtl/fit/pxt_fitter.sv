@@ -10,7 +10,7 @@ module pxt_fitter
     output logic          match_fit_ready,
     input  pxt_fit_beat_t match_fit_beat,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Shared struct, of which the fitter reads one field
+    // Shared struct, of which the fitter reads the thresholds and motion fields
     input  pxt_live_t     regs_fit_live,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic          fit_track_valid,
@@ -19,7 +19,6 @@ module pxt_fitter
 );
 
   localparam int unsigned TableAddrW = IonIdxW + 1;
-  localparam int unsigned OutDepth = 4;
 
   typedef enum logic [1:0] {
     HalfEmpty,
@@ -35,11 +34,6 @@ module pxt_fitter
     EngOutput,
     EngDrain
   } engine_state_e;
-
-  typedef struct packed {
-    pxt_beat_e kind;
-    pxt_ion_t  ion;
-  } out_entry_t;
 
   // Input side: two halves, filled in turn
   logic accept_q;
@@ -221,6 +215,18 @@ module pxt_fitter
   logic [15:0] converge_q;
   logic [MaxSpecies-1:0][InvSigW-1:0] inv_sigma_q;
   logic round_start;
+  logic frame_start;
+  logic [MotionRoundsW-1:0] widths_q;
+  logic [MotionRoundsW-1:0] width_q;
+  logic width;
+  logic [MaxSpecies-1:0] motion_enable_q;
+  logic [MaxSpecies-1:0][MotionBaseW-1:0] motion_base_q;
+  logic [MotionConvW-1:0] motion_converge_q;
+  logic [MaxIons-1:0] all_ions;
+  logic [MaxIons-1:0] estimated_q;
+  logic [IonCntW-1:0] estimated_count_q;
+  logic [MaxIons-1:0] take_mask;
+  logic [IonCntW-1:0] round_count;
   logic skip_fit;
   logic [FitIterW-1:0] iters;
 
@@ -229,10 +235,25 @@ module pxt_fitter
   assign iters = (ctx_fit.cfg.fit_iters == '0) ? FitIterW'(1) :
       (ctx_fit.cfg.fit_iters > FitIterW'(4)) ? FitIterW'(4) : ctx_fit.cfg.fit_iters;
 
-  // Parameter tables: initial estimates for round 1, then by round parity
+  // Width rounds take the estimated ions only
+  assign width = width_q != '0;
+  assign take_mask = width ? estimated_q : all_ions;
+  assign round_count = width ? estimated_count_q : count_q;
+
+  always_comb begin
+    for (int i = 0; i < MaxIons; i++) begin
+      all_ions[i] = IonCntW'(i) < count_q;
+    end
+  end
+
+  // Parameter tables: initial estimates for round 1, then by round parity.
+  // The width rounds read the positions of round R and write only the width
+  // table.
   logic prep_rd_en;
   logic [IonIdxW-1:0] prep_rd_ion;
+  pxt_fit_param_t prep_rd_base;
   pxt_fit_param_t prep_rd_data;
+  pxt_fit_width_t prep_rd_width;
   logic round_rd_en;
   logic [TableAddrW-1:0] round_rd_addr;
   pxt_fit_param_t round_rd_data;
@@ -241,17 +262,29 @@ module pxt_fitter
   pxt_fit_param_t upd_param;
   logic upd_converged;
   logic upd_clipped;
+  logic upd_singular;
   logic out_rd_en;
   logic [IonIdxW-1:0] out_rd_ion;
 
-  assign init_rd_en   = prep_rd_en && (round_q == FitIterW'(1));
+  logic init_round_q;
+
+  assign init_rd_en   = prep_rd_en && (round_q == FitIterW'(1)) && !width;
   assign init_rd_ion  = prep_rd_ion;
-  assign prep_rd_data = (round_q == FitIterW'(1)) ? init_rd_data : round_rd_data;
+  assign prep_rd_base = init_round_q ? init_rd_data : round_rd_data;
+
+  always_ff @(posedge clk) begin
+    if (prep_rd_en) begin
+      init_round_q <= (round_q == FitIterW'(1)) && !width;
+    end
+  end
 
   always_comb begin
     if (state_q == EngOutput) begin
       round_rd_en   = out_rd_en;
       round_rd_addr = {rounds_q[0], out_rd_ion};
+    end else if (width) begin
+      round_rd_en   = prep_rd_en;
+      round_rd_addr = {round_q[0], prep_rd_ion};
     end else begin
       round_rd_en   = prep_rd_en && (round_q != FitIterW'(1));
       round_rd_addr = {!round_q[0], prep_rd_ion};
@@ -263,7 +296,7 @@ module pxt_fitter
       .Width($bits(pxt_fit_param_t))
   ) u_round (
       .clk    (clk),
-      .wr_en  (upd_valid),
+      .wr_en  (upd_valid && !width),
       .wr_addr({round_q[0], upd_ion}),
       .wr_data(upd_param),
       .rd_en  (round_rd_en),
@@ -275,7 +308,7 @@ module pxt_fitter
   logic [MaxIons-1:0] clipped_q;
 
   always_ff @(posedge clk) begin
-    if (upd_valid) begin
+    if (upd_valid && !width) begin
       converged_q[upd_ion] <= upd_converged;
       clipped_q[upd_ion]   <= upd_clipped;
     end
@@ -293,7 +326,7 @@ module pxt_fitter
   logic [NumSets-1:0][NbrCntW-1:0] set_count;
   logic [NumSets-1:0][PassCntW-1:0] set_passes;
   pxt_fit_param_t [NumSets-1:0] set_own;
-  logic [NumSets-1:0][InvSigW-1:0] set_own_inv;
+  pxt_fit_width_t [NumSets-1:0] set_own_width;
   pxt_fit_factor_t [NumSets-1:0][MaxTmplSize-1:0] set_own_fx;
   pxt_fit_agx_t [NumSets-1:0][MaxTmplSize-1:0] set_own_agx;
   logic par_rd_en;
@@ -313,16 +346,19 @@ module pxt_fitter
       .clk          (clk),
       .rst_n        (rst_n),
       .round_start  (round_start),
+      .width        (width),
       .ion_count    (count_q),
+      .take_mask    (take_mask),
+      .take_count   (round_count),
       .tmpl_size    (ctx_fit.cfg.tmpl_size),
       .psf_width    (ctx_fit.cfg.psf_width),
-      .inv_sigma    (inv_sigma_q),
       .cx           (cx_q[fit_half_q]),
       .cy           (cy_q[fit_half_q]),
       .species      (species_q[fit_half_q]),
       .param_rd_en  (prep_rd_en),
       .param_rd_ion (prep_rd_ion),
       .param_rd_data(prep_rd_data),
+      .width_rd_data(prep_rd_width),
       .nbr_valid    (nbr_valid),
       .nbr_ion      (nbr_ion),
       .nbr_any      (nbr_any),
@@ -337,7 +373,7 @@ module pxt_fitter
       .set_count    (set_count),
       .set_passes   (set_passes),
       .set_own      (set_own),
-      .set_own_inv  (set_own_inv),
+      .set_own_width(set_own_width),
       .set_own_fx   (set_own_fx),
       .set_own_agx  (set_own_agx),
       .par_rd_en    (par_rd_en),
@@ -352,8 +388,8 @@ module pxt_fitter
       .clk          (clk),
       .rst_n        (rst_n),
       .round_start  (round_start),
-      .ion_count    (count_q),
-      .inv_sigma    (inv_sigma_q),
+      .width        (width),
+      .ion_count    (round_count),
       .set_ready    (set_ready),
       .set_ion      (set_ion),
       .set_size     (set_size),
@@ -361,7 +397,7 @@ module pxt_fitter
       .set_count    (set_count),
       .set_passes   (set_passes),
       .set_own      (set_own),
-      .set_own_inv  (set_own_inv),
+      .set_own_width(set_own_width),
       .set_own_fx   (set_own_fx),
       .set_own_agx  (set_own_agx),
       .take_valid   (take_valid),
@@ -395,9 +431,13 @@ module pxt_fitter
 
   always_comb begin
     for (int i = 0; i < MaxIons; i++) begin
-      damp_ion[i] = (round_q != FitIterW'(1)) && has_nbr_q[i];
+      damp_ion[i] = width ? WidthDamp : (round_q != FitIterW'(1)) && has_nbr_q[i];
     end
   end
+
+  logic [MaxSpecies-1:0][VarW-1:0] band_low;
+  logic [MaxSpecies-1:0][VarW-1:0] band_high;
+  pxt_motion_est_t out_motion;
 
   pxt_fit_solve u_solve (
       .clk               (clk),
@@ -410,122 +450,86 @@ module pxt_fitter
       .converge_threshold(converge_q),
       .win_width         (ctx_fit.cfg.win_width),
       .win_height        (ctx_fit.cfg.win_height),
+      .width             (width),
+      .motion_converge   (motion_converge_q),
+      .species           (species_q[fit_half_q]),
+      .band_low          (band_low),
+      .band_high         (band_high),
       .upd_valid         (upd_valid),
       .upd_ion           (upd_ion),
       .upd_param         (upd_param),
       .upd_converged     (upd_converged),
-      .upd_clipped       (upd_clipped)
+      .upd_clipped       (upd_clipped),
+      .upd_singular      (upd_singular)
+  );
+
+  // Width table, inverse widths and the motion estimates
+
+  pxt_fit_motion u_motion (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fill_row       (take_row),
+      .fill_half      (fill_half_q),
+      .fill_ion       (IonIdxW'(fill_count)),
+      .fill_tmpl_size (ctx_sof_q[fill_half_q].cfg.tmpl_size),
+      .fill_win_width (ctx_sof_q[fill_half_q].cfg.win_width),
+      .fill_win_height(ctx_sof_q[fill_half_q].cfg.win_height),
+      .fill_x         (match_fit_beat.ion.x),
+      .fill_y         (match_fit_beat.ion.y),
+      .fill_species   (match_fit_beat.ion.species),
+      .fill_row_index (match_fit_beat.row.row),
+      .fill_valid     (match_fit_beat.row.valid),
+      .frame_start    (frame_start),
+      .fit_half       (fit_half_q),
+      .psf_width      (ctx_fit.cfg.psf_width),
+      .inv_sigma      (inv_sigma_q),
+      .species        (species_q[fit_half_q]),
+      .estimated      (estimated_q),
+      .last_parity    (widths_q[0]),
+      .base           (motion_base_q),
+      .band_low       (band_low),
+      .band_high      (band_high),
+      .width_round    (width_q),
+      .rd_en          (prep_rd_en),
+      .rd_ion         (prep_rd_ion),
+      .rd_param_in    (prep_rd_base),
+      .rd_param       (prep_rd_data),
+      .rd_width       (prep_rd_width),
+      .upd_valid      (upd_valid),
+      .upd_ion        (upd_ion),
+      .upd_param      (upd_param),
+      .upd_converged  (upd_converged),
+      .upd_clipped    (upd_clipped),
+      .upd_singular   (upd_singular),
+      .out_rd_en      (out_rd_en),
+      .out_rd_ion     (out_rd_ion),
+      .out_motion     (out_motion)
   );
 
   // Output: SOF, the ions in arrival order, EOF
-  logic out_push;
-  out_entry_t out_entry;
-  logic out_fifo_valid;
-  out_entry_t out_head;
-  logic [$clog2(OutDepth+1)-1:0] out_count;
-  logic [2:0] out_inflight;
-  logic [IonCntW-1:0] out_next_q;
-  logic out_sof_sent_q;
-  logic out_eof_sent_q;
-  logic out_rd_q;
-  logic [IonIdxW-1:0] out_rd_ion_q;
-  logic out_room;
-  logic out_pop;
-  logic push_sof;
-  logic push_eof;
-  // Reads are issued only while the queue has room, so it never refuses
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic out_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign out_room = (32'(out_count) + 32'(out_inflight)) < OutDepth;
-  assign push_sof = (state_q == EngOutput) && !out_sof_sent_q && out_room;
-  assign out_rd_en = (state_q == EngOutput) && out_sof_sent_q && !push_sof &&
-      (out_next_q < count_q) && out_room;
-  assign out_rd_ion = IonIdxW'(out_next_q);
-  assign info_rd_en = out_rd_en;
-  assign info_rd_ion = out_rd_ion;
-  assign push_eof = (state_q == EngOutput) && out_sof_sent_q && (out_next_q == count_q) &&
-      !out_rd_q && !out_eof_sent_q && out_room && (out_inflight == '0);
-  assign out_inflight = {2'b0, out_rd_q};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_next_q     <= '0;
-      out_sof_sent_q <= 1'b0;
-      out_eof_sent_q <= 1'b0;
-      out_rd_q       <= 1'b0;
-      out_rd_ion_q   <= '0;
-    end else begin
-      out_rd_q <= out_rd_en;
-      if (out_rd_en) begin
-        out_rd_ion_q <= out_rd_ion;
-        out_next_q   <= out_next_q + 1'b1;
-      end
-      if (push_sof) begin
-        out_sof_sent_q <= 1'b1;
-      end
-      if (push_eof) begin
-        out_eof_sent_q <= 1'b1;
-      end
-      if (state_q != EngOutput) begin
-        out_next_q     <= '0;
-        out_sof_sent_q <= 1'b0;
-        out_eof_sent_q <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    out_push  = push_sof || push_eof || out_rd_q;
-    out_entry = '0;
-    if (push_sof) begin
-      out_entry.kind = BeatSof;
-    end else if (push_eof) begin
-      out_entry.kind = BeatEof;
-    end else begin
-      out_entry.kind                = BeatItem;
-      out_entry.ion.x               = PosW'((round_rd_data.x + FitPosW'(32)) >>> 6);
-      out_entry.ion.y               = PosW'((round_rd_data.y + FitPosW'(32)) >>> 6);
-      out_entry.ion.species         = info_rd_data.species;
-      out_entry.ion.best_score      = info_rd_data.best_score;
-      out_entry.ion.margin          = info_rd_data.margin;
-      out_entry.ion.scores          = info_rd_data.scores;
-      out_entry.ion.flags.unfitted  = 1'b0;
-      out_entry.ion.flags.converged = converged_q[out_rd_ion_q];
-      out_entry.ion.flags.clipped   = clipped_q[out_rd_ion_q];
-      out_entry.ion.flags.reserved  = 1'b0;
-      out_entry.ion.motion          = '0;
-    end
-  end
-
-  pxt_fifo #(
-      .Width($bits(out_entry_t)),
-      .Depth(OutDepth)
-  ) u_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_push),
-      .in_ready (out_in_ready),
-      .in_data  (out_entry),
-      .out_valid(out_fifo_valid),
-      .out_ready(fit_track_ready),
-      .out_data (out_head),
-      .count    (out_count)
+  pxt_fit_out u_output (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .active         (state_q == EngOutput),
+      .ion_count      (count_q),
+      .rd_en          (out_rd_en),
+      .rd_ion         (out_rd_ion),
+      .pos_x          (round_rd_data.x),
+      .pos_y          (round_rd_data.y),
+      .info_rd_data   (info_rd_data),
+      .converged      (converged_q),
+      .clipped        (clipped_q),
+      .motion         (out_motion),
+      .ctx_sof        (ctx_sof_q[fit_half_q]),
+      .ctx_eof        (ctx_eof_q[fit_half_q]),
+      .fit_track_valid(fit_track_valid),
+      .fit_track_ready(fit_track_ready),
+      .fit_track_beat (fit_track_beat),
+      .release_half   (release_half)
   );
 
-  always_comb begin
-    fit_track_valid = out_fifo_valid;
-    fit_track_beat.kind = out_head.kind;
-    fit_track_beat.ion = out_head.ion;
-    fit_track_beat.ctx = ctx_sof_q[fit_half_q];
-    if (out_head.kind == BeatEof) begin
-      fit_track_beat.ctx = ctx_eof_q[fit_half_q];
-    end
-  end
-
-  assign out_pop = fit_track_valid && fit_track_ready;
-  assign release_half = out_pop && (out_head.kind == BeatEof);
+  assign info_rd_en  = out_rd_en;
+  assign info_rd_ion = out_rd_ion;
 
   // Frame sequence: neighbours, rounds with a barrier after each, output
   always_ff @(posedge clk or negedge rst_n) begin
@@ -538,6 +542,8 @@ module pxt_fitter
       updates_q   <= '0;
       converge_q  <= '0;
       round_start <= 1'b0;
+      width_q     <= '0;
+      widths_q    <= '0;
     end else begin
       round_start <= 1'b0;
       if (upd_valid) begin
@@ -546,26 +552,37 @@ module pxt_fitter
       case (state_q)
         EngIdle: begin
           if (half_state_q[fit_half_q] == HalfFull) begin
-            count_q    <= skip_fit ? '0 : half_count_q[fit_half_q];
-            rounds_q   <= iters;
+            count_q <= skip_fit ? '0 : half_count_q[fit_half_q];
+            rounds_q <= iters;
             converge_q <= regs_fit_live.converge_threshold;
-            state_q    <= skip_fit ? EngOutput : EngStart;
+            widths_q   <= (regs_fit_live.motion.rounds > MotionRoundsW'(MaxMotionRounds)) ?
+                MotionRoundsW'(MaxMotionRounds) : regs_fit_live.motion.rounds;
+            state_q <= skip_fit ? EngOutput : EngStart;
           end
         end
         EngStart: begin
           round_start <= 1'b1;
           round_q     <= FitIterW'(1);
+          width_q     <= '0;
           updates_q   <= '0;
           state_q     <= EngRound;
         end
         EngRound: begin
-          if (updates_q == count_q) begin
+          if (updates_q == round_count) begin
             state_q <= EngBarrier;
           end
         end
         EngBarrier: begin
           if (round_q == rounds_q) begin
-            state_q <= EngOutput;
+            if (width_q != widths_q && estimated_count_q != '0) begin
+              round_start <= 1'b1;
+              width_q     <= width_q + 1'b1;
+              updates_q   <= '0;
+              state_q     <= EngRound;
+            end else begin
+              width_q <= '0;
+              state_q <= EngOutput;
+            end
           end else begin
             round_start <= 1'b1;
             round_q     <= round_q + 1'b1;
@@ -589,6 +606,35 @@ module pxt_fitter
       for (int s = 0; s < MaxSpecies; s++) begin
         inv_sigma_q[s] <= pxt_fit_tables_pkg::inv_sigma(ctx_fit.cfg.psf_width[s]);
       end
+      motion_enable_q   <= regs_fit_live.motion.enable;
+      motion_base_q     <= regs_fit_live.motion.base;
+      motion_converge_q <= regs_fit_live.motion.converge;
+    end
+  end
+
+  // Estimated ions: the frame's ions of the enabled species, when the frame
+  // has width rounds
+  assign frame_start = state_q == EngStart;
+
+  always_ff @(posedge clk) begin
+    if (frame_start) begin
+      for (int i = 0; i < MaxIons; i++) begin
+        estimated_q[i] <= all_ions[i] && widths_q != '0 &&
+            motion_enable_q[species_q[fit_half_q][i]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      estimated_count_q <= '0;
+    end else begin
+      logic [IonCntW-1:0] count;
+      count = '0;
+      for (int i = 0; i < MaxIons; i++) begin
+        count = count + IonCntW'(estimated_q[i]);
+      end
+      estimated_count_q <= count;
     end
   end
 

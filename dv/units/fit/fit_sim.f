@@ -21,6 +21,9 @@ rtl/fit/pxt_fit_scale.sv
 rtl/fit/pxt_fit_ldl.sv
 rtl/fit/pxt_fit_update.sv
 rtl/fit/pxt_fit_solve.sv
+rtl/fit/pxt_fit_rsqrt.sv
+rtl/fit/pxt_fit_motion.sv
+rtl/fit/pxt_fit_out.sv
 rtl/fit/pxt_fitter.sv
 dv/checkers/pxt_fitter_chk.sv
 dv/checkers/pxt_fitter_cov.sv

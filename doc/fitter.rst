@@ -737,6 +737,15 @@ start. It is a floor only from about 3 widths up.
 Micromotion study
 -----------------
 
+``make motion-study`` fits synthetic frames with moving ions in float64. It
+chooses the step clip, the band and the damping of `Width rounds`_ for one
+and for two width rounds, compares the RMS errors of ``vx`` and ``vy`` with
+those of a least-squares width fit, and measures the track table's alarm on
+moving and still ions (see :doc:`tracking`, Micromotion averages). It takes
+about seven minutes on two processes, writes its figures to
+``motion_study/`` in the build folder and fails when a target below is
+missed. ``dv/model/test_motion_study.py`` runs a small subset in CI.
+
 Test frames with micromotion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -754,8 +763,378 @@ variance ``a^2 / 2`` exactly, so the true growth of the squared widths is
    vx_true = (a^2 / 2) cos^2(theta)        vy_true = (a^2 / 2) sin^2(theta)
 
 (``frames.motion_truth``). Photons and background are Poisson at fixed
-seeds. A still ion calibrated with its own baseline reads about 0 px², and
-the pixel integration is part of that baseline.
+seeds. The pixel integration and any difference between the programmed and
+the true width are taken up by the baseline, which the study calibrates on
+still ions as software does.
+
+Scenes and reference
+~~~~~~~~~~~~~~~~~~~~
+
+The accuracy scenes are rows of eight ions with 9x9 windows at widths 1.2,
+1.4, 1.6, 1.8 and 2.0. The ions are isolated (14 pixels apart, so none has
+a neighbour) or form chains at 3 or 4 widths spacing. Every ion moves with
+an amplitude uniform in 0 to 1.5 pixel along a direction uniform in 0 to
+180 degrees and has 2,000 to 5,000 photons (log-uniform), and every frame
+has a background of 2 to 20 photons per pixel. The initial estimates stand
+in for the matcher as in `Round scheme study`_, and four position rounds
+precede the width rounds. Each of the 15 groups (geometry and width) has
+40 frames, 320 ions. Every estimator's baseline is the mean squared width
+that it reads on 64 still isolated ions of the same width.
+
+The reference is the least-squares width fit of each window at the held
+position, with the neighbours subtracted at their own fitted parameters.
+It is the fixed point of the width rounds without step clip, band or round
+limit, reached with 60 rounds of half steps, and the model checks compare
+it with SciPy. On chains at 3 widths that fixed point is poorly determined,
+because a window holds the core of its neighbours and their widths trade
+against the ion's own. Most of those fits still move by more than
+10^-4 px² in round 60 (by up to 0.15 px²), and their RMS errors lie above
+those of two rounds, so the comparison is weak there.
+
+Step rule
+~~~~~~~~~
+
+The candidates are every combination of a step clip ``C`` of 1, 2 or 4
+px², a band top of ``sigma^2`` plus 2, 2.5 or 3.5 px² and, for two rounds,
+no damping, half the step in round 2 for ions with a neighbour, or half the
+step in round 2 for every ion. The band bottom is ``sigma^2 / 2``. A rule
+meets the accuracy target in a group when the RMS errors of ``vx`` and
+``vy`` are each at most 1.05 times the reference's. The band must hold 1.5
+px² plus three standard deviations of the reference estimate above
+``sigma^2`` at width 1.2, which is 1.79 px².
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Rule
+     - Groups met
+     - Worst ratio
+     - Estimates clipped (of 4,800)
+   * - W = 1, ``C = 1``
+     - 13 of 15
+     - 1.409
+     - 229
+   * - W = 1, ``C = 2`` or 4
+     - 13 of 15
+     - 1.409
+     - 0 to 5
+   * - W = 2, ``C = 1``, no damping
+     - 13 of 15
+     - 1.082
+     - 230
+   * - W = 2, ``C = 2`` or 4, no damping
+     - 14 of 15
+     - 1.077
+     - 0 to 5
+   * - W = 2, half step for coupled ions
+     - 12 or 13 of 15
+     - 1.147
+     - 0 to 229
+   * - W = 2, half step for every ion
+     - 13 of 15
+     - 1.133
+     - 0 to 229
+
+The band top changes no error, because two rounds from ``sigma^2`` seldom
+reach it, and it changes the clipped count only with ``C = 4``. The study
+keeps the specification's rule for one and for two rounds: no damping,
+``C = 2`` and the band ``[sigma^2 / 2, sigma^2 + 5/2]``. A clip of 1 px²
+flags about one estimate in twenty as clipped, and the track table leaves
+such estimates out of its average. Damping raises the error, because the
+second Gauss-Newton step from ``sigma^2`` still falls short of the fixed
+point. A band top of ``sigma^2 + 2`` would also hold the 1.79 px², and the
+specification's leaves room for a programmed width below the true one.
+
+Accuracy
+~~~~~~~~
+
+With the chosen rule, ``make motion-study`` measured these RMS errors in
+px². The ratio is the larger of the two axes' ratios to the reference.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 18 10 18 10
+
+   * - Group
+     - Reference vx, vy
+     - W = 1 vx, vy
+     - Ratio
+     - W = 2 vx, vy
+     - Ratio
+   * - isolated, 1.2
+     - 0.105, 0.096
+     - 0.091, 0.088
+     - 0.912
+     - 0.110, 0.100
+     - 1.049
+   * - isolated, 1.4
+     - 0.124, 0.140
+     - 0.122, 0.130
+     - 0.979
+     - 0.126, 0.142
+     - 1.015
+   * - isolated, 1.6
+     - 0.178, 0.176
+     - 0.162, 0.162
+     - 0.919
+     - 0.179, 0.177
+     - 1.004
+   * - isolated, 1.8
+     - 0.262, 0.263
+     - 0.248, 0.249
+     - 0.949
+     - 0.262, 0.263
+     - 1.002
+   * - isolated, 2.0
+     - 0.359, 0.362
+     - 0.323, 0.333
+     - 0.918
+     - 0.356, 0.362
+     - 1.000
+   * - chain 3 w, 1.2
+     - 0.328, 0.112
+     - 0.198, 0.106
+     - 0.948
+     - 0.191, 0.101
+     - 0.897
+   * - chain 3 w, 1.4
+     - 0.317, 0.150
+     - 0.271, 0.145
+     - 0.965
+     - 0.249, 0.140
+     - 0.933
+   * - chain 3 w, 1.6
+     - 0.432, 0.205
+     - 0.328, 0.196
+     - 0.957
+     - 0.256, 0.183
+     - 0.896
+   * - chain 3 w, 1.8
+     - 0.525, 0.302
+     - 0.323, 0.306
+     - 1.016
+     - 0.309, 0.291
+     - 0.965
+   * - chain 3 w, 2.0
+     - 0.883, 0.448
+     - 0.471, 0.409
+     - 0.913
+     - 0.406, 0.404
+     - 0.900
+   * - chain 4 w, 1.2
+     - 0.147, 0.102
+     - 0.193, 0.144
+     - 1.409 (misses)
+     - 0.143, 0.102
+     - 0.995
+   * - chain 4 w, 1.4
+     - 0.153, 0.142
+     - 0.191, 0.196
+     - 1.382 (misses)
+     - 0.165, 0.139
+     - 1.077 (misses)
+   * - chain 4 w, 1.6
+     - 0.219, 0.185
+     - 0.224, 0.178
+     - 1.023
+     - 0.193, 0.174
+     - 0.939
+   * - chain 4 w, 1.8
+     - 0.316, 0.278
+     - 0.275, 0.271
+     - 0.974
+     - 0.283, 0.271
+     - 0.975
+   * - chain 4 w, 2.0
+     - 0.459, 0.425
+     - 0.390, 0.393
+     - 0.923
+     - 0.408, 0.417
+     - 0.980
+
+Two rounds meet the target in 14 of 15 groups and miss on chains at 4
+widths and width 1.4. One round misses on chains at 4 widths and widths
+1.2 and 1.4, because it subtracts moving neighbours at ``sigma^2``.
+On isolated ions one round scatters less than the reference, because one
+step from ``sigma^2`` stops short of the noisy fixed point.
+
+Alarm
+~~~~~
+
+The alarm is measured on sequences of 32 frames of six ions, every other
+ion moving with ``a = 1.0`` along a random direction, at 5,000 photons and
+a background of 2 to 5. The positions move by 0.05 pixel RMS from frame to
+frame. Isolated rows, chains at 4 widths and chains at 3 widths take turns,
+eight sequences of each at widths 1.2, 1.35, 1.5, 1.6, 1.8 and 2.0.
+``MOTION_BASE`` is the mean squared width of 64 still ions of the same
+geometry and width under the same light. The average and the alarm follow
+:doc:`tracking`, Micromotion averages, exactly, with ``k = 3`` and ``L =
+0.125`` px² up to width 1.5 and ``k = 4`` and ``L = 0.25`` px² above. The
+target is the alarm up in at least 99 % of the moving ions' frames from
+frame 16 on and in at most 1 % of the still ions' frames. Each row below
+judges 384 frames of moving ions and 384 of still ions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 14 14 18 18 10
+
+   * - Width
+     - Geometry
+     - Moving up
+     - Still up
+     - vx + vy moving (px²)
+     - vx + vy still (px²)
+     - Target
+   * - 1.2
+     - isolated
+     - 100.0 %
+     - 0.0 %
+     - 0.545 ± 0.110
+     - 0.002 ± 0.087
+     - meets
+   * - 1.2
+     - chain 4 w
+     - 100.0 %
+     - 0.0 %
+     - 0.435 ± 0.127
+     - -0.017 ± 0.092
+     - meets
+   * - 1.2
+     - chain 3 w
+     - 98.7 %
+     - 47.9 %
+     - 0.416 ± 0.176
+     - 0.090 ± 0.116
+     - misses
+   * - 1.35
+     - isolated
+     - 100.0 %
+     - 0.0 %
+     - 0.523 ± 0.143
+     - -0.007 ± 0.120
+     - meets
+   * - 1.35
+     - chain 4 w
+     - 100.0 %
+     - 0.0 %
+     - 0.484 ± 0.156
+     - 0.008 ± 0.122
+     - meets
+   * - 1.35
+     - chain 3 w
+     - 99.2 %
+     - 17.2 %
+     - 0.348 ± 0.174
+     - 0.036 ± 0.145
+     - misses
+   * - 1.5
+     - isolated
+     - 100.0 %
+     - 0.0 %
+     - 0.502 ± 0.193
+     - -0.027 ± 0.164
+     - meets
+   * - 1.5
+     - chain 4 w
+     - 100.0 %
+     - 0.0 %
+     - 0.456 ± 0.199
+     - -0.007 ± 0.166
+     - meets
+   * - 1.5
+     - chain 3 w
+     - 97.4 %
+     - 26.6 %
+     - 0.374 ± 0.217
+     - 0.079 ± 0.158
+     - misses
+   * - 1.6
+     - isolated
+     - 100.0 %
+     - 0.0 %
+     - 0.534 ± 0.237
+     - -0.010 ± 0.197
+     - meets
+   * - 1.6
+     - chain 4 w
+     - 99.7 %
+     - 0.0 %
+     - 0.449 ± 0.230
+     - -0.043 ± 0.201
+     - meets
+   * - 1.6
+     - chain 3 w
+     - 72.4 %
+     - 4.2 %
+     - 0.307 ± 0.231
+     - 0.022 ± 0.202
+     - misses
+   * - 1.8
+     - isolated
+     - 100.0 %
+     - 7.0 %
+     - 0.604 ± 0.334
+     - 0.054 ± 0.309
+     - misses
+   * - 1.8
+     - chain 4 w
+     - 100.0 %
+     - 0.0 %
+     - 0.448 ± 0.342
+     - -0.055 ± 0.296
+     - meets
+   * - 1.8
+     - chain 3 w
+     - 66.9 %
+     - 0.0 %
+     - 0.334 ± 0.346
+     - -0.020 ± 0.293
+     - misses
+   * - 2.0
+     - isolated
+     - 97.1 %
+     - 0.8 %
+     - 0.489 ± 0.472
+     - -0.041 ± 0.428
+     - misses
+   * - 2.0
+     - chain 4 w
+     - 99.7 %
+     - 12.2 %
+     - 0.473 ± 0.489
+     - 0.030 ± 0.450
+     - misses
+   * - 2.0
+     - chain 3 w
+     - 66.9 %
+     - 4.2 %
+     - 0.343 ± 0.496
+     - 0.020 ± 0.443
+     - misses
+
+The table is for two width rounds. The last two columns give the mean and
+the standard deviation of one frame's ``vx + vy``. With one round the alarm
+misses in every row that two rounds miss and also on chains at 4 widths up
+to width 1.5, where still ions beside moving ones have the alarm up in 9 %
+to 17 % of their frames. The study prints every ion that misses, with the
+frames in which its alarm was wrong.
+
+Two causes account for the misses. First, the track table starts the
+average with the first estimate at full weight, so at frame 16 with
+``k = 4`` that one estimate still weighs ``(15/16)^15``, about 0.38. At
+widths 1.8 and 2.0 one estimate scatters by 0.3 to 0.5 px², so the first
+frame can hold a still ion's alarm up or a moving ion's down. The study
+also runs a variant of the average whose shift grows with the count (0,
+1, 2, 2, 3, 3, 3, 3, 4 and on, up to ``k``). It is not the specification's
+rule. With two rounds it meets the target on isolated ions and chains at 4
+widths at every width (at width 2.0 on chains at 4 widths, 99.0 % and
+0.3 %). Second, on chains at 3 widths each window holds the core of its
+neighbours. A still ion beside a moving one then reads part of its
+neighbour's motion, and a moving ion reads 0.31 to 0.42 px², against 0.50
+to 0.60 px² when it is isolated.
+No step clip, band or damping studied changes that, and the variant does
+not either.
 
 Solver
 ------

@@ -53,7 +53,7 @@ help:
 	@echo "  mutants     every row of dv/mutants/mutants.tsv against its test"
 	@echo "  formal      every proof of dv/formal"
 	@echo "  coverage    line and branch coverage of every test row"
-	@echo "  accuracy    fitter position accuracy on the full parameter grid"
+	@echo "  accuracy    fitter position and motion accuracy on the full parameter grid"
 	@echo "  reorder     reorder detection on 2,000 score sequences"
 	@echo "  fit-study   fitter round schemes against a joint least-squares fit, in float64"
 	@echo "  state-study state discrimination targets on synthetic readout sequences, reference model only"

@@ -171,7 +171,7 @@ state-study:
 # (not part of CI; CI runs a subset through dv/model/test_motion_study.py)
 .PHONY: motion-study
 motion-study:
-	@$(PYTHON) dv/scripts/motion_study.py --frames 40 --sequences 24 --jobs 2 --out $(or $(PXT_BUILD),build)/motion_study
+	@$(PYTHON) dv/scripts/motion_study.py --frames 40 --sequences 36 --jobs 2 --out $(or $(PXT_BUILD),build)/motion_study
 
 # Line and branch coverage of every test row on Verilator, report in
 # build/coverage/ (not part of CI). The line is marked recursive so that

@@ -44,11 +44,12 @@ def test_study_subset_accuracy():
 
 def test_study_subset_detection():
     sigma = 1.2
-    bases = {"isolated": study.detection_baseline(sigma, "isolated", 2, fm.SPEC_WIDTH_SCHEME,
-                                                  study.SEED + 500, frames_count=2)}
-    print(f"MOTION_BASE 0x{bases['isolated']:04x} at width {sigma}")
-    assert abs(bases["isolated"] / 4096 - (1.1875 ** 2 + 1 / 12)) < 0.05
-    seq = study.detection_sequence((sigma, 2, fm.SPEC_WIDTH_SCHEME, bases, 0, study.SEED + 1000))
+    rules = {2: fm.SPEC_WIDTH_SCHEME}
+    bases = study.detection_baseline((sigma, "isolated", rules, study.SEED + 500, 2))
+    print(f"MOTION_BASE 0x{bases[2]:04x} at width {sigma}")
+    assert abs(bases[2] / 4096 - (1.1875 ** 2 + 1 / 12)) < 0.05
+    seq = study.detection_sequence((sigma, rules, {2: {"isolated": bases[2]}}, 0,
+                                    study.SEED + 1000))[2]
     rows, misses = study.judge_detection([seq])
     row = rows[(sigma, "isolated")]
     print(f"moving {row['moving_up']} of {row['moving']} up, still {row['still_up']} of "

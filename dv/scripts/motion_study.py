@@ -65,6 +65,7 @@ DETECT_FRAMES = 32
 DETECT_FROM = 16
 DETECT_IONS = 6
 DETECT_JITTER = 0.05
+DETECT_CALIBRATION_FRAMES = 32
 DETECT_HIT = 0.99
 DETECT_FALSE = 0.01
 
@@ -283,8 +284,11 @@ def track_alarm(codes, k, limit, warm_up=False):
 
 
 def detection_sequence(job):
-    """One sequence of a chain or row with every other ion moving; alarms of each ion."""
-    sigma, rounds, scheme, bases, index, seed = job
+    """One sequence of a chain or row with every other ion moving; alarms of each ion.
+
+    One set of position rounds serves every rule in rules (rounds: scheme).
+    """
+    sigma, rules, bases, index, seed = job
     rng = np.random.default_rng(seed)
     kind = DETECT_KINDS[index % len(DETECT_KINDS)]
     xs, ys, width = row_positions(rng, kind, sigma, DETECT_IONS)
@@ -292,37 +296,45 @@ def detection_sequence(job):
     motion = np.where(moving, DETECT_MOTION, 0.0)
     direction = rng.uniform(0.0, np.pi, DETECT_IONS)
     background = rng.uniform(*DETECT_BACKGROUND)
-    codes = [[] for _ in range(DETECT_IONS)]
+    codes = {rounds: [[] for _ in range(DETECT_IONS)] for rounds in rules}
     for _ in range(DETECT_FRAMES):
         scene = moving_scene(rng, width, HEIGHT, xs + rng.normal(0, DETECT_JITTER, DETECT_IONS),
                              ys + rng.normal(0, DETECT_JITTER, DETECT_IONS), DETECT_PHOTONS,
                              sigma, background, motion, direction)
-        cfg = replace(estimating(scene.cfg, rounds), motion_base=(bases[kind],) * 4)
-        results = fm.fit_frame(scene.ions, scene.windows, cfg, scheme=scheme)
-        for i, r in enumerate(results):
-            m = r.motion
-            taken = m.estimated and not (m.clipped or m.singular or m.saturated)
-            codes[i].append((m.vx_code, m.vy_code) if taken else None)
+        results = fm.fit_frame(scene.ions, scene.windows, scene.cfg)
+        for rounds, scheme in rules.items():
+            cfg = replace(estimating(scene.cfg, rounds), motion_base=(bases[rounds][kind],) * 4)
+            for i, m in enumerate(fm.refit_widths(scene.ions, scene.windows, cfg, results,
+                                                  scheme=scheme)):
+                taken = m.estimated and not (m.clipped or m.singular or m.saturated)
+                codes[rounds][i].append((m.vx_code, m.vy_code) if taken else None)
     k, limit = detect_rule(sigma)
-    return {"sigma": sigma, "index": index, "kind": kind, "moving": moving.tolist(),
-            "alarms": [track_alarm(c, k, limit) for c in codes],
-            "warm_up": [track_alarm(c, k, limit, warm_up=True) for c in codes],
-            "sums": [[(c[0] + c[1]) / 512.0 for c in track if c is not None] for track in codes],
-            "skipped": [sum(c is None for c in track) for track in codes]}
+    out = {}
+    for rounds, tracks in codes.items():
+        out[rounds] = {
+            "sigma": sigma, "index": index, "kind": kind, "moving": moving.tolist(),
+            "alarms": [track_alarm(c, k, limit) for c in tracks],
+            "warm_up": [track_alarm(c, k, limit, warm_up=True) for c in tracks],
+            "sums": [[(c[0] + c[1]) / 512.0 for c in track if c is not None] for track in tracks],
+            "skipped": [sum(c is None for c in track) for track in tracks]}
+    return out
 
 
-def detection_baseline(sigma, kind, rounds, scheme, seed, frames_count=CALIBRATION_FRAMES):
-    """MOTION_BASE code from still ions of one geometry at the detection conditions."""
+def detection_baseline(job):
+    """MOTION_BASE code of every rule from still ions of one geometry at the detection conditions."""
+    sigma, kind, rules, seed, frames_count = job
     rng = np.random.default_rng(seed)
-    values = []
+    values = {rounds: [] for rounds in rules}
     for _ in range(frames_count):
         xs, ys, width = row_positions(rng, kind, sigma)
         scene = moving_scene(rng, width, HEIGHT, xs, ys, DETECT_PHOTONS, sigma,
                              rng.uniform(*DETECT_BACKGROUND), 0.0, 0.0)
-        results = fm.fit_frame(scene.ions, scene.windows, estimating(scene.cfg, rounds),
-                               scheme=scheme)
-        values.extend(v for r in results for v in (r.motion.sx, r.motion.sy))
-    return int(np.floor(4096 * np.mean(values) + 0.5))
+        results = fm.fit_frame(scene.ions, scene.windows, scene.cfg)
+        for rounds, scheme in rules.items():
+            motion = fm.refit_widths(scene.ions, scene.windows, estimating(scene.cfg, rounds),
+                                     results, scheme=scheme)
+            values[rounds].extend(v for m in motion for v in (m.sx, m.sy))
+    return {rounds: int(np.floor(4096 * np.mean(v) + 0.5)) for rounds, v in values.items()}
 
 
 def judge_detection(sequences):
@@ -385,8 +397,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--frames", type=int, default=40,
                         help=f"frames of {IONS} ions for each kind and width (default 40)")
-    parser.add_argument("--sequences", type=int, default=24,
-                        help="detection sequences for each width, geometries in turn (default 24)")
+    parser.add_argument("--sequences", type=int, default=36,
+                        help="detection sequences for each width, geometries in turn (default 36)")
     parser.add_argument("--jobs", type=int, default=2, help="parallel processes (default 2)")
     parser.add_argument("--seed", type=int, default=SEED, help=f"first seed (default {SEED})")
     parser.add_argument("--out", default=None, help="folder of the results (default in the build folder)")
@@ -441,25 +453,36 @@ def main():
 
     # Detection with the chosen rules and baselines from still ions
     print(flush=True)
+    rules = {rounds: c.scheme for rounds, c in chosen.items()}
+    calibrations = [(sigma, kind, rules, args.seed + 500 + 10 * w + k, DETECT_CALIBRATION_FRAMES)
+                    for w, sigma in enumerate(DETECT_WIDTHS) for k, kind in enumerate(DETECT_KINDS)]
+    with Pool(args.jobs) as pool:
+        found = pool.map(detection_baseline, calibrations)
+    bases = {}
+    for (sigma, kind, *_), codes in zip(calibrations, found):
+        for rounds, code in codes.items():
+            bases.setdefault(sigma, {}).setdefault(rounds, {})[kind] = code
+            print(f"motion study: W={rounds} width {sigma} {kind}: MOTION_BASE 0x{code:04x} "
+                  f"({code / 4096:.4f} px^2)")
+    print(f"motion study: baselines from {DETECT_CALIBRATION_FRAMES * IONS} still ions each, "
+          f"{time.time() - started:.0f} s", flush=True)
+    jobs = [(sigma, rules, bases[sigma], index, args.seed + 1000 + 100 * w + index)
+            for w, sigma in enumerate(DETECT_WIDTHS) for index in range(args.sequences)]
+    sequences = []
+    with Pool(args.jobs) as pool:
+        for count, seq in enumerate(pool.imap(detection_sequence, jobs), 1):
+            sequences.append(seq)
+            if count % args.sequences == 0:
+                print(f"motion study: detection at width {seq[1]['sigma']}: {args.sequences} "
+                      f"sequences, {time.time() - started:.0f} s", flush=True)
     detection = {}
     all_misses = {}
-    for rounds, c in chosen.items():
-        jobs = []
-        for w, sigma in enumerate(DETECT_WIDTHS):
-            bases = {kind: detection_baseline(sigma, kind, rounds, c.scheme,
-                                              args.seed + 500 + 10 * w + k)
-                     for k, kind in enumerate(DETECT_KINDS)}
-            for index in range(args.sequences):
-                jobs.append((sigma, rounds, c.scheme, bases, index, args.seed + 1000 + 100 * w + index))
-            print(f"motion study: W={rounds} width {sigma}: MOTION_BASE "
-                  + ", ".join(f"{kind} 0x{b:04x} ({b / 4096:.4f} px^2)" for kind, b in bases.items()),
-                  flush=True)
-        with Pool(args.jobs) as pool:
-            sequences = pool.map(detection_sequence, jobs)
-        rows, misses = judge_detection(sequences)
+    for rounds in chosen:
+        rows, misses = judge_detection([seq[rounds] for seq in sequences])
         detection[rounds] = rows
         all_misses[rounds] = misses
-        print(f"motion study: detection with W={rounds}, {time.time() - started:.0f} s")
+        print()
+        print(f"motion study: detection with W={rounds}")
         print(f"{'width':>6} {'geometry':<10} {'k':>2} {'L px^2':>7} {'moving up':>17} "
               f"{'still up':>15} {'skipped':>8} {'vx+vy moving':>14} {'vx+vy still':>14} "
               f"{'warm-up variant':>16}")
@@ -475,7 +498,7 @@ def main():
                   + ("" if row["meets"] else "  miss"))
         for miss in misses:
             print(f"motion study: miss: {miss}")
-        print(flush=True)
+    print(flush=True)
 
     # Verdict
     failures = []

@@ -168,10 +168,11 @@ state-study:
 
 # Width rounds of the micromotion estimator against a least-squares width
 # fit, and the alarm on moving and still ions, in float64 on two processes
-# (not part of CI; CI runs a subset through dv/model/test_motion_study.py)
+# (not part of CI; CI runs a subset through dv/model/test_motion_study.py).
+# The line is marked recursive so that its progress shows as it runs.
 .PHONY: motion-study
 motion-study:
-	@$(PYTHON) dv/scripts/motion_study.py --frames 40 --sequences 36 --jobs 2 --out $(or $(PXT_BUILD),build)/motion_study
+	+@$(PYTHON) dv/scripts/motion_study.py --frames 40 --sequences 36 --jobs 2 --out $(or $(PXT_BUILD),build)/motion_study
 
 # Line and branch coverage of every test row on Verilator, report in
 # build/coverage/ (not part of CI). The line is marked recursive so that

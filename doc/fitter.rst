@@ -741,10 +741,10 @@ Micromotion study
 chooses the step clip, the band and the damping of `Width rounds`_ for one
 and for two width rounds, compares the RMS errors of ``vx`` and ``vy`` with
 those of a least-squares width fit, and measures the track table's alarm on
-moving and still ions (see :doc:`tracking`, Micromotion averages). It takes
-about seven minutes on two processes, writes its figures to
-``motion_study/`` in the build folder and fails when a target below is
-missed. ``dv/model/test_motion_study.py`` runs a small subset in CI.
+moving and still ions (see :doc:`tracking`, Micromotion averages). It took
+289 s on two processes, writes its figures to ``motion_study/`` in the
+build folder and fails when a target below is missed.
+``dv/model/test_motion_study.py`` runs a small subset in CI.
 
 Test frames with micromotion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -771,15 +771,15 @@ Scenes and reference
 ~~~~~~~~~~~~~~~~~~~~
 
 The accuracy scenes are rows of eight ions with 9x9 windows at widths 1.2,
-1.4, 1.6, 1.8 and 2.0. The ions are isolated (14 pixels apart, so none has
-a neighbour) or form chains at 3 or 4 widths spacing. Every ion moves with
-an amplitude uniform in 0 to 1.5 pixel along a direction uniform in 0 to
-180 degrees and has 2,000 to 5,000 photons (log-uniform), and every frame
-has a background of 2 to 20 photons per pixel. The initial estimates stand
-in for the matcher as in `Round scheme study`_, and four position rounds
-precede the width rounds. Each of the 15 groups (geometry and width) has
-40 frames, 320 ions. Every estimator's baseline is the mean squared width
-that it reads on 64 still isolated ions of the same width.
+1.4, 1.6, 1.8 and 2.0, drawn by the fitter testbench's scene generator. The
+ions are isolated (14 pixels apart, so none has a neighbour) or form chains
+at 3 or 4 widths spacing. Every ion moves with an amplitude uniform in 0 to
+1.5 pixel along a direction uniform in 0 to 180 degrees and has 2,000 to
+5,000 photons (log-uniform), and every frame has a background of 2 to 20
+photons per pixel. Four position rounds precede the width rounds. Each of
+the 15 groups (geometry and width) has 40 frames, 320 ions. Every
+estimator's baseline is the mean squared width that it reads on 64 still
+isolated ions of the same width.
 
 The reference is the least-squares width fit of each window at the held
 position, with the neighbours subtracted at their own fitted parameters.
@@ -788,7 +788,7 @@ limit, reached with 60 rounds of half steps, and the model checks compare
 it with SciPy. On chains at 3 widths that fixed point is poorly determined,
 because a window holds the core of its neighbours and their widths trade
 against the ion's own. Most of those fits still move by more than
-10^-4 px² in round 60 (by up to 0.15 px²), and their RMS errors lie above
+10^-4 px² in round 60 (by up to 0.09 px²), and their RMS errors lie above
 those of two rounds, so the comparison is weak there.
 
 Step rule
@@ -801,7 +801,8 @@ step in round 2 for every ion. The band bottom is ``sigma^2 / 2``. A rule
 meets the accuracy target in a group when the RMS errors of ``vx`` and
 ``vy`` are each at most 1.05 times the reference's. The band must hold 1.5
 px² plus three standard deviations of the reference estimate above
-``sigma^2`` at width 1.2, which is 1.79 px².
+``sigma^2`` at width 1.2, which is 1.81 px², so every band top studied
+qualifies.
 
 .. list-table::
    :header-rows: 1
@@ -812,39 +813,38 @@ px² plus three standard deviations of the reference estimate above
      - Worst ratio
      - Estimates clipped (of 4,800)
    * - W = 1, ``C = 1``
-     - 13 of 15
-     - 1.409
-     - 229
+     - 12 of 15
+     - 1.385
+     - 236
    * - W = 1, ``C = 2`` or 4
-     - 13 of 15
-     - 1.409
-     - 0 to 5
+     - 12 of 15
+     - 1.434
+     - 0 to 2
    * - W = 2, ``C = 1``, no damping
      - 13 of 15
-     - 1.082
-     - 230
+     - 1.135
+     - 236
    * - W = 2, ``C = 2`` or 4, no damping
      - 14 of 15
-     - 1.077
+     - 1.087
      - 0 to 5
    * - W = 2, half step for coupled ions
      - 12 or 13 of 15
-     - 1.147
-     - 0 to 229
+     - 1.099 to 1.104
+     - 0 to 236
    * - W = 2, half step for every ion
      - 13 of 15
-     - 1.133
-     - 0 to 229
+     - 1.102 to 1.107
+     - 0 to 236
 
 The band top changes no error, because two rounds from ``sigma^2`` seldom
-reach it, and it changes the clipped count only with ``C = 4``. The study
-keeps the specification's rule for one and for two rounds: no damping,
-``C = 2`` and the band ``[sigma^2 / 2, sigma^2 + 5/2]``. A clip of 1 px²
-flags about one estimate in twenty as clipped, and the track table leaves
-such estimates out of its average. Damping raises the error, because the
-second Gauss-Newton step from ``sigma^2`` still falls short of the fixed
-point. A band top of ``sigma^2 + 2`` would also hold the 1.79 px², and the
-specification's leaves room for a programmed width below the true one.
+reach it. The study keeps the specification's rule for one and for two
+rounds: no damping, ``C = 2`` and the band ``[sigma^2 / 2, sigma^2 +
+5/2]``. A clip of 1 px² flags about one estimate in twenty as clipped, and
+the track table leaves such estimates out of its average. Damping costs a
+group, because the second Gauss-Newton step from ``sigma^2`` still falls
+short of the fixed point. A band top of ``sigma^2 + 2`` would also hold the
+1.81 px², but it clips 5 estimates where the specification's clips 2.
 
 Accuracy
 ~~~~~~~~
@@ -863,101 +863,101 @@ px². The ratio is the larger of the two axes' ratios to the reference.
      - W = 2 vx, vy
      - Ratio
    * - isolated, 1.2
-     - 0.105, 0.096
-     - 0.091, 0.088
-     - 0.912
-     - 0.110, 0.100
-     - 1.049
+     - 0.112, 0.098
+     - 0.094, 0.083
+     - 0.842
+     - 0.118, 0.102
+     - 1.048
    * - isolated, 1.4
-     - 0.124, 0.140
-     - 0.122, 0.130
-     - 0.979
-     - 0.126, 0.142
-     - 1.015
+     - 0.134, 0.127
+     - 0.118, 0.117
+     - 0.921
+     - 0.137, 0.129
+     - 1.019
    * - isolated, 1.6
-     - 0.178, 0.176
-     - 0.162, 0.162
-     - 0.919
-     - 0.179, 0.177
+     - 0.189, 0.198
+     - 0.172, 0.182
+     - 0.921
+     - 0.189, 0.198
      - 1.004
    * - isolated, 1.8
-     - 0.262, 0.263
-     - 0.248, 0.249
-     - 0.949
-     - 0.262, 0.263
+     - 0.261, 0.251
+     - 0.245, 0.234
+     - 0.938
+     - 0.261, 0.251
      - 1.002
    * - isolated, 2.0
-     - 0.359, 0.362
-     - 0.323, 0.333
-     - 0.918
-     - 0.356, 0.362
-     - 1.000
+     - 0.375, 0.356
+     - 0.351, 0.328
+     - 0.938
+     - 0.374, 0.355
+     - 0.998
    * - chain 3 w, 1.2
-     - 0.328, 0.112
-     - 0.198, 0.106
-     - 0.948
-     - 0.191, 0.101
-     - 0.897
+     - 0.286, 0.101
+     - 0.220, 0.095
+     - 0.943
+     - 0.207, 0.095
+     - 0.941
    * - chain 3 w, 1.4
-     - 0.317, 0.150
-     - 0.271, 0.145
-     - 0.965
-     - 0.249, 0.140
-     - 0.933
+     - 0.296, 0.156
+     - 0.230, 0.157
+     - 1.007
+     - 0.214, 0.149
+     - 0.959
    * - chain 3 w, 1.6
-     - 0.432, 0.205
-     - 0.328, 0.196
-     - 0.957
-     - 0.256, 0.183
-     - 0.896
+     - 0.467, 0.201
+     - 0.307, 0.199
+     - 0.990
+     - 0.274, 0.190
+     - 0.945
    * - chain 3 w, 1.8
-     - 0.525, 0.302
-     - 0.323, 0.306
-     - 1.016
-     - 0.309, 0.291
-     - 0.965
+     - 0.565, 0.322
+     - 0.382, 0.284
+     - 0.880
+     - 0.308, 0.273
+     - 0.848
    * - chain 3 w, 2.0
-     - 0.883, 0.448
-     - 0.471, 0.409
-     - 0.913
-     - 0.406, 0.404
-     - 0.900
+     - 0.822, 0.444
+     - 0.455, 0.415
+     - 0.934
+     - 0.389, 0.387
+     - 0.871
    * - chain 4 w, 1.2
-     - 0.147, 0.102
-     - 0.193, 0.144
-     - 1.409 (misses)
-     - 0.143, 0.102
-     - 0.995
+     - 0.127, 0.104
+     - 0.182, 0.133
+     - 1.434 (misses)
+     - 0.138, 0.095
+     - 1.087 (misses)
    * - chain 4 w, 1.4
-     - 0.153, 0.142
-     - 0.191, 0.196
-     - 1.382 (misses)
-     - 0.165, 0.139
-     - 1.077 (misses)
+     - 0.173, 0.138
+     - 0.194, 0.185
+     - 1.339 (misses)
+     - 0.145, 0.132
+     - 0.953
    * - chain 4 w, 1.6
-     - 0.219, 0.185
-     - 0.224, 0.178
-     - 1.023
-     - 0.193, 0.174
-     - 0.939
+     - 0.234, 0.189
+     - 0.229, 0.208
+     - 1.099 (misses)
+     - 0.200, 0.185
+     - 0.977
    * - chain 4 w, 1.8
-     - 0.316, 0.278
-     - 0.275, 0.271
-     - 0.974
-     - 0.283, 0.271
-     - 0.975
+     - 0.303, 0.255
+     - 0.269, 0.264
+     - 1.033
+     - 0.268, 0.253
+     - 0.990
    * - chain 4 w, 2.0
-     - 0.459, 0.425
-     - 0.390, 0.393
-     - 0.923
-     - 0.408, 0.417
-     - 0.980
+     - 0.415, 0.400
+     - 0.381, 0.390
+     - 0.976
+     - 0.393, 0.397
+     - 0.992
 
 Two rounds meet the target in 14 of 15 groups and miss on chains at 4
-widths and width 1.4. One round misses on chains at 4 widths and widths
-1.2 and 1.4, because it subtracts moving neighbours at ``sigma^2``.
-On isolated ions one round scatters less than the reference, because one
-step from ``sigma^2`` stops short of the noisy fixed point.
+widths and width 1.2. One round misses on chains at 4 widths from width 1.2
+to 1.6, because it subtracts moving neighbours at ``sigma^2``. On isolated
+ions one round scatters less than the reference, because one step from
+``sigma^2`` stops short of the noisy fixed point.
 
 Alarm
 ~~~~~
@@ -966,18 +966,18 @@ The alarm is measured on sequences of 32 frames of six ions, every other
 ion moving with ``a = 1.0`` along a random direction, at 5,000 photons and
 a background of 2 to 5. The positions move by 0.05 pixel RMS from frame to
 frame. Isolated rows, chains at 4 widths and chains at 3 widths take turns,
-eight sequences of each at widths 1.2, 1.35, 1.5, 1.6, 1.8 and 2.0.
-``MOTION_BASE`` is the mean squared width of 64 still ions of the same
+12 sequences of each at widths 1.2, 1.35, 1.5, 1.6, 1.8 and 2.0.
+``MOTION_BASE`` is the mean squared width of 256 still ions of the same
 geometry and width under the same light. The average and the alarm follow
 :doc:`tracking`, Micromotion averages, exactly, with ``k = 3`` and ``L =
 0.125`` px² up to width 1.5 and ``k = 4`` and ``L = 0.25`` px² above. The
 target is the alarm up in at least 99 % of the moving ions' frames from
 frame 16 on and in at most 1 % of the still ions' frames. Each row below
-judges 384 frames of moving ions and 384 of still ions.
+judges 576 frames of moving ions and 576 of still ions.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 16 14 14 18 18 10
+   :widths: 10 16 13 13 17 17 14
 
    * - Width
      - Geometry
@@ -990,151 +990,189 @@ judges 384 frames of moving ions and 384 of still ions.
      - isolated
      - 100.0 %
      - 0.0 %
-     - 0.545 ± 0.110
-     - 0.002 ± 0.087
+     - 0.551 ± 0.111
+     - -0.002 ± 0.086
      - meets
    * - 1.2
      - chain 4 w
      - 100.0 %
      - 0.0 %
-     - 0.435 ± 0.127
-     - -0.017 ± 0.092
+     - 0.443 ± 0.129
+     - 0.000 ± 0.094
      - meets
    * - 1.2
      - chain 3 w
-     - 98.7 %
-     - 47.9 %
-     - 0.416 ± 0.176
-     - 0.090 ± 0.116
+     - 100.0 %
+     - 39.9 %
+     - 0.429 ± 0.173
+     - 0.088 ± 0.112
      - misses
    * - 1.35
      - isolated
      - 100.0 %
      - 0.0 %
-     - 0.523 ± 0.143
-     - -0.007 ± 0.120
+     - 0.529 ± 0.147
+     - -0.012 ± 0.118
      - meets
    * - 1.35
      - chain 4 w
      - 100.0 %
      - 0.0 %
-     - 0.484 ± 0.156
-     - 0.008 ± 0.122
+     - 0.475 ± 0.155
+     - -0.002 ± 0.121
      - meets
    * - 1.35
      - chain 3 w
-     - 99.2 %
-     - 17.2 %
-     - 0.348 ± 0.174
-     - 0.036 ± 0.145
+     - 98.3 %
+     - 19.1 %
+     - 0.409 ± 0.189
+     - 0.035 ± 0.153
      - misses
    * - 1.5
      - isolated
      - 100.0 %
-     - 0.0 %
-     - 0.502 ± 0.193
-     - -0.027 ± 0.164
+     - 0.5 %
+     - 0.552 ± 0.192
+     - 0.011 ± 0.161
      - meets
    * - 1.5
      - chain 4 w
      - 100.0 %
-     - 0.0 %
-     - 0.456 ± 0.199
-     - -0.007 ± 0.166
+     - 0.7 %
+     - 0.464 ± 0.200
+     - 0.003 ± 0.164
      - meets
    * - 1.5
      - chain 3 w
-     - 97.4 %
-     - 26.6 %
-     - 0.374 ± 0.217
-     - 0.079 ± 0.158
+     - 98.8 %
+     - 24.3 %
+     - 0.402 ± 0.222
+     - 0.061 ± 0.169
      - misses
    * - 1.6
      - isolated
      - 100.0 %
      - 0.0 %
-     - 0.534 ± 0.237
-     - -0.010 ± 0.197
+     - 0.538 ± 0.228
+     - 0.001 ± 0.199
      - meets
    * - 1.6
      - chain 4 w
-     - 99.7 %
+     - 100.0 %
      - 0.0 %
-     - 0.449 ± 0.230
-     - -0.043 ± 0.201
+     - 0.466 ± 0.228
+     - -0.031 ± 0.203
      - meets
    * - 1.6
      - chain 3 w
-     - 72.4 %
-     - 4.2 %
-     - 0.307 ± 0.231
-     - 0.022 ± 0.202
+     - 72.2 %
+     - 4.9 %
+     - 0.354 ± 0.255
+     - 0.079 ± 0.203
      - misses
    * - 1.8
      - isolated
      - 100.0 %
-     - 7.0 %
-     - 0.604 ± 0.334
-     - 0.054 ± 0.309
+     - 1.7 %
+     - 0.516 ± 0.348
+     - -0.004 ± 0.287
      - misses
    * - 1.8
      - chain 4 w
-     - 100.0 %
-     - 0.0 %
-     - 0.448 ± 0.342
-     - -0.055 ± 0.296
+     - 99.3 %
+     - 0.9 %
+     - 0.507 ± 0.351
+     - -0.012 ± 0.291
      - meets
    * - 1.8
      - chain 3 w
-     - 66.9 %
-     - 0.0 %
-     - 0.334 ± 0.346
-     - -0.020 ± 0.293
+     - 78.0 %
+     - 4.5 %
+     - 0.370 ± 0.351
+     - 0.025 ± 0.291
      - misses
-   * - 2.0
+   * - 2
      - isolated
-     - 97.1 %
-     - 0.8 %
-     - 0.489 ± 0.472
-     - -0.041 ± 0.428
+     - 98.1 %
+     - 13.4 %
+     - 0.559 ± 0.482
+     - 0.068 ± 0.439
      - misses
-   * - 2.0
+   * - 2
      - chain 4 w
-     - 99.7 %
-     - 12.2 %
-     - 0.473 ± 0.489
-     - 0.030 ± 0.450
+     - 95.8 %
+     - 8.9 %
+     - 0.491 ± 0.501
+     - -0.031 ± 0.439
      - misses
-   * - 2.0
+   * - 2
      - chain 3 w
-     - 66.9 %
-     - 4.2 %
-     - 0.343 ± 0.496
-     - 0.020 ± 0.443
+     - 81.9 %
+     - 3.5 %
+     - 0.398 ± 0.495
+     - 0.016 ± 0.443
      - misses
 
 The table is for two width rounds. The last two columns give the mean and
 the standard deviation of one frame's ``vx + vy``. With one round the alarm
-misses in every row that two rounds miss and also on chains at 4 widths up
-to width 1.5, where still ions beside moving ones have the alarm up in 9 %
-to 17 % of their frames. The study prints every ion that misses, with the
-frames in which its alarm was wrong.
+misses in the same rows except isolated ions at width 1.8, and also on
+chains at 4 widths from width 1.2 to 1.5 and at 1.8, where still ions beside
+moving ones have the alarm up in 3 % to 20 % of their frames. The study
+prints every ion that misses, with the number of frames in which its alarm
+was wrong.
 
-Two causes account for the misses. First, the track table starts the
+Three causes account for the misses. First, the track table starts the
 average with the first estimate at full weight, so at frame 16 with
-``k = 4`` that one estimate still weighs ``(15/16)^15``, about 0.38. At
-widths 1.8 and 2.0 one estimate scatters by 0.3 to 0.5 px², so the first
-frame can hold a still ion's alarm up or a moving ion's down. The study
-also runs a variant of the average whose shift grows with the count (0,
-1, 2, 2, 3, 3, 3, 3, 4 and on, up to ``k``). It is not the specification's
-rule. With two rounds it meets the target on isolated ions and chains at 4
-widths at every width (at width 2.0 on chains at 4 widths, 99.0 % and
-0.3 %). Second, on chains at 3 widths each window holds the core of its
-neighbours. A still ion beside a moving one then reads part of its
-neighbour's motion, and a moving ion reads 0.31 to 0.42 px², against 0.50
-to 0.60 px² when it is isolated.
-No step clip, band or damping studied changes that, and the variant does
-not either.
+``k = 4`` that one estimate still weighs ``(15/16)^15``, about 0.38. The
+study also runs a variant of the average whose shift grows with the count
+(0, 1, 2, 2, 3, 3, 3, 3, 4 and on, up to ``k``), which is not the
+specification's rule. With two rounds it meets the target on isolated ions
+and chains at 4 widths up to width 1.8. Second, at width 2.0 a 9x9 window
+reaches only two widths from the ion, and one frame's ``vx + vy`` scatters
+by 0.44 to 0.50 px². The variant still misses there: isolated still ions
+have the alarm up in 4.0 % of their frames, and moving ions in chains at 4
+widths in 98.3 %. Third, on
+chains at 3 widths each window holds the core of its neighbours. A still
+ion beside a moving one then reads part of its neighbour's motion, and a
+moving ion reads 0.35 to 0.43 px², against 0.52 to 0.56 px² when it is
+isolated. No step clip, band or damping studied changes that, and the
+variant does not either.
+
+Fixed-point estimates
+~~~~~~~~~~~~~~~~~~~~~
+
+``make accuracy`` and ``make test-fit.accuracy_ci`` run the width rounds on
+every ion of the position accuracy frames, two rounds for the first half of
+the ions and one for the rest. Every ion of a frame moves with one
+amplitude of up to 1.5 pixel along one direction, and ``MOTION_BASE`` is
+2.625 px² for every width, so ``vx`` and ``vy`` take both signs. The
+fitter's ``vx`` and ``vy`` are compared with the float64 model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 24 18 18
+
+   * - Run
+     - Estimates
+     - Within 1/64 px² of the model
+     - Largest difference (px²)
+     - Motion flags that differ
+   * - ``make accuracy``
+     - 6,055
+     - 99.934 % (4 outside)
+     - 0.0198
+     - 0
+   * - ``make test-fit.accuracy_ci``
+     - 919
+     - 100 %
+     - 0.0081
+     - 0
+
+The four estimates outside lie in crystals at two widths with 500 photons
+and a background of 20. The RMS difference was 0.0014 px² (vx) and 0.0015
+px² (vy). With the width rounds on, every position of both runs lay within
+1/64 pixel of the model and the RMS position error against the truth was
+1.0000 times the model's.
 
 Solver
 ------

@@ -75,8 +75,8 @@ class FitConfig:
 
     @property
     def width_rounds(self):
-        """ROUNDS of MOTION_CTRL; 3 is refused by the register, so it never arrives."""
-        return self.motion_rounds if self.motion_rounds in (1, 2) else 0
+        """ROUNDS of MOTION_CTRL; 3, which the register refuses, is used as 2."""
+        return min(max(self.motion_rounds, 0), MAX_WIDTH_ROUNDS)
 
     def estimating(self, species):
         return self.width_rounds > 0 and bool((self.motion_enable >> species) & 1)
@@ -293,8 +293,9 @@ def saturated_sums(jac_w, residual, unscaled, size):
 def width_normal_equations(data, valid, grid_x, grid_y, position, params):
     """H and b of one ion's width round at params (sx, sy, A, B), position held.
 
-    The width sums saturate without their factors A / (2 sx^2) and
-    A / (2 sy^2), as the position sums do without A / sigma.
+    The width sums saturate without their factors A / 2^k, where 2^k / s
+    lies in [1.9, 3.8] for the axis' squared width s, as the position sums
+    do without A / sigma.
     """
     x, y = position
     sx, sy, amplitude, background = params
@@ -310,7 +311,7 @@ def width_normal_equations(data, valid, grid_x, grid_y, position, params):
         np.ones_like(shape),
     ]).reshape(4, -1)
     jac_w = jac * weight
-    unscaled = np.array([1.0 / scale_x, 1.0 / scale_y, 1.0, 1.0])
+    unscaled = np.array([width_shift(sx) / amplitude, width_shift(sy) / amplitude, 1.0, 1.0])
     return jac_w @ jac.T, saturated_sums(jac_w, residual, unscaled, grid_x.shape[0])
 
 
@@ -402,6 +403,11 @@ def fit_frame(ions, windows, cfg, rounds=None, width_rounds=None, scheme=SPEC_WI
             pivot_ratio=float(ratio), history=history[i], motion=motion[i],
         ))
     return results
+
+
+def width_shift(variance):
+    """2^k with 2^k / variance in [1.9, 3.8]."""
+    return 2.0 ** np.ceil(np.log2(1.9 * variance))
 
 
 def window_arrays(ions, windows, cfg):

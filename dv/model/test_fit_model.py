@@ -515,10 +515,12 @@ def test_species_enable_and_neighbour_widths():
     step = numeric_width_step(scene, cfg, params, 0, [1], widths)
     assert np.allclose(results[0].motion.step, step, rtol=1e-5, atol=1e-5)
 
-    # ROUNDS of 0 or 3 turns the estimator off
-    for rounds in (0, 3):
-        off = fm.fit_frame(scene.ions, scene.windows, estimating(cfg, rounds=rounds))
-        assert not any(r.motion.estimated for r in off)
+    # ROUNDS of 0 turns the estimator off, and 3 runs two rounds
+    off = fm.fit_frame(scene.ions, scene.windows, estimating(cfg, rounds=0))
+    assert not any(r.motion.estimated for r in off)
+    three = fm.fit_frame(scene.ions, scene.windows, estimating(cfg, rounds=3, enable=0x1))
+    assert len(three[0].motion.history) == 2
+    assert (three[0].motion.sx, three[0].motion.sy) == (results[0].motion.sx, results[0].motion.sy)
 
 
 def test_reported_codes_and_baseline():
@@ -622,3 +624,26 @@ def test_width_scheme_damping():
     for i in (0, 1):
         assert np.allclose(half[i].motion.step, 0.5 * np.array(full[i].motion.step))
     assert half[2].motion.step == full[2].motion.step
+
+
+def test_width_sums_saturate_without_their_factor():
+    # Saturate every residual: each width sum, taken without A / 2^k, holds at Q20.11.
+    # All its terms are positive, so the row-by-row limit gives min(total, limit).
+    grid_x, grid_y = fm.window_grid(10, 10, 9)
+    valid = np.ones((9, 9), dtype=bool)
+    data = np.full((9, 9), 40000.0)
+    limit = fm.RESIDUAL_SUM_RANGE[1]
+    held = 0
+    for sx, sy, amplitude in ((1.41, 2.3, 3.0), (4.22, 6.5, 250.0)):
+        _, rhs = fm.width_normal_equations(data, valid, grid_x, grid_y, (10.2, 9.9),
+                                           (sx, sy, amplitude, 0.0))
+        shape = fm.elliptic_gaussian(grid_x, grid_y, 10.2, 9.9, sx, sy)
+        residual = fm.RESIDUAL_RANGE[1]
+        for value, variance, offset in ((rhs[0], sx, grid_x - 10.2), (rhs[1], sy, grid_y - 9.9)):
+            shift = 2.0 ** np.ceil(np.log2(1.9 * variance))
+            assert 1.9 <= shift / variance <= 3.8
+            total = np.sum(shape * offset ** 2 * shift / (2 * variance ** 2) * residual)
+            assert value * shift / amplitude == pytest.approx(min(total, limit), rel=1e-12)
+            held += total > limit
+        assert rhs[3] == limit
+    assert held >= 1

@@ -122,7 +122,7 @@ module pxt_fit_motion
 
   // Inverse widths and ratios: the species at the frame start, then every
   // width-round update. Two rounds apart, the last update of a round is
-  // written four cycles after the solver gives it, ahead of the first read
+  // written five cycles after the solver gives it, ahead of the first read
   // of the next round.
   logic [2:0] species_step_q;
   logic species_go;

@@ -35,11 +35,11 @@ package pxt_fit_pkg;
   localparam logic [InvSigW-1:0] InvOne = InvSigW'(1 << InvFrac);
 
   // Squared widths of the width rounds, unsigned Q9.14 px^2, and for each
-  // one a ratio r = 2^k / s in [1/4, 1], unsigned Q1.17, with its shift k
+  // one a ratio r = 2^k / s in [1.9, 3.8], unsigned Q2.16, with its shift k
   localparam int unsigned VarW = 23;
   localparam int unsigned VarFrac = 14;
   localparam int unsigned RatioW = 18;
-  localparam int unsigned RatioFrac = 17;
+  localparam int unsigned RatioFrac = 16;
   localparam int unsigned VarShiftW = 5;
 
   // Width-round update: step clip C = 2 px^2, band from sigma^2 / 2 to

@@ -80,7 +80,8 @@ module pxt_fit_prep
   logic running_q;
   logic [IonCntW-1:0] count_q;
   logic [MaxIons-1:0] req_left_q;
-  logic [IonIdxW-1:0] req_ion;
+  logic [MaxIons-1:0] req_left_next;
+  logic [IonIdxW-1:0] req_ion_q;
   logic [IonCntW-1:0] take_seq_q;
   logic req_busy_q;
   logic req_valid;
@@ -158,15 +159,19 @@ module pxt_fit_prep
   logic lane_done;
   logic [SetW-1:0] lane_done_set;
 
-  // Neighbour masks, one ion ahead of the reader
-  always_comb begin
-    req_ion = '0;
+  // Neighbour masks, one ion ahead of the reader. The next ion of the round
+  // is found a cycle ahead of its request.
+  function automatic logic [IonIdxW-1:0] lowest(input logic [MaxIons-1:0] ions);
+    logic [IonIdxW-1:0] index;
+    index = '0;
     for (int j = MaxIons - 1; j >= 0; j--) begin
-      if (req_left_q[j]) req_ion = IonIdxW'(j);
+      if (ions[j]) index = IonIdxW'(j);
     end
-  end
+    return index;
+  endfunction
 
   assign req_valid = running_q && (!req_busy_q || take_ion) && (req_left_q != '0);
+  assign req_left_next = req_left_q & ~(MaxIons'(1) << req_ion_q);
 
   pxt_fit_nbr u_nbr (
       .clk       (clk),
@@ -179,7 +184,7 @@ module pxt_fit_prep
       .cy        (cy),
       .species   (species),
       .req_valid (req_valid),
-      .req_ion   (req_ion),
+      .req_ion   (req_ion_q),
       .mask_valid(mask_valid),
       .mask_ion  (mask_ion),
       .mask      (mask),
@@ -191,6 +196,7 @@ module pxt_fit_prep
       running_q    <= 1'b0;
       count_q      <= '0;
       req_left_q   <= '0;
+      req_ion_q    <= '0;
       take_seq_q   <= '0;
       req_busy_q   <= 1'b0;
       held_valid_q <= 1'b0;
@@ -198,6 +204,7 @@ module pxt_fit_prep
       running_q    <= take_count != '0;
       count_q      <= take_count;
       req_left_q   <= take_mask;
+      req_ion_q    <= lowest(take_mask);
       take_seq_q   <= '0;
       req_busy_q   <= 1'b0;
       held_valid_q <= 1'b0;
@@ -209,7 +216,8 @@ module pxt_fit_prep
       end
       if (req_valid) begin
         req_busy_q <= 1'b1;
-        req_left_q[req_ion] <= 1'b0;
+        req_left_q <= req_left_next;
+        req_ion_q  <= lowest(req_left_next);
       end
       if (mask_valid) begin
         held_valid_q <= 1'b1;

@@ -17,7 +17,7 @@ module pxt_fit_rsqrt
     output logic        [     TagW-1:0] out_tag
 );
 
-  localparam int unsigned Stages = 4;
+  localparam int unsigned Stages = 5;
   localparam int unsigned MantW = 18;
   localparam int unsigned MantFrac = 16;
   localparam int unsigned ExpW = 4;
@@ -30,8 +30,16 @@ module pxt_fit_rsqrt
   localparam int unsigned YFrac = 18;
   localparam int unsigned SeedW = AW + BW;
   // With s = m * 4^e in units of the input, the inverse width is
-  // y * 2^(OutShift - e) in Q2.16 and the ratio 2^k / s is y^2 for k = 2e - 14
+  // y * 2^(OutShift - e) in Q2.16 and the ratio 2^k / s is y^2 * 2^j for
+  // k = 2e - 14 + j
   localparam int unsigned OutShift = VarFrac / 2 - (YFrac - InvFrac);
+  localparam int unsigned LiftW = 2;
+
+  // The lift j puts the ratio into [1.9, 3.8], the largest range in which
+  // the width factors (g t r)^2 stay below 2: j = 1 up to m = 1/0.95, j = 2
+  // up to m = 2/0.95, j = 3 above
+  localparam logic [MantW-1:0] LiftOneMax = MantW'(68985);
+  localparam logic [MantW-1:0] LiftTwoMax = MantW'(137970);
 
   typedef logic [Entries-1:0][SeedW-1:0] seed_table_t;
 
@@ -65,7 +73,8 @@ module pxt_fit_rsqrt
   logic [Stages-1:0] valid_q;
   logic [Stages-1:0][TagW-1:0] tag_q;
   logic [Stages-2:0][ExpW-1:0] exp_q;
-  logic [Stages-2:0] low_q;
+  logic [Stages-3:0] low_q;
+  logic [Stages-2:1][LiftW-1:0] lift_q;
   logic [4:0] msb;
   logic [ExpW-1:0] exp_now;
   logic [MantW-1:0] mant_now;
@@ -75,7 +84,8 @@ module pxt_fit_rsqrt
   logic [BW-1:0] b_q;
   logic [YW-1:0] y_q;
   logic [YW+2:0] inv_wide;
-  logic [2*YW-1:0] y_square;
+  logic [2*YW-1:0] y_square_q;
+  logic [InvSigW-1:0] inv_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,19 +114,20 @@ module pxt_fit_rsqrt
     end
   end
 
-  // Look up the seed
+  // Look up the seed, choose the lift
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       {a_q, b_q} <= Seeds[mant_q[MantW-1-:IndexW]];
       mant_d <= mant_q;
+      lift_q[1] <= (mant_q < LiftOneMax) ? LiftW'(1) : (mant_q < LiftTwoMax) ? LiftW'(2) : LiftW'(3);
     end
   end
 
   // Take one Newton step
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      y_q <= YW'((AW + 1)'(a_q) - (AW + 1)'(((MantW + BW)'(mant_d) * (MantW + BW)'(b_q) +
-          (MantW + BW)'(1 << (MantFrac - 1))) >> MantFrac));
+      y_q <= YW'((AW + 1)'(a_q) - (AW + 1)'(((MantW + BW)'(mant_d) * (MantW + BW)'(b_q)) >>
+          MantFrac));
     end
   end
 
@@ -127,19 +138,29 @@ module pxt_fit_rsqrt
       inv_wide = (inv_wide + ((YW + 3)'(1) << (exp_q[2] - ExpW'(OutShift) - 1))) >>
           (exp_q[2] - ExpW'(OutShift));
     end
-    y_square = (2 * YW)'(y_q) * (2 * YW)'(y_q);
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       if (low_q[2] || inv_wide >= (YW + 3)'(1 << InvSigW)) begin
-        out_inv <= '1;
+        inv_q <= '1;
       end else begin
-        out_inv <= InvSigW'(inv_wide);
+        inv_q <= InvSigW'(inv_wide);
       end
-      out_ratio <= RatioW'((y_square + (2 * YW)'(1 << (2 * YFrac - RatioFrac - 1))) >>
-          (2 * YFrac - RatioFrac));
-      out_shift <= VarShiftW'($signed({1'b0, exp_q[2], 1'b0}) - 6'(VarFrac));
+      y_square_q <= (2 * YW)'(y_q) * (2 * YW)'(y_q);
+    end
+  end
+
+  // Lift the ratio, rounded
+  logic [LiftW+2:0] ratio_shift;
+
+  assign ratio_shift = (LiftW + 3)'(2 * YFrac - RatioFrac) - (LiftW + 3)'(lift_q[3]);
+
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      out_inv   <= inv_q;
+      out_ratio <= RatioW'((y_square_q + ((2 * YW)'(1) << (ratio_shift - 1'b1))) >> ratio_shift);
+      out_shift <= VarShiftW'($signed({1'b0, exp_q[3], 1'b0}) - 6'(VarFrac) + 6'(lift_q[3]));
     end
   end
 
@@ -153,7 +174,20 @@ module pxt_fit_rsqrt
       always_ff @(posedge clk) begin
         if (valid_q[s-1]) begin
           exp_q[s] <= exp_q[s-1];
+        end
+      end
+    end
+    if (s < Stages - 2) begin : g_low
+      always_ff @(posedge clk) begin
+        if (valid_q[s-1]) begin
           low_q[s] <= low_q[s-1];
+        end
+      end
+    end
+    if (s > 1 && s < Stages - 1) begin : g_lift
+      always_ff @(posedge clk) begin
+        if (valid_q[s-1]) begin
+          lift_q[s] <= lift_q[s-1];
         end
       end
     end

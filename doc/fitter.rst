@@ -9,7 +9,9 @@ frame is fitted in 1 to 4 rounds over all of its ions, and each round uses
 only the results of the round before, so the result does not depend on
 pipeline timing. Every ion whose light reaches the window is subtracted,
 however many there are. Positions leave the fitter as unsigned Q10.8
-frame-window coordinates with converged and clipped flags.
+frame-window coordinates with converged and clipped flags. After the
+position rounds, up to two width rounds can fit each ion's squared widths
+along x and y, and the ion beat then carries its micromotion estimate.
 
 The fitter holds two frames. While one frame is fitted, the windows of the
 next one fill the other half of the window buffer, so the matcher is not
@@ -40,8 +42,9 @@ types come from ``pxt_pkg``. ``rst_n`` is the active-low asynchronous reset.
    * - ``regs_fit_live``
      - in
      - ``pxt_live_t``
-     - ``converge_threshold`` (``FIT_CONVERGE``) is sampled when a frame's
-       fit starts
+     - ``converge_threshold`` (``FIT_CONVERGE``) and the fields of
+       ``motion`` that the fitter uses (``MOTION_CTRL``, ``MOTION_BASE``,
+       ``MOTION_CONVERGE``) are sampled when a frame's fit starts
    * - ``fit_track_valid``, ``fit_track_ready``
      - out, in
      - ``logic``
@@ -69,10 +72,12 @@ beat.
 The fit engine takes the full halves in frame order. For a frame of ``N``
 ions it
 
-1. samples ``converge_threshold``,
+1. samples ``converge_threshold`` and the micromotion registers,
 2. runs ``R = ctx.cfg.fit_iters`` rounds (``fit_iters`` of 0 is used as 1
    and values above 4 as 4),
-3. sends the SOF beat, one beat per ion in arrival order and the EOF beat.
+3. runs ``W`` width rounds over the ions whose species has the estimator on
+   (see `Width rounds`_),
+4. sends the SOF beat, one beat per ion in arrival order and the EOF beat.
 
 A frame without ions gives the SOF and EOF beats at once. The SOF beat and
 the ion beats carry the context of the frame's SOF beat. The EOF beat carries
@@ -267,9 +272,11 @@ diagonal motion shows in both axes, and its sign is not measured.
 The fitter samples ``MOTION_CTRL``, ``MOTION_BASE`` and ``MOTION_CONVERGE``
 (``regs_fit_live.motion``) with ``converge_threshold`` when it starts a
 frame. The estimator is on for species ``s`` when ``W = ROUNDS`` is 1 or 2
-and ``ENABLE[s]`` is set. After the ``R`` position rounds the fitter runs
-``W`` width rounds over the ions whose species has the estimator on. The
-other ions skip them and take no pipeline time in them.
+and ``ENABLE[s]`` is set. ``ROUNDS`` of 3, which the register refuses, is
+used as 2. After the ``R`` position rounds the fitter runs ``W`` width
+rounds over the ions whose species has the estimator on, in arrival order.
+The other ions skip them and take no pipeline time in them. A frame with no
+such ion runs no width round.
 
 Width round ``w`` (1 to ``W``) takes one Gauss-Newton step on
 ``theta = (sx, sy, A, B)``, where ``sx`` and ``sy`` are the squared widths
@@ -403,6 +410,23 @@ The fit runs in fixed point. The formats below are those of the hardware.
    * - ``1 / sigma``
      - unsigned Q2.16
      - Constant table indexed by the width code
+   * - Squared widths ``sx``, ``sy``
+     - unsigned Q9.14
+     - px², clamped to the band after every width round. ``sigma^2`` is
+       exact in this format.
+   * - Inverse width ``1 / sqrt(s)`` of an axis
+     - unsigned Q2.16
+     - The ``1 / sigma`` table for ``sigma^2``, else a reciprocal square
+       root of the squared width. It takes a seed from a table of 192
+       steps of 1/64 in the mantissa and one Newton-Raphson step, which
+       leaves a relative error below ``4e-5`` before the rounding.
+   * - Ratio ``r = 2^k / s`` of an axis
+     - unsigned Q2.16
+     - In [1.9, 3.8], the square of the Newton-Raphson result times 2, 4
+       or 8
+   * - Width factor ``w = t r``
+     - signed Q9.14
+     - Takes the place of ``u`` in the own model's factors of a width round
    * - ``u`` (offset over width)
      - signed Q4.14
      - ``g`` is 0 for ``|u| >= 6``
@@ -426,6 +450,9 @@ The fit runs in fixed point. The formats below are those of the hardware.
        entry lies in [0.25, 1), the right-hand side by one power of two so
        that its largest entry lies in [0.5, 1). Matrix and ``L`` in 32
        bits, solution in 40 bits.
+   * - Micromotion estimate ``vx``, ``vy``
+     - signed Q5.9
+     - px², rounded from ``sx - b_s`` and saturated
 
 The fixed point may differ from float64 arithmetic of the algorithm above
 only in these ways:
@@ -436,6 +463,9 @@ only in these ways:
 - ``1 / sigma``, ``u``, the models, the sums and the solver are rounded to
   the formats above.
 - Results are rounded to the parameter formats before the next round.
+- The inverse widths of width round 2 come from the reciprocal square root
+  above, so the model that round subtracts has the squared width ``s``
+  within a relative ``8e-5``.
 
 Every product that forms ``u``, the factors of ``g``, the models and the
 normal equations is rounded to nearest with ties away from zero, so a
@@ -476,6 +506,10 @@ In the crystals at two widths it was 0.0152 pixel, on an ion with 24
 neighbours whose amplitude fell to its minimum in round 1. Such an ion's
 position step is divided by its amplitude, so the rounding of its sums
 weighs far more than the estimate below allows for.
+
+The width rounds must give ``vx`` and ``vy`` within 1/64 px² of the same
+fit in float64 for at least 99.9 % of estimated ions. The figures of
+``make test-fit.motion`` are in `Verification`_.
 
 The singular test, ``converged`` and ``clipped`` compare fixed-point values
 with their limits. They can differ from a float64 model only where the
@@ -805,6 +839,27 @@ parameter scales by one place more than the others, which halves them
 exactly before the clip. The update of a system leaves the solver 91 cycles
 after the queue hands the system over, so 92 to 96 cycles after it arrives.
 
+A width round uses the same pipeline and schedule. Its own-model factors
+carry ``w = t * r`` in place of ``u``, where ``t = (X - x)^2 / (2 s)`` is the
+exponential table's argument and ``r = 2^k / s`` is the ratio of the axis,
+with ``k`` chosen so that ``r`` lies in [1.9, 3.8]. The width column of
+``J`` is then ``(A / 2^k) * G * w``, so the row pipeline sums ``G * w``
+where a position round sums ``G * u``, and the solver takes ``a = A`` and
+shifts each width step back by ``k`` more places. The range of ``r`` is the
+largest in which ``(G * w)^2``, at most ``(0.368 r)^2``, stays within the
+factor format. A smaller ``r`` leaves the factors of a window near the ion
+with too few bits, and a window whose width column is exactly a multiple
+of the amplitude column then misses the pivot test. The update then clips the two steps to ``C``
+and clamps the squared widths to the band of the ion's species instead of
+the window, and a width round's steps are never halved.
+
+The update writes the squared widths with the amplitude and background
+into the width table, and two reciprocal square root units make each
+axis' inverse width ``1 / sqrt(s)`` and ratio on the way. They add 5
+cycles, and the next round reads its first parameters 9 cycles after the
+last update of the round before, so no round reads a width that is not
+yet written. The fitter's checker asserts that order.
+
 Timing
 ------
 
@@ -831,13 +886,15 @@ groups of eight to eight table units. A group takes nine cycles, one window
 column a cycle in every lane, so the unit makes eight lookups a cycle. A
 ninth table unit makes the own model's factors of the ion's ``k_i``
 columns. The factors go into one of four sets of the neighbour store,
-chosen by the ion's index modulo 4, and the pipeline takes the set once it
-is complete. A set is free again once the pipeline has sent the ion's
+chosen by the ion's place in the round modulo 4 (its index in a position
+round), and the pipeline takes the set once it is complete. A set is free again once the pipeline has sent the ion's
 system.
 
-The round's start pulse is cycle 0. For ion ``i`` (0 to ``N - 1``) the
-cycles below follow one another; ``max`` of a term of a missing ion is
-left out.
+The round's start pulse is cycle 0. For ion ``i`` (0 to ``N - 1``) of the
+round the cycles below follow one another; ``max`` of a term of a missing
+ion is left out. A width round numbers only its estimated ions, in arrival
+order, and ``N`` is their count, while ``n_i`` still counts every
+neighbour of the ion.
 
 1. The column-factor unit takes the ion at
    ``A_0 = 6`` and ``A_i = max(A_{i-1} + k_{i-1}, B_{i-1} + 1, F_{i-4} + 1)``.
@@ -864,11 +921,13 @@ cycles, and a frame takes
 
 .. code-block:: text
 
-   T_frame = T_1 + T_2 + ... + T_R + N + 6
+   T_frame = T_1 + T_2 + ... + T_R + T_{R+1} + ... + T_{R+W} + N + 6
 
 cycles from the cycle its EOF beat is taken, with the fit engine idle, to
 the cycle its own EOF beat leaves, with ``fit_track_ready`` held high. All
-rounds of a frame take the same time. The rounding up is the wait for the
+position rounds of a frame take the same time, and so do all its width
+rounds, which are as long as position rounds when every ion is estimated.
+``N`` in the last term is the frame's ion count. The rounding up is the wait for the
 solver's next period, and the 95 cycles are the solver, the barrier and the
 start of the next round. A frame without ions, or an aborted one, gives its
 two beats within 4 cycles of being taken.
@@ -908,6 +967,36 @@ test-fit.review`` measured the last one. It also found the formula exact on
 the specification's 2D throughput target, whose frames come every 32,768
 cycles. The 64-ion frame of the release before this one, with six
 neighbours each, took 17,015 cycles.
+
+Width rounds add their own rounds to these frames. With every ion
+estimated, the frames above take
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Frame (9x9 windows, 4 rounds, every ion estimated)
+     - Cycles with ``W = 1``
+     - Cycles with ``W = 2``
+     - Measured, ``W = 2``
+   * - 64 ions, 63 neighbours each
+     - 27,095
+     - 32,500
+     - 32,500
+   * - 64 ions, 6 neighbours each
+     - 6,770
+     - 8,110
+     - not measured
+   * - 32 ions, 2 neighbours each
+     - 3,688
+     - 4,418
+     - not measured
+
+The first two columns are those of the formula. ``make
+test-fit.motion_review`` measured the last one and found the formula exact
+on frames with enabled and disabled species. The first row is the worst
+case of the 2D throughput target with both width rounds, and it leaves
+268 cycles of the 32,768.
 
 Number of lanes
 ~~~~~~~~~~~~~~~
@@ -973,30 +1062,39 @@ Storage
    * - Round tables (``pxt_ram_1r1w``)
      - 2 x 64 x 87 bits
      - Parameters of the odd and even rounds
+   * - Width tables (``pxt_ram_1r1w``)
+     - 2 x 64 x 165 bits
+     - Amplitude, background, and the squared width, inverse width, ratio
+       and shift of each axis, of the odd and even width rounds
    * - Flags (flops)
      - 64 x 3 bits
      - ``converged`` and ``clipped`` of the last round, and whether the
        ion has a neighbour
+   * - Motion flags (flops)
+     - 64 x 4 and 2 x 64 bits
+     - Whether the ion is estimated, ``converged`` of the last width round,
+       ``clipped`` and ``singular`` of any, and ``saturated`` of each
+       half
    * - Neighbour mask (flops)
      - about 1,200 bits
      - Box distances of the 64 ions to one window, the qualified mask and
        the mask of the next ion
    * - Neighbour store (ten ``pxt_ram_1r1w``)
-     - 10 x 32 x 184 bits
-     - Four sets of eight passes: the row positions and species of eight
-       neighbours, and for each window column their amplitudes times
-       column factors (unsigned Q13.10), in 40 ``fakeregfile_32x46``
-       macros
+     - 32 x 312 and 9 x 32 x 184 bits
+     - Four sets of eight passes: the row positions and inverse widths
+       along y of eight neighbours, and for each window column their
+       amplitudes times column factors (unsigned Q13.10), in 43
+       ``fakeregfile_32x46`` macros
    * - Own factors (flops)
-     - 4 x about 1,300 bits
-     - Parameters, column factors and amplitude times column factors of
-       the own model of each set
+     - 4 x about 1,400 bits
+     - Parameters, widths, column factors and amplitude times column
+       factors of the own model of each set
    * - Column-factor lanes (flops)
-     - about 1,900 bits
+     - about 2,200 bits
      - A group of eight neighbours being read, the eight being looked up,
        and the amplitudes of up to four groups in the table units
    * - Solver queue (flops)
-     - 2 x 559 bits
+     - 2 x 569 bits
      - Normal equations and parameters of up to two ions
    * - Solver stages (flops)
      - about 8,200 bits
@@ -1008,7 +1106,10 @@ taken and written by the column-factor unit only into a set that the
 pipeline has not taken, so no word is read and written in one cycle; the
 fitter's checker asserts both. Round 1 reads the initial estimates, round
 ``r`` reads the round table of parity ``r-1`` and writes the other one,
-and the output reads the table of round ``R``.
+and the output reads the table of round ``R``. The width rounds read the
+table of round ``R`` and write none. Width round ``w`` writes the width
+table of parity ``w``, width round 2 reads the other one for its estimated
+ions, and the output reads the width table of round ``W``.
 
 Verification
 ------------
@@ -1027,7 +1128,15 @@ and that solver results arrive only inside a round, one per ion. It also
 checks that the solver's queue never refuses a system, that two systems are
 at least five cycles apart, that a round starts only when the solver is
 idle, and that the neighbour store is read and written only in sets that
-the row pipeline and the column-factor unit hold.
+the row pipeline and the column-factor unit hold. For the width rounds it
+checks that they write no position and change no position flag, that an
+ion is estimated exactly when its frame has width rounds and its species
+the estimator, that the motion fields of an ion not estimated are zero,
+and that width round 2 reads the width table only after every ion of
+round 1 is written into it. The spacing and queue checks above hold in the
+width rounds as well. The cover points of ``pxt_fitter_cov`` include
+every motion flag on an ion beat, a squared width clamped to its band, and
+frames of one and of two width rounds.
 
 .. list-table::
    :header-rows: 1
@@ -1054,8 +1163,16 @@ the row pipeline and the column-factor unit hold.
        round 1 by more than its allowance
    * - ``make test-fit.accuracy_ci``
      - Passes, with the figures of `Formats and accuracy`_
+   * - ``make test-fit.motion``
+     - 7 of 7 testcases pass. Of 387 motion estimates, every one lies
+       within 1/64 px² of the float64 model, the largest difference is
+       0.0063 px², and the flags match where the model's compared
+       quantity is not near its limit
+   * - ``make test-fit.motion_review``
+     - 5 of 5 testcases pass, including the cycle rules of `Timing`_ for
+       width rounds over enabled and disabled species, exact on every frame
    * - ``make test-top.measure``
-     - 5 of 5 testcases pass. The 32-ion linear record leaves at most
+     - Measured before the width rounds. 5 of 5 testcases pass. The 32-ion linear record leaves at most
        14,088 cycles after the last pixel, the dense chain at most 8,580
        with all 32 ions fitted but one or two neighbours each, and the two
        staggered rows at most 11,430 with 26 ions of one to four neighbours.
@@ -1071,4 +1188,5 @@ the row pipeline and the column-factor unit hold.
        operand select of a solver multiply unit into its partial products.
        The release before this one had 258,068 cells
    * - ``make equiv-pxt_fitter``
-     - Equivalent (exit 0), the 52 macros compared at their pins
+     - Not rerun since the width rounds. Before them it gave equivalent
+       (exit 0), the 52 macros compared at their pins

@@ -69,7 +69,7 @@ module pxt_fit_motion
     logic [VarW-1:0]       sy;
   } rsqrt_tag_t;
 
-  // Saturated pixels: invalid inside both the window and the frame window
+  // Mark invalid pixels inside both the window and the frame window
   logic [1:0][MaxIons-1:0] saturated_q;
 
   always_ff @(posedge clk) begin
@@ -120,10 +120,10 @@ module pxt_fit_motion
     end
   end
 
-  // Inverse widths and ratios: the species at the frame start, then every
-  // width-round update. Two rounds apart, the last update of a round is
-  // written five cycles after the solver gives it, ahead of the first read
-  // of the next round.
+  // Make the inverse widths and ratios of the species at the frame start,
+  // then of every width-round update. The last update of a round is written
+  // five cycles after the solver gives it, and the next round reads its
+  // first parameters nine cycles after it.
   logic [2:0] species_step_q;
   logic species_go;
   logic rsqrt_go;
@@ -260,8 +260,8 @@ module pxt_fit_motion
       .rd_data(table_rd_data)
   );
 
-  // Parameters of a read: round w - 1 of an estimated ion from width round 2
-  // on, else its last position round and the width of its species
+  // Give an estimated ion's round w - 1 from width round 2 on, else its last
+  // position round and the width of its species
   logic rd_table_q;
   logic [SpeciesW-1:0] rd_species_q;
 
@@ -282,7 +282,7 @@ module pxt_fit_motion
     end
   end
 
-  // Flags of the width rounds
+  // Width-round flags
   logic [MaxIons-1:0] converged_q;
   logic [MaxIons-1:0] clipped_q;
   logic [MaxIons-1:0] singular_q;
@@ -298,7 +298,7 @@ module pxt_fit_motion
     end
   end
 
-  // Estimate: squared widths less the species' baseline, in Q5.9
+  // Subtract the species' baseline, round to Q5.9
   localparam int unsigned DiffW = VarW + 2;
   localparam logic signed [DiffW-1:0] MotionMax = DiffW'((1 << (MotionW - 1)) - 1);
   localparam logic signed [DiffW-1:0] MotionMin = -DiffW'(1 << (MotionW - 1));

@@ -103,7 +103,7 @@ package pxt_fit_pkg;
     logic signed [BgW-1:0]     bg;
   } pxt_fit_param_t;
 
-  // Width-round factor w = dx^2 / (2 s^2), which takes the place of u
+  // Width-round factor w = t r, which takes the place of u
   localparam int unsigned WFacW = 24;
 
   typedef struct packed {

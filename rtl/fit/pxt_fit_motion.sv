@@ -306,12 +306,31 @@ module pxt_fit_motion
   localparam int unsigned BaseToVar = VarFrac - MotionBaseFrac;
 
   logic [IonIdxW-1:0] out_ion_q;
+  logic [IonIdxW-1:0] last_ion_q;
+  logic [VarW-1:0] last_sx_q;
+  logic [VarW-1:0] last_sy_q;
+  logic [VarW-1:0] out_sx;
+  logic [VarW-1:0] out_sy;
 
   always_ff @(posedge clk) begin
     if (out_rd_en) begin
       out_ion_q <= out_rd_ion;
     end
   end
+
+  // Keep the last update of the width rounds beside the table. The output
+  // can read an ion as early as four cycles after its update, before the
+  // table holds it, so that ion's squared widths come from here.
+  always_ff @(posedge clk) begin
+    if (upd_valid && width_round != '0) begin
+      last_ion_q <= upd_ion;
+      last_sx_q  <= VarW'(upd_param.x);
+      last_sy_q  <= VarW'(upd_param.y);
+    end
+  end
+
+  assign out_sx = (out_ion_q == last_ion_q) ? last_sx_q : table_rd_data.width.x.square;
+  assign out_sy = (out_ion_q == last_ion_q) ? last_sy_q : table_rd_data.width.y.square;
 
   function automatic logic signed [MotionW-1:0] motion_value(input logic [VarW-1:0] square,
                                                              input logic [MotionBaseW-1:0] b);
@@ -328,8 +347,8 @@ module pxt_fit_motion
     b = base[species[out_ion_q]];
     out_motion = '0;
     if (estimated[out_ion_q]) begin
-      out_motion.vx              = motion_value(table_rd_data.width.x.square, b);
-      out_motion.vy              = motion_value(table_rd_data.width.y.square, b);
+      out_motion.vx              = motion_value(out_sx, b);
+      out_motion.vy              = motion_value(out_sy, b);
       out_motion.flags.estimated = 1'b1;
       out_motion.flags.converged = converged_q[out_ion_q];
       out_motion.flags.clipped   = clipped_q[out_ion_q];

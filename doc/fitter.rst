@@ -858,7 +858,9 @@ into the width table, and two reciprocal square root units make each
 axis' inverse width ``1 / sqrt(s)`` and ratio on the way. They add 5
 cycles, and the next round reads its first parameters 9 cycles after the
 last update of the round before, so no round reads a width that is not
-yet written. The fitter's checker asserts that order.
+yet written. The fitter's checker asserts that order. The output can read
+an ion 4 cycles after the last update, so the squared widths of that
+update are also kept in a register, from which the output takes them.
 
 Timing
 ------

@@ -1185,9 +1185,9 @@ frames of one and of two width rounds.
    * - ``make accuracy``, ``make fit-study``
      - Not yet rerun on the design with eight lanes
    * - ``make synth-pxt_fitter``
-     - 376,957 cells, 75,941 um² of which 22,532 um² of macros (58, with 3
+     - 376,165 cells, 75,876 um² of which 22,532 um² of macros (58, with 3
        for the width tables and 3 more for the neighbour store), layout
-       estimate +1 ps (met), ideal-clock slack -109 ps (marginal) from the
+       estimate +1 ps (met), ideal-clock slack -142 ps (marginal) from the
        partial products of a solver multiply unit into its product. Before
        the width rounds the fitter had 359,309 cells and 72,418 um²
    * - ``make equiv-pxt_fitter``

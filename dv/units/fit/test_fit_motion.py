@@ -196,20 +196,22 @@ def symmetric_window(sigma, amplitude, background, size=9):
 
 @cocotb.test()
 async def test_estimate_singular(dut):
-    """Windows whose width system is singular: two columns either side of the ion, one pixel, none."""
+    """Windows whose width system is singular: two columns or two rows beside the ion, one pixel, none."""
     rng = np.random.default_rng(stimulus_seed(8104))
-    scene = ff.make_scene(rng, 64, 20, [10.0, 25.3, 40.0, 54.0], [10.0, 9.6, 8.0, 10.2],
-                          [3000] * 4, [0] * 4, (1.5,), 6, fit_iters=2)
+    scene = ff.make_scene(rng, 80, 20, [10.0, 25.3, 40.0, 54.0, 68.0], [10.0, 9.6, 8.0, 10.2, 10.0],
+                          [3000] * 5, [0] * 5, (1.5,), 6, fit_iters=2)
     code = scene.cfg.psf_code[0]
 
-    # Only the columns next to the centre: every valid pixel has dx^2 = 1
+    # Only the columns (rows) beside the centre: dx^2 (dy^2) is 1 on every valid pixel, so
+    # the width column is a multiple of the amplitude column
     pix = symmetric_window(code / 16.0, 600.0, 6.0)
     columns = np.zeros((ff.MAX_SIZE, ff.MAX_SIZE), dtype=bool)
     columns[:9, 3] = True
     columns[:9, 5] = True
-    scene.ions[0] = dataclasses.replace(scene.ions[0], amplitude=int(pix[4, 4]) - 96,
-                                        background=96)
-    scene.windows[0] = (pix * columns, columns)
+    for index, mask in ((0, columns), (4, columns.T)):
+        scene.ions[index] = dataclasses.replace(scene.ions[index], amplitude=int(pix[4, 4]) - 96,
+                                                background=96)
+        scene.windows[index] = (pix * mask, mask)
     one = np.zeros_like(columns)
     one[4, 4] = True
     scene.windows[2] = (scene.windows[2][0] * one, one)
@@ -217,11 +219,19 @@ async def test_estimate_singular(dut):
     scenes = [with_motion(scene, rounds) for rounds in (1, 2)]
     for item in scenes:
         results = expected_frame(item, 0)[1]
-        assert not results[0].singular and results[0].motion.singular, "ion 0 is not width-singular"
+        for k in (0, 4):
+            assert not results[k].singular and results[k].motion.singular, (
+                f"ion {k} is not width-singular")
         assert results[2].motion.singular and results[3].motion.singular
-        assert all(results[k].motion.saturated for k in (0, 2, 3))
-    _, frames, _ = await run_motion(dut, stimulus_seed(85), scenes)
+        assert all(results[k].motion.saturated for k in (0, 2, 3, 4))
+    _, frames, check = await run_motion(dut, stimulus_seed(85), scenes, strict=False)
+    for n, frame in enumerate(frames):
+        for k, label in ((0, "two columns"), (4, "two rows")):
+            ion = frame["ions"][k]["ion"]
+            dut._log.info("frame %d, %s valid: position (%d, %d) in Q10.8, motion %s", n, label,
+                          ion["x"], ion["y"], ion["motion"])
     await same_positions(dut, stimulus_seed(86), scenes, frames)
+    check.report()
 
 
 @cocotb.test()
@@ -462,11 +472,14 @@ async def test_cycles_mixed_species(dut):
             wrong.append(f"{rounds} rounds, W = {width_rounds}, ENABLE {enable:#x}: {cycles} "
                          f"cycles, formula {formula}")
 
-    # Width rounds with no species of the frame enabled are logged, the chapter gives no figure
+    # Width rounds that no ion of the frame takes cost nothing
     scene = mixed_motion_scene(rng, 2, 2, 0b1000)
     cycles = await frame_cycles(dut, scene, stimulus_seed(97))
+    formula = motion_formula(with_motion(scene, 0))[0]
     dut._log.info("W = 2 with no ion estimated: %d cycles, %d without width rounds", cycles,
-                  motion_formula(with_motion(scene, 0))[0])
+                  formula)
+    if cycles != formula:
+        wrong.append(f"W = 2, no ion estimated: {cycles} cycles, {formula} without width rounds")
     assert not wrong, "; ".join(wrong)
 
 

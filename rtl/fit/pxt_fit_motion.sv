@@ -69,7 +69,7 @@ module pxt_fit_motion
     logic [VarW-1:0]       sy;
   } rsqrt_tag_t;
 
-  // Saturated pixels: invalid inside both the window and the frame window
+  // Mark invalid pixels inside both the window and the frame window
   logic [1:0][MaxIons-1:0] saturated_q;
 
   always_ff @(posedge clk) begin
@@ -120,10 +120,10 @@ module pxt_fit_motion
     end
   end
 
-  // Inverse widths and ratios: the species at the frame start, then every
-  // width-round update. Two rounds apart, the last update of a round is
-  // written four cycles after the solver gives it, ahead of the first read
-  // of the next round.
+  // Make the inverse widths and ratios of the species at the frame start,
+  // then of every width-round update. The last update of a round is written
+  // five cycles after the solver gives it, and the next round reads its
+  // first parameters nine cycles after it.
   logic [2:0] species_step_q;
   logic species_go;
   logic rsqrt_go;
@@ -260,8 +260,8 @@ module pxt_fit_motion
       .rd_data(table_rd_data)
   );
 
-  // Parameters of a read: round w - 1 of an estimated ion from width round 2
-  // on, else its last position round and the width of its species
+  // Give an estimated ion's round w - 1 from width round 2 on, else its last
+  // position round and the width of its species
   logic rd_table_q;
   logic [SpeciesW-1:0] rd_species_q;
 
@@ -282,7 +282,7 @@ module pxt_fit_motion
     end
   end
 
-  // Flags of the width rounds
+  // Width-round flags
   logic [MaxIons-1:0] converged_q;
   logic [MaxIons-1:0] clipped_q;
   logic [MaxIons-1:0] singular_q;
@@ -298,7 +298,7 @@ module pxt_fit_motion
     end
   end
 
-  // Estimate: squared widths less the species' baseline, in Q5.9
+  // Subtract the species' baseline, round to Q5.9
   localparam int unsigned DiffW = VarW + 2;
   localparam logic signed [DiffW-1:0] MotionMax = DiffW'((1 << (MotionW - 1)) - 1);
   localparam logic signed [DiffW-1:0] MotionMin = -DiffW'(1 << (MotionW - 1));
@@ -306,12 +306,31 @@ module pxt_fit_motion
   localparam int unsigned BaseToVar = VarFrac - MotionBaseFrac;
 
   logic [IonIdxW-1:0] out_ion_q;
+  logic [IonIdxW-1:0] last_ion_q;
+  logic [VarW-1:0] last_sx_q;
+  logic [VarW-1:0] last_sy_q;
+  logic [VarW-1:0] out_sx;
+  logic [VarW-1:0] out_sy;
 
   always_ff @(posedge clk) begin
     if (out_rd_en) begin
       out_ion_q <= out_rd_ion;
     end
   end
+
+  // Keep the last update of the width rounds beside the table. The output
+  // can read an ion as early as four cycles after its update, before the
+  // table holds it, so that ion's squared widths come from here.
+  always_ff @(posedge clk) begin
+    if (upd_valid && width_round != '0) begin
+      last_ion_q <= upd_ion;
+      last_sx_q  <= VarW'(upd_param.x);
+      last_sy_q  <= VarW'(upd_param.y);
+    end
+  end
+
+  assign out_sx = (out_ion_q == last_ion_q) ? last_sx_q : table_rd_data.width.x.square;
+  assign out_sy = (out_ion_q == last_ion_q) ? last_sy_q : table_rd_data.width.y.square;
 
   function automatic logic signed [MotionW-1:0] motion_value(input logic [VarW-1:0] square,
                                                              input logic [MotionBaseW-1:0] b);
@@ -328,8 +347,8 @@ module pxt_fit_motion
     b = base[species[out_ion_q]];
     out_motion = '0;
     if (estimated[out_ion_q]) begin
-      out_motion.vx              = motion_value(table_rd_data.width.x.square, b);
-      out_motion.vy              = motion_value(table_rd_data.width.y.square, b);
+      out_motion.vx              = motion_value(out_sx, b);
+      out_motion.vy              = motion_value(out_sy, b);
       out_motion.flags.estimated = 1'b1;
       out_motion.flags.converged = converged_q[out_ion_q];
       out_motion.flags.clipped   = clipped_q[out_ion_q];

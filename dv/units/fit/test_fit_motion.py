@@ -319,14 +319,18 @@ async def wait_for(dut, condition, limit=200000):
 
 @cocotb.test()
 async def test_control_rounds_change(dut):
-    """MOTION_CTRL changed while the frame before is fitted: each frame uses the value at its own start."""
+    """MOTION_CTRL changed while the frame before is fitted: each frame uses the value at its own start.
+
+    ROUNDS of 3, which the register refuses, must be used as 2."""
     rng = np.random.default_rng(stimulus_seed(8201))
-    settings = [(2, ALL_SPECIES), (0, ALL_SPECIES), (1, 0b01), (2, 0b10), (1, ALL_SPECIES)]
+    settings = [(2, ALL_SPECIES), (0, ALL_SPECIES), (1, 0b01), (3, 0b10), (1, ALL_SPECIES)]
     base = ff.make_scene(rng, 64, 20, [10.0, 14.2, 30.1, 33.0, 50.0], [10.0, 10.6, 9.0, 10.4, 10.0],
                          [3000] * 5, [0, 1, 0, 1, 0], (1.3, 1.8), 6, fit_iters=2, species_count=2,
                          motion=[1.0, 0.0, 0.5, 1.2, 0.0], direction=[0.0, 0.0, DIAGONAL, 0.0, 0.0])
-    scenes = [with_motion(base, rounds, enable=enable) for rounds, enable in settings]
-    bench = FitBench(dut, stimulus_seed(92), motion=MotionLive.of(scenes[0].cfg))
+    scenes = [with_motion(base, min(rounds, 2), enable=enable) for rounds, enable in settings]
+    lives = [dataclasses.replace(MotionLive.of(scene.cfg), rounds=rounds)
+             for scene, (rounds, _) in zip(scenes, settings)]
+    bench = FitBench(dut, stimulus_seed(92), motion=lives[0])
     await bench.start()
     expected = []
     sent = []
@@ -343,8 +347,9 @@ async def test_control_rounds_change(dut):
         await wait_for(dut, lambda: bench.in_taken >= taken and bench.eofs >= n - 1)
         await ClockCycles(dut.clk, 40)
         assert bench.eofs == n - 1, "the frame before left before the settings changed"
-        bench.set_live(bench.converge_code, MotionLive.of(scenes[n].cfg))
-        dut._log.info("MOTION_CTRL set for frame %d while frame %d is fitted", n, n - 1)
+        bench.set_live(bench.converge_code, lives[n])
+        dut._log.info("ROUNDS %d, ENABLE %#x set for frame %d while frame %d is fitted",
+                      lives[n].rounds, lives[n].enable, n, n - 1)
     await bench.wait_frames(len(scenes))
     check = FrameCheck(dut._log)
     for n, (got, scene, (ctx, results)) in enumerate(zip(bench.take_frames(), scenes, expected)):

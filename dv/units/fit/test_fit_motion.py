@@ -196,20 +196,22 @@ def symmetric_window(sigma, amplitude, background, size=9):
 
 @cocotb.test()
 async def test_estimate_singular(dut):
-    """Windows whose width system is singular: two columns either side of the ion, one pixel, none."""
+    """Windows whose width system is singular: two columns or two rows beside the ion, one pixel, none."""
     rng = np.random.default_rng(stimulus_seed(8104))
-    scene = ff.make_scene(rng, 64, 20, [10.0, 25.3, 40.0, 54.0], [10.0, 9.6, 8.0, 10.2],
-                          [3000] * 4, [0] * 4, (1.5,), 6, fit_iters=2)
+    scene = ff.make_scene(rng, 80, 20, [10.0, 25.3, 40.0, 54.0, 68.0], [10.0, 9.6, 8.0, 10.2, 10.0],
+                          [3000] * 5, [0] * 5, (1.5,), 6, fit_iters=2)
     code = scene.cfg.psf_code[0]
 
-    # Only the columns next to the centre: every valid pixel has dx^2 = 1
+    # Only the columns (rows) beside the centre: dx^2 (dy^2) is 1 on every valid pixel, so
+    # the width column is a multiple of the amplitude column
     pix = symmetric_window(code / 16.0, 600.0, 6.0)
     columns = np.zeros((ff.MAX_SIZE, ff.MAX_SIZE), dtype=bool)
     columns[:9, 3] = True
     columns[:9, 5] = True
-    scene.ions[0] = dataclasses.replace(scene.ions[0], amplitude=int(pix[4, 4]) - 96,
-                                        background=96)
-    scene.windows[0] = (pix * columns, columns)
+    for index, mask in ((0, columns), (4, columns.T)):
+        scene.ions[index] = dataclasses.replace(scene.ions[index], amplitude=int(pix[4, 4]) - 96,
+                                                background=96)
+        scene.windows[index] = (pix * mask, mask)
     one = np.zeros_like(columns)
     one[4, 4] = True
     scene.windows[2] = (scene.windows[2][0] * one, one)
@@ -217,11 +219,19 @@ async def test_estimate_singular(dut):
     scenes = [with_motion(scene, rounds) for rounds in (1, 2)]
     for item in scenes:
         results = expected_frame(item, 0)[1]
-        assert not results[0].singular and results[0].motion.singular, "ion 0 is not width-singular"
+        for k in (0, 4):
+            assert not results[k].singular and results[k].motion.singular, (
+                f"ion {k} is not width-singular")
         assert results[2].motion.singular and results[3].motion.singular
-        assert all(results[k].motion.saturated for k in (0, 2, 3))
-    _, frames, _ = await run_motion(dut, stimulus_seed(85), scenes)
+        assert all(results[k].motion.saturated for k in (0, 2, 3, 4))
+    _, frames, check = await run_motion(dut, stimulus_seed(85), scenes, strict=False)
+    for n, frame in enumerate(frames):
+        for k, label in ((0, "two columns"), (4, "two rows")):
+            ion = frame["ions"][k]["ion"]
+            dut._log.info("frame %d, %s valid: position (%d, %d) in Q10.8, motion %s", n, label,
+                          ion["x"], ion["y"], ion["motion"])
     await same_positions(dut, stimulus_seed(86), scenes, frames)
+    check.report()
 
 
 @cocotb.test()
@@ -309,14 +319,18 @@ async def wait_for(dut, condition, limit=200000):
 
 @cocotb.test()
 async def test_control_rounds_change(dut):
-    """MOTION_CTRL changed while the frame before is fitted: each frame uses the value at its own start."""
+    """MOTION_CTRL changed while the frame before is fitted: each frame uses the value at its own start.
+
+    ROUNDS of 3, which the register refuses, must be used as 2."""
     rng = np.random.default_rng(stimulus_seed(8201))
-    settings = [(2, ALL_SPECIES), (0, ALL_SPECIES), (1, 0b01), (2, 0b10), (1, ALL_SPECIES)]
+    settings = [(2, ALL_SPECIES), (0, ALL_SPECIES), (1, 0b01), (3, 0b10), (1, ALL_SPECIES)]
     base = ff.make_scene(rng, 64, 20, [10.0, 14.2, 30.1, 33.0, 50.0], [10.0, 10.6, 9.0, 10.4, 10.0],
                          [3000] * 5, [0, 1, 0, 1, 0], (1.3, 1.8), 6, fit_iters=2, species_count=2,
                          motion=[1.0, 0.0, 0.5, 1.2, 0.0], direction=[0.0, 0.0, DIAGONAL, 0.0, 0.0])
-    scenes = [with_motion(base, rounds, enable=enable) for rounds, enable in settings]
-    bench = FitBench(dut, stimulus_seed(92), motion=MotionLive.of(scenes[0].cfg))
+    scenes = [with_motion(base, min(rounds, 2), enable=enable) for rounds, enable in settings]
+    lives = [dataclasses.replace(MotionLive.of(scene.cfg), rounds=rounds)
+             for scene, (rounds, _) in zip(scenes, settings)]
+    bench = FitBench(dut, stimulus_seed(92), motion=lives[0])
     await bench.start()
     expected = []
     sent = []
@@ -333,8 +347,9 @@ async def test_control_rounds_change(dut):
         await wait_for(dut, lambda: bench.in_taken >= taken and bench.eofs >= n - 1)
         await ClockCycles(dut.clk, 40)
         assert bench.eofs == n - 1, "the frame before left before the settings changed"
-        bench.set_live(bench.converge_code, MotionLive.of(scenes[n].cfg))
-        dut._log.info("MOTION_CTRL set for frame %d while frame %d is fitted", n, n - 1)
+        bench.set_live(bench.converge_code, lives[n])
+        dut._log.info("ROUNDS %d, ENABLE %#x set for frame %d while frame %d is fitted",
+                      lives[n].rounds, lives[n].enable, n, n - 1)
     await bench.wait_frames(len(scenes))
     check = FrameCheck(dut._log)
     for n, (got, scene, (ctx, results)) in enumerate(zip(bench.take_frames(), scenes, expected)):
@@ -462,11 +477,14 @@ async def test_cycles_mixed_species(dut):
             wrong.append(f"{rounds} rounds, W = {width_rounds}, ENABLE {enable:#x}: {cycles} "
                          f"cycles, formula {formula}")
 
-    # Width rounds with no species of the frame enabled are logged, the chapter gives no figure
+    # Width rounds that no ion of the frame takes cost nothing
     scene = mixed_motion_scene(rng, 2, 2, 0b1000)
     cycles = await frame_cycles(dut, scene, stimulus_seed(97))
+    formula = motion_formula(with_motion(scene, 0))[0]
     dut._log.info("W = 2 with no ion estimated: %d cycles, %d without width rounds", cycles,
-                  motion_formula(with_motion(scene, 0))[0])
+                  formula)
+    if cycles != formula:
+        wrong.append(f"W = 2, no ion estimated: {cycles} cycles, {formula} without width rounds")
     assert not wrong, "; ".join(wrong)
 
 

@@ -1194,12 +1194,12 @@ fitter's ``vx`` and ``vy`` are compared with the float64 model.
    * - ``make accuracy``
      - 6,055
      - 99.934 % (4 outside)
-     - 0.0198
+     - 0.0217
      - 0
    * - ``make test-fit.accuracy_ci``
      - 919
      - 100 %
-     - 0.0081
+     - 0.0069
      - 0
 
 The four estimates outside lie in crystals at two widths with 500 photons

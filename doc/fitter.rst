@@ -775,9 +775,10 @@ Micromotion study
 chooses the step clip, the band and the damping of `Width rounds`_ for one
 and for two width rounds, compares the RMS errors of ``vx`` and ``vy`` with
 those of a least-squares width fit, and measures the track table's alarm on
-moving and still ions (see :doc:`tracking`, Micromotion averages). It took
-289 s on two processes, writes its figures to ``motion_study/`` in the
-build folder and fails when a target below is missed.
+moving and still ions (see :doc:`tracking`, Micromotion averages). It takes
+five to seven minutes on two processes of the shared machine, writes its
+figures to ``motion_study/`` in the build folder and fails when a target
+below is missed. Two runs gave the same figures.
 ``dv/model/test_motion_study.py`` runs a small subset in CI.
 
 Test frames with micromotion

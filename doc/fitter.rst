@@ -1280,6 +1280,39 @@ yet written. The fitter's checker asserts that order. The output can read
 an ion 4 cycles after the last update, so the squared widths of that
 update are also kept in a register, from which the output takes them.
 
+Reciprocal square root
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each axis' inverse width and ratio come from ``pxt_fit_rsqrt``, whose result
+is exact to the bit as given here. It takes a squared width code ``s``
+(unsigned Q9.14, 23 bits) and gives its results five cycles later, one
+input a cycle.
+
+1. Normalize. With ``p`` the index of the highest set bit of ``s`` (0 for
+   ``s = 0``), ``e = floor(p / 2)`` and the mantissa
+   ``m = floor(s * 2^16 / 4^e) mod 2^18``, unsigned Q2.16 in [1, 4) for
+   ``s > 0``. The input is low when ``s = 0`` or ``e < 5``.
+
+2. Seed. The index ``j = floor(m / 2^10)`` (the top eight bits of ``m``)
+   selects ``a_j`` and ``b_j``. With ``q = 2 * max(j, 64) + 1``,
+   ``y_j = isqrt(floor(2^43 / q))``, the largest integer whose square is
+   not above ``floor(2^43 / q)``, so ``y_j`` is ``1 / sqrt(q / 128)`` with
+   18 fraction bits, truncated. Then ``a_j = floor((3 * y_j + 1) / 2)`` and
+   ``b_j = floor((y_j^3 + 2^36) / 2^37)``, which are ``3 y / 2`` and
+   ``y^3 / 2`` rounded to nearest (half up) at 18 fraction bits.
+
+3. Newton step. ``y = (a_j - floor(m * b_j / 2^16)) mod 2^19``.
+
+4. Inverse width, unsigned Q2.16. For a low input it is ``2^18 - 1``.
+   Otherwise ``v = y`` when ``e = 5`` and
+   ``v = floor((y + 2^(e - 6)) / 2^(e - 5))`` when ``e > 5``, and the result
+   is ``v``, or ``2^18 - 1`` when ``v >= 2^18``.
+
+5. Ratio and shift. The lift is ``L = 1`` for ``m < 68985``, ``L = 2``
+   for ``m < 137970`` and ``L = 3`` above. The ratio, unsigned Q2.16 in
+   18 bits, is ``floor((y^2 + 2^(19 - L)) / 2^(20 - L)) mod 2^18``, and the
+   shift is ``k = 2e - 14 + L``.
+
 Timing
 ------
 

@@ -207,7 +207,6 @@ module pxt_fit_motion
 
   // Axis of each species, with the table's inverse width, so that the first
   // width round sees exactly the model of the last position round
-  logic [MaxSpecies-1:0][InvSigW-1:0] sigma_inv_q;
   logic [MaxSpecies-1:0][RatioW-1:0] sigma_ratio_q;
   logic signed [MaxSpecies-1:0][VarShiftW-1:0] sigma_shift_q;
   pxt_fit_axis_t [MaxSpecies-1:0] sigma_axis;
@@ -217,16 +216,13 @@ module pxt_fit_motion
       sigma_ratio_q[SpeciesW'(rsqrt_tag.ion)] <= rsqrt_x.ratio;
       sigma_shift_q[SpeciesW'(rsqrt_tag.ion)] <= rsqrt_x.shift;
     end
-    if (frame_start) begin
-      sigma_inv_q <= inv_sigma;
-    end
   end
 
   always_comb begin
     for (int s = 0; s < MaxSpecies; s++) begin
       sigma_axis[s] = '{
           square: sigma_sq_q[s],
-          inv: sigma_inv_q[s],
+          inv: inv_sigma[s],
           ratio: sigma_ratio_q[s],
           shift: sigma_shift_q[s]
       };

@@ -9,7 +9,9 @@ frame is fitted in 1 to 4 rounds over all of its ions, and each round uses
 only the results of the round before, so the result does not depend on
 pipeline timing. Every ion whose light reaches the window is subtracted,
 however many there are. Positions leave the fitter as unsigned Q10.8
-frame-window coordinates with converged and clipped flags.
+frame-window coordinates with converged and clipped flags. After the
+position rounds, up to two width rounds can fit each ion's squared widths
+along x and y, and the ion beat then carries its micromotion estimate.
 
 The fitter holds two frames. While one frame is fitted, the windows of the
 next one fill the other half of the window buffer, so the matcher is not
@@ -40,8 +42,9 @@ types come from ``pxt_pkg``. ``rst_n`` is the active-low asynchronous reset.
    * - ``regs_fit_live``
      - in
      - ``pxt_live_t``
-     - ``converge_threshold`` (``FIT_CONVERGE``) is sampled when a frame's
-       fit starts
+     - ``converge_threshold`` (``FIT_CONVERGE``) and the fields of
+       ``motion`` that the fitter uses (``MOTION_CTRL``, ``MOTION_BASE``,
+       ``MOTION_CONVERGE``) are sampled when a frame's fit starts
    * - ``fit_track_valid``, ``fit_track_ready``
      - out, in
      - ``logic``
@@ -69,10 +72,12 @@ beat.
 The fit engine takes the full halves in frame order. For a frame of ``N``
 ions it
 
-1. samples ``converge_threshold``,
+1. samples ``converge_threshold`` and the micromotion registers,
 2. runs ``R = ctx.cfg.fit_iters`` rounds (``fit_iters`` of 0 is used as 1
    and values above 4 as 4),
-3. sends the SOF beat, one beat per ion in arrival order and the EOF beat.
+3. runs ``W`` width rounds over the ions whose species has the estimator on
+   (see `Width rounds`_),
+4. sends the SOF beat, one beat per ion in arrival order and the EOF beat.
 
 A frame without ions gives the SOF and EOF beats at once. The SOF beat and
 the ion beats carry the context of the frame's SOF beat. The EOF beat carries
@@ -267,9 +272,11 @@ diagonal motion shows in both axes, and its sign is not measured.
 The fitter samples ``MOTION_CTRL``, ``MOTION_BASE`` and ``MOTION_CONVERGE``
 (``regs_fit_live.motion``) with ``converge_threshold`` when it starts a
 frame. The estimator is on for species ``s`` when ``W = ROUNDS`` is 1 or 2
-and ``ENABLE[s]`` is set. After the ``R`` position rounds the fitter runs
-``W`` width rounds over the ions whose species has the estimator on. The
-other ions skip them and take no pipeline time in them.
+and ``ENABLE[s]`` is set. ``ROUNDS`` of 3, which the register refuses, is
+used as 2. After the ``R`` position rounds the fitter runs ``W`` width
+rounds over the ions whose species has the estimator on, in arrival order.
+The other ions skip them and take no pipeline time in them. A frame with no
+such ion runs no width round.
 
 Width round ``w`` (1 to ``W``) takes one Gauss-Newton step on
 ``theta = (sx, sy, A, B)``, where ``sx`` and ``sy`` are the squared widths
@@ -403,6 +410,23 @@ The fit runs in fixed point. The formats below are those of the hardware.
    * - ``1 / sigma``
      - unsigned Q2.16
      - Constant table indexed by the width code
+   * - Squared widths ``sx``, ``sy``
+     - unsigned Q9.14
+     - px², clamped to the band after every width round. ``sigma^2`` is
+       exact in this format.
+   * - Inverse width ``1 / sqrt(s)`` of an axis
+     - unsigned Q2.16
+     - The ``1 / sigma`` table for ``sigma^2``, else a reciprocal square
+       root of the squared width. It takes a seed from a table of 192
+       steps of 1/64 in the mantissa and one Newton-Raphson step, which
+       leaves a relative error below ``4e-5`` before the rounding.
+   * - Ratio ``r = 2^k / s`` of an axis
+     - unsigned Q2.16
+     - In [1.9, 3.8], the square of the Newton-Raphson result times 2, 4
+       or 8
+   * - Width factor ``w = t r``
+     - signed Q9.14
+     - Takes the place of ``u`` in the own model's factors of a width round
    * - ``u`` (offset over width)
      - signed Q4.14
      - ``g`` is 0 for ``|u| >= 6``
@@ -426,6 +450,9 @@ The fit runs in fixed point. The formats below are those of the hardware.
        entry lies in [0.25, 1), the right-hand side by one power of two so
        that its largest entry lies in [0.5, 1). Matrix and ``L`` in 32
        bits, solution in 40 bits.
+   * - Micromotion estimate ``vx``, ``vy``
+     - signed Q5.9
+     - px², rounded from ``sx - b_s`` and saturated
 
 The fixed point may differ from float64 arithmetic of the algorithm above
 only in these ways:
@@ -436,6 +463,9 @@ only in these ways:
 - ``1 / sigma``, ``u``, the models, the sums and the solver are rounded to
   the formats above.
 - Results are rounded to the parameter formats before the next round.
+- The inverse widths of width round 2 come from the reciprocal square root
+  above, so the model that round subtracts has the squared width ``s``
+  within a relative ``8e-5``.
 
 Every product that forms ``u``, the factors of ``g``, the models and the
 normal equations is rounded to nearest with ties away from zero, so a
@@ -476,6 +506,10 @@ In the crystals at two widths it was 0.0152 pixel, on an ion with 24
 neighbours whose amplitude fell to its minimum in round 1. Such an ion's
 position step is divided by its amplitude, so the rounding of its sums
 weighs far more than the estimate below allows for.
+
+The width rounds must give ``vx`` and ``vy`` within 1/64 px² of the same
+fit in float64 for at least 99.9 % of estimated ions. The figures of
+``make test-fit.motion`` are in `Verification`_.
 
 The singular test, ``converged`` and ``clipped`` compare fixed-point values
 with their limits. They can differ from a float64 model only where the
@@ -734,6 +768,447 @@ squares solution is poorly determined along a dense chain, while four
 rounds from the integer centres, with the step clip, stay close to the
 start. It is a floor only from about 3 widths up.
 
+Micromotion study
+-----------------
+
+``make motion-study`` fits synthetic frames with moving ions in float64. It
+chooses the step clip, the band and the damping of `Width rounds`_ for one
+and for two width rounds, compares the RMS errors of ``vx`` and ``vy`` with
+those of a least-squares width fit, and measures the track table's alarm on
+moving and still ions (see :doc:`tracking`, Micromotion averages). It takes
+five to seven minutes on two processes of the shared machine, writes its
+figures to ``motion_study/`` in the build folder and fails when a target
+below is missed. Two runs gave the same figures.
+``dv/model/test_motion_study.py`` runs a small subset in CI.
+
+Test frames with micromotion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model's frames, the fitter testbench and the top-level tests render
+every ion with ``frames.ion_fractions``. The PSF is a Gaussian integrated
+over each pixel (pixel ``(px, py)`` covers ``px - 1/2`` to ``px + 1/2``),
+so a still ion's image has the variance ``sigma^2 + 1/12`` per axis. An ion
+with micromotion of amplitude ``a`` along the direction ``theta`` (from the
+x axis towards +y) is the average of that image over 32 evenly spaced
+phases of ``a sin(phi)``. The 32 samples give the arcsine distribution's
+variance ``a^2 / 2`` exactly, so the true growth of the squared widths is
+
+.. code-block:: text
+
+   vx_true = (a^2 / 2) cos^2(theta)        vy_true = (a^2 / 2) sin^2(theta)
+
+(``frames.motion_truth``). Photons and background are Poisson at fixed
+seeds. The pixel integration and any difference between the programmed and
+the true width are taken up by the baseline, which the study calibrates on
+still ions as software does.
+
+Scenes and reference
+~~~~~~~~~~~~~~~~~~~~
+
+The accuracy scenes are rows of eight ions with 9x9 windows at widths 1.2,
+1.4, 1.6, 1.8 and 2.0, drawn by the fitter testbench's scene generator. The
+ions are isolated (14 pixels apart, so none has a neighbour) or form chains
+at 3 or 4 widths spacing. Every ion moves with an amplitude uniform in 0 to
+1.5 pixel along a direction uniform in 0 to 180 degrees and has 2,000 to
+5,000 photons (log-uniform), and every frame has a background of 2 to 20
+photons per pixel. Four position rounds precede the width rounds. Each of
+the 15 groups (geometry and width) has 40 frames, 320 ions. Every
+estimator's baseline is the mean squared width that it reads on 64 still
+isolated ions of the same width.
+
+The reference is the least-squares width fit of each window at the held
+position, with the neighbours subtracted at their own fitted parameters.
+It is the fixed point of the width rounds without step clip, band or round
+limit, reached with 60 rounds of half steps, and the model checks compare
+it with SciPy. On chains at 3 widths that fixed point is poorly determined,
+because a window holds the core of its neighbours and their widths trade
+against the ion's own. Most of those fits still move by more than
+10^-4 px² in round 60 (by up to 0.09 px²), and their RMS errors lie above
+those of two rounds, so the comparison is weak there.
+
+Step rule
+~~~~~~~~~
+
+The candidates are every combination of a step clip ``C`` of 1, 2 or 4
+px², a band top of ``sigma^2`` plus 2, 2.5 or 3.5 px² and, for two rounds,
+no damping, half the step in round 2 for ions with a neighbour, or half the
+step in round 2 for every ion. The band bottom is ``sigma^2 / 2``. A rule
+meets the accuracy target in a group when the RMS errors of ``vx`` and
+``vy`` are each at most 1.05 times the reference's. The band must hold 1.5
+px² plus three standard deviations of the reference estimate above
+``sigma^2`` at width 1.2, which is 1.81 px², so every band top studied
+qualifies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Rule
+     - Groups met
+     - Worst ratio
+     - Estimates clipped (of 4,800)
+   * - W = 1, ``C = 1``
+     - 12 of 15
+     - 1.385
+     - 236
+   * - W = 1, ``C = 2`` or 4
+     - 12 of 15
+     - 1.434
+     - 0 to 2
+   * - W = 2, ``C = 1``, no damping
+     - 13 of 15
+     - 1.135
+     - 236
+   * - W = 2, ``C = 2`` or 4, no damping
+     - 14 of 15
+     - 1.087
+     - 0 to 5
+   * - W = 2, half step for coupled ions
+     - 12 or 13 of 15
+     - 1.099 to 1.104
+     - 0 to 236
+   * - W = 2, half step for every ion
+     - 13 of 15
+     - 1.102 to 1.107
+     - 0 to 236
+
+The band top changes no error, because two rounds from ``sigma^2`` seldom
+reach it. The study keeps the specification's rule for one and for two
+rounds: no damping, ``C = 2`` and the band ``[sigma^2 / 2, sigma^2 +
+5/2]``. A clip of 1 px² flags about one estimate in twenty as clipped, and
+the track table leaves such estimates out of its average. Damping costs a
+group, because the second Gauss-Newton step from ``sigma^2`` still falls
+short of the fixed point. A band top of ``sigma^2 + 2`` would also hold the
+1.81 px², but it clips 5 estimates where the specification's clips 2.
+
+Accuracy
+~~~~~~~~
+
+With the chosen rule, ``make motion-study`` measured these RMS errors in
+px². The ratio is the larger of the two axes' ratios to the reference.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 18 10 18 10
+
+   * - Group
+     - Reference vx, vy
+     - W = 1 vx, vy
+     - Ratio
+     - W = 2 vx, vy
+     - Ratio
+   * - isolated, 1.2
+     - 0.112, 0.098
+     - 0.094, 0.083
+     - 0.842
+     - 0.118, 0.102
+     - 1.048
+   * - isolated, 1.4
+     - 0.134, 0.127
+     - 0.118, 0.117
+     - 0.921
+     - 0.137, 0.129
+     - 1.019
+   * - isolated, 1.6
+     - 0.189, 0.198
+     - 0.172, 0.182
+     - 0.921
+     - 0.189, 0.198
+     - 1.004
+   * - isolated, 1.8
+     - 0.261, 0.251
+     - 0.245, 0.234
+     - 0.938
+     - 0.261, 0.251
+     - 1.002
+   * - isolated, 2.0
+     - 0.375, 0.356
+     - 0.351, 0.328
+     - 0.938
+     - 0.374, 0.355
+     - 0.998
+   * - chain 3 w, 1.2
+     - 0.286, 0.101
+     - 0.220, 0.095
+     - 0.943
+     - 0.207, 0.095
+     - 0.941
+   * - chain 3 w, 1.4
+     - 0.296, 0.156
+     - 0.230, 0.157
+     - 1.007
+     - 0.214, 0.149
+     - 0.959
+   * - chain 3 w, 1.6
+     - 0.467, 0.201
+     - 0.307, 0.199
+     - 0.990
+     - 0.274, 0.190
+     - 0.945
+   * - chain 3 w, 1.8
+     - 0.565, 0.322
+     - 0.382, 0.284
+     - 0.880
+     - 0.308, 0.273
+     - 0.848
+   * - chain 3 w, 2.0
+     - 0.822, 0.444
+     - 0.455, 0.415
+     - 0.934
+     - 0.389, 0.387
+     - 0.871
+   * - chain 4 w, 1.2
+     - 0.127, 0.104
+     - 0.182, 0.133
+     - 1.434 (misses)
+     - 0.138, 0.095
+     - 1.087 (misses)
+   * - chain 4 w, 1.4
+     - 0.173, 0.138
+     - 0.194, 0.185
+     - 1.339 (misses)
+     - 0.145, 0.132
+     - 0.953
+   * - chain 4 w, 1.6
+     - 0.234, 0.189
+     - 0.229, 0.208
+     - 1.099 (misses)
+     - 0.200, 0.185
+     - 0.977
+   * - chain 4 w, 1.8
+     - 0.303, 0.255
+     - 0.269, 0.264
+     - 1.033
+     - 0.268, 0.253
+     - 0.990
+   * - chain 4 w, 2.0
+     - 0.415, 0.400
+     - 0.381, 0.390
+     - 0.976
+     - 0.393, 0.397
+     - 0.992
+
+Two rounds meet the target in 14 of 15 groups and miss on chains at 4
+widths and width 1.2. One round misses on chains at 4 widths from width 1.2
+to 1.6, because it subtracts moving neighbours at ``sigma^2``. On isolated
+ions one round scatters less than the reference, because one step from
+``sigma^2`` stops short of the noisy fixed point.
+
+Alarm
+~~~~~
+
+The alarm is measured on sequences of 32 frames of six ions, every other
+ion moving with ``a = 1.0`` along a random direction, at 5,000 photons and
+a background of 2 to 5. The positions move by 0.05 pixel RMS from frame to
+frame. Isolated rows, chains at 4 widths and chains at 3 widths take turns,
+12 sequences of each at widths 1.2, 1.35, 1.5, 1.6, 1.8 and 2.0.
+``MOTION_BASE`` is the mean squared width of 256 still ions of the same
+geometry and width under the same light. The average and the alarm follow
+:doc:`tracking`, Micromotion averages, exactly, with ``k = 3`` and ``L =
+0.125`` px² up to width 1.5 and ``k = 4`` and ``L = 0.25`` px² above. The
+target is the alarm up in at least 99 % of the moving ions' frames from
+frame 16 on and in at most 1 % of the still ions' frames. Each row below
+judges 576 frames of moving ions and 576 of still ions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 13 13 17 17 14
+
+   * - Width
+     - Geometry
+     - Moving up
+     - Still up
+     - vx + vy moving (px²)
+     - vx + vy still (px²)
+     - Target
+   * - 1.2
+     - isolated
+     - 100.0 %
+     - 0.0 %
+     - 0.551 ± 0.111
+     - -0.002 ± 0.086
+     - meets
+   * - 1.2
+     - chain 4 w
+     - 100.0 %
+     - 0.0 %
+     - 0.443 ± 0.129
+     - 0.000 ± 0.094
+     - meets
+   * - 1.2
+     - chain 3 w
+     - 100.0 %
+     - 39.9 %
+     - 0.429 ± 0.173
+     - 0.088 ± 0.112
+     - misses
+   * - 1.35
+     - isolated
+     - 100.0 %
+     - 0.0 %
+     - 0.529 ± 0.147
+     - -0.012 ± 0.118
+     - meets
+   * - 1.35
+     - chain 4 w
+     - 100.0 %
+     - 0.0 %
+     - 0.475 ± 0.155
+     - -0.002 ± 0.121
+     - meets
+   * - 1.35
+     - chain 3 w
+     - 98.3 %
+     - 19.1 %
+     - 0.409 ± 0.189
+     - 0.035 ± 0.153
+     - misses
+   * - 1.5
+     - isolated
+     - 100.0 %
+     - 0.5 %
+     - 0.552 ± 0.192
+     - 0.011 ± 0.161
+     - meets
+   * - 1.5
+     - chain 4 w
+     - 100.0 %
+     - 0.7 %
+     - 0.464 ± 0.200
+     - 0.003 ± 0.164
+     - meets
+   * - 1.5
+     - chain 3 w
+     - 98.8 %
+     - 24.3 %
+     - 0.402 ± 0.222
+     - 0.061 ± 0.169
+     - misses
+   * - 1.6
+     - isolated
+     - 100.0 %
+     - 0.0 %
+     - 0.538 ± 0.228
+     - 0.001 ± 0.199
+     - meets
+   * - 1.6
+     - chain 4 w
+     - 100.0 %
+     - 0.0 %
+     - 0.466 ± 0.228
+     - -0.031 ± 0.203
+     - meets
+   * - 1.6
+     - chain 3 w
+     - 72.2 %
+     - 4.9 %
+     - 0.354 ± 0.255
+     - 0.079 ± 0.203
+     - misses
+   * - 1.8
+     - isolated
+     - 100.0 %
+     - 1.7 %
+     - 0.516 ± 0.348
+     - -0.004 ± 0.287
+     - misses
+   * - 1.8
+     - chain 4 w
+     - 99.3 %
+     - 0.9 %
+     - 0.507 ± 0.351
+     - -0.012 ± 0.291
+     - meets
+   * - 1.8
+     - chain 3 w
+     - 78.0 %
+     - 4.5 %
+     - 0.370 ± 0.351
+     - 0.025 ± 0.291
+     - misses
+   * - 2
+     - isolated
+     - 98.1 %
+     - 13.4 %
+     - 0.559 ± 0.482
+     - 0.068 ± 0.439
+     - misses
+   * - 2
+     - chain 4 w
+     - 95.8 %
+     - 8.9 %
+     - 0.491 ± 0.501
+     - -0.031 ± 0.439
+     - misses
+   * - 2
+     - chain 3 w
+     - 81.9 %
+     - 3.5 %
+     - 0.398 ± 0.495
+     - 0.016 ± 0.443
+     - misses
+
+The table is for two width rounds. The last two columns give the mean and
+the standard deviation of one frame's ``vx + vy``. With one round the alarm
+misses in the same rows except isolated ions at width 1.8, and also on
+chains at 4 widths from width 1.2 to 1.5 and at 1.8, where still ions beside
+moving ones have the alarm up in 3 % to 20 % of their frames. The study
+prints every ion that misses, with the number of frames in which its alarm
+was wrong.
+
+Three causes account for the misses. First, the track table starts the
+average with the first estimate at full weight, so at frame 16 with
+``k = 4`` that one estimate still weighs ``(15/16)^15``, about 0.38. The
+study also runs a variant of the average whose shift grows with the count
+(0, 1, 2, 2, 3, 3, 3, 3, 4 and on, up to ``k``), which is not the
+specification's rule. With two rounds it meets the target on isolated ions
+and chains at 4 widths up to width 1.8. Second, at width 2.0 a 9x9 window
+reaches only two widths from the ion, and one frame's ``vx + vy`` scatters
+by 0.44 to 0.50 px². The variant still misses there: isolated still ions
+have the alarm up in 4.0 % of their frames, and moving ions in chains at 4
+widths in 98.3 %. Third, on
+chains at 3 widths each window holds the core of its neighbours. A still
+ion beside a moving one then reads part of its neighbour's motion, and a
+moving ion reads 0.35 to 0.43 px², against 0.52 to 0.56 px² when it is
+isolated. No step clip, band or damping studied changes that, and the
+variant does not either.
+
+Fixed-point estimates
+~~~~~~~~~~~~~~~~~~~~~
+
+``make accuracy`` and ``make test-fit.accuracy_ci`` run the width rounds on
+every ion of the position accuracy frames, two rounds for the first half of
+the ions and one for the rest. Every ion of a frame moves with one
+amplitude of up to 1.5 pixel along one direction, and ``MOTION_BASE`` is
+2.625 px² for every width, so ``vx`` and ``vy`` take both signs. The
+fitter's ``vx`` and ``vy`` are compared with the float64 model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 24 18 18
+
+   * - Run
+     - Estimates
+     - Within 1/64 px² of the model
+     - Largest difference (px²)
+     - Motion flags that differ
+   * - ``make accuracy``
+     - 6,055
+     - 99.934 % (4 outside)
+     - 0.0217
+     - 0
+   * - ``make test-fit.accuracy_ci``
+     - 919
+     - 100 %
+     - 0.0069
+     - 0
+
+The four estimates outside lie in crystals at two widths with 500 photons
+and a background of 20. The RMS difference was 0.0014 px² (vx) and 0.0015
+px² (vy). With the width rounds on, every position of both runs lay within
+1/64 pixel of the model and the RMS position error against the truth was
+1.0000 times the model's.
+
 Solver
 ------
 
@@ -782,6 +1257,62 @@ parameter scales by one place more than the others, which halves them
 exactly before the clip. The update of a system leaves the solver 91 cycles
 after the queue hands the system over, so 92 to 96 cycles after it arrives.
 
+A width round uses the same pipeline and schedule. Its own-model factors
+carry ``w = t * r`` in place of ``u``, where ``t = (X - x)^2 / (2 s)`` is the
+exponential table's argument and ``r = 2^k / s`` is the ratio of the axis,
+with ``k`` chosen so that ``r`` lies in [1.9, 3.8]. The width column of
+``J`` is then ``(A / 2^k) * G * w``, so the row pipeline sums ``G * w``
+where a position round sums ``G * u``, and the solver takes ``a = A`` and
+shifts each width step back by ``k`` more places. The range of ``r`` is the
+largest in which ``(G * w)^2``, at most ``(0.368 r)^2``, stays within the
+factor format. A smaller ``r`` leaves the factors of a window near the ion
+with too few bits, and a window whose width column is exactly a multiple
+of the amplitude column then misses the pivot test. The update then clips the two steps to ``C``
+and clamps the squared widths to the band of the ion's species instead of
+the window, and a width round's steps are never halved.
+
+The update writes the squared widths with the amplitude and background
+into the width table, and two reciprocal square root units make each
+axis' inverse width ``1 / sqrt(s)`` and ratio on the way. They add 5
+cycles, and the next round reads its first parameters 9 cycles after the
+last update of the round before, so no round reads a width that is not
+yet written. The fitter's checker asserts that order. The output can read
+an ion 4 cycles after the last update, so the squared widths of that
+update are also kept in a register, from which the output takes them.
+
+Reciprocal square root
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each axis' inverse width and ratio come from ``pxt_fit_rsqrt``, whose result
+is exact to the bit as given here. It takes a squared width code ``s``
+(unsigned Q9.14, 23 bits) and gives its results five cycles later, one
+input a cycle.
+
+1. Normalize. With ``p`` the index of the highest set bit of ``s`` (0 for
+   ``s = 0``), ``e = floor(p / 2)`` and the mantissa
+   ``m = floor(s * 2^16 / 4^e) mod 2^18``, unsigned Q2.16 in [1, 4) for
+   ``s > 0``. The input is low when ``s = 0`` or ``e < 5``.
+
+2. Seed. The index ``j = floor(m / 2^10)`` (the top eight bits of ``m``)
+   selects ``a_j`` and ``b_j``. With ``q = 2 * max(j, 64) + 1``,
+   ``y_j = isqrt(floor(2^43 / q))``, the largest integer whose square is
+   not above ``floor(2^43 / q)``, so ``y_j`` is ``1 / sqrt(q / 128)`` with
+   18 fraction bits, truncated. Then ``a_j = floor((3 * y_j + 1) / 2)`` and
+   ``b_j = floor((y_j^3 + 2^36) / 2^37)``, which are ``3 y / 2`` and
+   ``y^3 / 2`` rounded to nearest (half up) at 18 fraction bits.
+
+3. Newton step. ``y = (a_j - floor(m * b_j / 2^16)) mod 2^19``.
+
+4. Inverse width, unsigned Q2.16. For a low input it is ``2^18 - 1``.
+   Otherwise ``v = y`` when ``e = 5`` and
+   ``v = floor((y + 2^(e - 6)) / 2^(e - 5))`` when ``e > 5``, and the result
+   is ``v``, or ``2^18 - 1`` when ``v >= 2^18``.
+
+5. Ratio and shift. The lift is ``L = 1`` for ``m < 68985``, ``L = 2``
+   for ``m < 137970`` and ``L = 3`` above. The ratio, unsigned Q2.16 in
+   18 bits, is ``floor((y^2 + 2^(19 - L)) / 2^(20 - L)) mod 2^18``, and the
+   shift is ``k = 2e - 14 + L``.
+
 Timing
 ------
 
@@ -808,13 +1339,15 @@ groups of eight to eight table units. A group takes nine cycles, one window
 column a cycle in every lane, so the unit makes eight lookups a cycle. A
 ninth table unit makes the own model's factors of the ion's ``k_i``
 columns. The factors go into one of four sets of the neighbour store,
-chosen by the ion's index modulo 4, and the pipeline takes the set once it
-is complete. A set is free again once the pipeline has sent the ion's
+chosen by the ion's place in the round modulo 4 (its index in a position
+round), and the pipeline takes the set once it is complete. A set is free again once the pipeline has sent the ion's
 system.
 
-The round's start pulse is cycle 0. For ion ``i`` (0 to ``N - 1``) the
-cycles below follow one another; ``max`` of a term of a missing ion is
-left out.
+The round's start pulse is cycle 0. For ion ``i`` (0 to ``N - 1``) of the
+round the cycles below follow one another; ``max`` of a term of a missing
+ion is left out. A width round numbers only its estimated ions, in arrival
+order, and ``N`` is their count, while ``n_i`` still counts every
+neighbour of the ion.
 
 1. The column-factor unit takes the ion at
    ``A_0 = 6`` and ``A_i = max(A_{i-1} + k_{i-1}, B_{i-1} + 1, F_{i-4} + 1)``.
@@ -841,11 +1374,13 @@ cycles, and a frame takes
 
 .. code-block:: text
 
-   T_frame = T_1 + T_2 + ... + T_R + N + 6
+   T_frame = T_1 + T_2 + ... + T_R + T_{R+1} + ... + T_{R+W} + N + 6
 
 cycles from the cycle its EOF beat is taken, with the fit engine idle, to
 the cycle its own EOF beat leaves, with ``fit_track_ready`` held high. All
-rounds of a frame take the same time. The rounding up is the wait for the
+position rounds of a frame take the same time, and so do all its width
+rounds, which are as long as position rounds when every ion is estimated.
+``N`` in the last term is the frame's ion count. The rounding up is the wait for the
 solver's next period, and the 95 cycles are the solver, the barrier and the
 start of the next round. A frame without ions, or an aborted one, gives its
 two beats within 4 cycles of being taken.
@@ -885,6 +1420,36 @@ test-fit.review`` measured the last one. It also found the formula exact on
 the specification's 2D throughput target, whose frames come every 32,768
 cycles. The 64-ion frame of the release before this one, with six
 neighbours each, took 17,015 cycles.
+
+Width rounds add their own rounds to these frames. With every ion
+estimated, the frames above take
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Frame (9x9 windows, 4 rounds, every ion estimated)
+     - Cycles with ``W = 1``
+     - Cycles with ``W = 2``
+     - Measured, ``W = 2``
+   * - 64 ions, 63 neighbours each
+     - 27,095
+     - 32,500
+     - 32,500
+   * - 64 ions, 6 neighbours each
+     - 6,770
+     - 8,110
+     - not measured
+   * - 32 ions, 2 neighbours each
+     - 3,688
+     - 4,418
+     - not measured
+
+The first two columns are those of the formula. ``make
+test-fit.motion_review`` measured the last one and found the formula exact
+on frames with enabled and disabled species. The first row is the worst
+case of the 2D throughput target with both width rounds, and it leaves
+268 cycles of the 32,768.
 
 Number of lanes
 ~~~~~~~~~~~~~~~
@@ -950,30 +1515,39 @@ Storage
    * - Round tables (``pxt_ram_1r1w``)
      - 2 x 64 x 87 bits
      - Parameters of the odd and even rounds
+   * - Width tables (``pxt_ram_1r1w``)
+     - 2 x 64 x 165 bits
+     - Amplitude, background, and the squared width, inverse width, ratio
+       and shift of each axis, of the odd and even width rounds
    * - Flags (flops)
      - 64 x 3 bits
      - ``converged`` and ``clipped`` of the last round, and whether the
        ion has a neighbour
+   * - Motion flags (flops)
+     - 64 x 4 and 2 x 64 bits
+     - Whether the ion is estimated, ``converged`` of the last width round,
+       ``clipped`` and ``singular`` of any, and ``saturated`` of each
+       half
    * - Neighbour mask (flops)
      - about 1,200 bits
      - Box distances of the 64 ions to one window, the qualified mask and
        the mask of the next ion
    * - Neighbour store (ten ``pxt_ram_1r1w``)
-     - 10 x 32 x 184 bits
-     - Four sets of eight passes: the row positions and species of eight
-       neighbours, and for each window column their amplitudes times
-       column factors (unsigned Q13.10), in 40 ``fakeregfile_32x46``
-       macros
+     - 32 x 312 and 9 x 32 x 184 bits
+     - Four sets of eight passes: the row positions and inverse widths
+       along y of eight neighbours, and for each window column their
+       amplitudes times column factors (unsigned Q13.10), in 43
+       ``fakeregfile_32x46`` macros
    * - Own factors (flops)
-     - 4 x about 1,300 bits
-     - Parameters, column factors and amplitude times column factors of
-       the own model of each set
+     - 4 x about 1,400 bits
+     - Parameters, widths, column factors and amplitude times column
+       factors of the own model of each set
    * - Column-factor lanes (flops)
-     - about 1,900 bits
+     - about 2,200 bits
      - A group of eight neighbours being read, the eight being looked up,
        and the amplitudes of up to four groups in the table units
    * - Solver queue (flops)
-     - 2 x 559 bits
+     - 2 x 569 bits
      - Normal equations and parameters of up to two ions
    * - Solver stages (flops)
      - about 8,200 bits
@@ -985,7 +1559,10 @@ taken and written by the column-factor unit only into a set that the
 pipeline has not taken, so no word is read and written in one cycle; the
 fitter's checker asserts both. Round 1 reads the initial estimates, round
 ``r`` reads the round table of parity ``r-1`` and writes the other one,
-and the output reads the table of round ``R``.
+and the output reads the table of round ``R``. The width rounds read the
+table of round ``R`` and write none. Width round ``w`` writes the width
+table of parity ``w``, width round 2 reads the other one for its estimated
+ions, and the output reads the width table of round ``W``.
 
 Verification
 ------------
@@ -1004,7 +1581,15 @@ and that solver results arrive only inside a round, one per ion. It also
 checks that the solver's queue never refuses a system, that two systems are
 at least five cycles apart, that a round starts only when the solver is
 idle, and that the neighbour store is read and written only in sets that
-the row pipeline and the column-factor unit hold.
+the row pipeline and the column-factor unit hold. For the width rounds it
+checks that they write no position and change no position flag, that an
+ion is estimated exactly when its frame has width rounds and its species
+the estimator, that the motion fields of an ion not estimated are zero,
+and that width round 2 reads the width table only after every ion of
+round 1 is written into it. The spacing and queue checks above hold in the
+width rounds as well. The cover points of ``pxt_fitter_cov`` include
+every motion flag on an ion beat, a squared width clamped to its band, and
+frames of one and of two width rounds.
 
 .. list-table::
    :header-rows: 1
@@ -1031,8 +1616,16 @@ the row pipeline and the column-factor unit hold.
        round 1 by more than its allowance
    * - ``make test-fit.accuracy_ci``
      - Passes, with the figures of `Formats and accuracy`_
+   * - ``make test-fit.motion``
+     - 7 of 7 testcases pass. Of 387 motion estimates, every one lies
+       within 1/64 px² of the float64 model, the largest difference is
+       0.0063 px², and the flags match where the model's compared
+       quantity is not near its limit
+   * - ``make test-fit.motion_review``
+     - 5 of 5 testcases pass, including the cycle rules of `Timing`_ for
+       width rounds over enabled and disabled species, exact on every frame
    * - ``make test-top.measure``
-     - 5 of 5 testcases pass. The 32-ion linear record leaves at most
+     - Measured before the width rounds. 5 of 5 testcases pass. The 32-ion linear record leaves at most
        14,088 cycles after the last pixel, the dense chain at most 8,580
        with all 32 ions fitted but one or two neighbours each, and the two
        staggered rows at most 11,430 with 26 ions of one to four neighbours.
@@ -1043,9 +1636,11 @@ the row pipeline and the column-factor unit hold.
    * - ``make accuracy``, ``make fit-study``
      - Not yet rerun on the design with eight lanes
    * - ``make synth-pxt_fitter``
-     - 359,309 cells, 72,418 um² of which 21,459 um² of macros, layout
-       estimate +1 ps (met), ideal-clock slack -227 ps (marginal) from the
-       operand select of a solver multiply unit into its partial products.
-       The release before this one had 258,068 cells
+     - 376,165 cells, 75,876 um² of which 22,532 um² of macros (58, with 3
+       for the width tables and 3 more for the neighbour store), layout
+       estimate +1 ps (met), ideal-clock slack -142 ps (marginal) from the
+       partial products of a solver multiply unit into its product. Before
+       the width rounds the fitter had 359,309 cells and 72,418 um²
    * - ``make equiv-pxt_fitter``
-     - Equivalent (exit 0), the 52 macros compared at their pins
+     - Not rerun since the width rounds. Before them it gave equivalent
+       (exit 0), the 52 macros compared at their pins

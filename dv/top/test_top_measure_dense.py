@@ -1,5 +1,6 @@
 """Throughput with a dense 64-ion crystal that the detector resolves in full"""
 
+import os
 import time
 
 import cocotb
@@ -19,11 +20,22 @@ SIGMA = 2.0
 PHOTONS = (5000.0, 5000.0)
 FRAMES = 4
 
+# Stimulus seed at PXT_SEED 1, and the step between run seeds
+BASE_SEED = 1606
+SEED_STEP = 1000
+
+
+def stimulus_seed():
+    """Seed of the crystal and its noise, drawn from the run seed PXT_SEED (1 gives the base seed)."""
+    run_seed = int(os.environ.get("PXT_SEED", "1"))
+    return seed_from_env(BASE_SEED + SEED_STEP * (run_seed - 1))
+
 
 @cocotb.test(timeout_time=900, timeout_unit="ms")
 async def throughput_dense_crystal_2d(dut):
     """Back-to-back 512x64 frames of an 8x8 square crystal at 6.5 px, width 2.0, four 9x9 species, four rounds"""
-    seed = seed_from_env(1606)
+    seed = stimulus_seed()
+    dut._log.info("run seed PXT_SEED %s, stimulus seed %d", os.environ.get("PXT_SEED", "1"), seed)
     started = time.time()
     images, truths = dense_crystal.dense_frames(COLUMNS, ROWS, PITCH, SIGMA, PHOTONS, FRAMES, seed)
 

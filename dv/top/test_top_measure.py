@@ -4,6 +4,7 @@ import time
 
 import cocotb
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 from env.camera import frame_beats
 from env.flow import bring_up, drain, finish, watch_head
@@ -15,6 +16,19 @@ import fit_model
 
 WIDTH, HEIGHT = 512, 64
 LATENCY_LIMIT = 20_000
+WIDTH_ROUNDS = 2
+ALL_SPECIES = 0xF
+
+
+def motion_registers(rounds=WIDTH_ROUNDS, enable=ALL_SPECIES):
+    """MOTION_CTRL with the width rounds after the position rounds and the estimator on for the given species."""
+    word = rounds << REGS.MOTION_CTRL_ROUNDS_SHIFT | enable << REGS.MOTION_CTRL_ENABLE_SHIFT
+    return ((REGS.MOTION_CTRL, word),)
+
+
+def measure_registers(species):
+    """Registers of every measurement: the species' PSF widths and the estimator on for all of them."""
+    return ((REGS.SH_PSF, species_psf_word(species)),) + motion_registers()
 
 
 def render_frames(x, y, count, rng):
@@ -96,6 +110,133 @@ def zigzag_frames(count, seed, pitch, bottom):
     return render_frames(x, y, count, rng)
 
 
+def find_signal(dut, name):
+    """A signal of the top or of one of its instances, None when the hierarchy has none."""
+    if hasattr(dut, name):
+        return getattr(dut, name)
+    for child in dut:
+        try:
+            if hasattr(child, name):
+                return getattr(child, name)
+        except Exception:
+            continue
+    return None
+
+
+class BankReleaseProbe:
+    """Bank status of the frame store, read through the hierarchy.
+
+    Neither the ports nor the registers show when a bank is released, so
+    this probe reads the frame store's own status (store_ingest_bank_free
+    and store_ingest_bank) and, as a cross-check, the three release pulses
+    inside the design. It runs as an agent of the cycle loop, so its cycles
+    count as the camera's do."""
+
+    READERS = ("det", "match", "state")
+
+    def __init__(self, tb):
+        self.tb = tb
+        names = ["store_ingest_bank_free", "store_ingest_bank"]
+        for reader in self.READERS:
+            names += [f"{reader}_store_release", f"{reader}_store_release_bank"]
+        self.signals = {name: find_signal(tb.dut, name) for name in names}
+        self.missing = [name for name, signal in self.signals.items() if signal is None]
+        self.status = []
+        self.releases = []
+        tb.checker.expect(not self.missing, tb.cycle,
+                          f"frame store signals not found in the hierarchy: {', '.join(self.missing)}")
+        if not self.missing:
+            tb.agents = tb.agents + (self,)
+
+    def idle(self):
+        pass
+
+    def drive(self, cycle):
+        pass
+
+    def value(self, name):
+        value = self.signals[name].value
+        return int(value) if value.is_resolvable else None
+
+    def sample(self, cycle, in_reset):
+        if in_reset:
+            return
+        state = (self.value("store_ingest_bank_free"), self.value("store_ingest_bank"))
+        if not self.status or self.status[-1][1] != state:
+            self.status.append((cycle, state))
+        for reader in self.READERS:
+            if self.value(f"{reader}_store_release") == 1:
+                self.releases.append((cycle, reader, self.value(f"{reader}_store_release_bank")))
+
+    def offered_free(self, bank, after):
+        """First cycle after cycle after in which the frame store offers bank as free, or None."""
+        for index, (cycle, (free, offered)) in enumerate(self.status):
+            if free != 1 or offered != bank:
+                continue
+            first = max(cycle, after + 1)
+            if index + 1 == len(self.status) or first < self.status[index + 1][0]:
+                return first
+        return None
+
+    def released(self, bank, after):
+        """Cycle after the last of the three releases of bank that follow cycle after, or None."""
+        taken = {}
+        for cycle, reader, released in self.releases:
+            if cycle > after and released == bank and reader not in taken:
+                taken[reader] = cycle
+        if len(taken) < len(self.READERS):
+            return None
+        return max(taken.values()) + 1
+
+
+def bank_margins(dut, tb, probe, frame_pixels, label):
+    """Log and return how long before frame n + 2 takes its first pixel the bank of frame n was free.
+
+    Banks are handed out 0, 1, 0, 1 from reset, and the frames of a test are
+    the only ones since its reset."""
+    if probe.missing:
+        return []
+    taken = tb.camera.taken_cycles
+    frames_sent = len(taken) // frame_pixels
+    margins = []
+    for number in range(frames_sent - 2):
+        bank = number % 2
+        next_first = taken[(number + 1) * frame_pixels]
+        needed = taken[(number + 2) * frame_pixels]
+        last_pixel = taken[(number + 1) * frame_pixels - 1]
+        offered = probe.offered_free(bank, next_first)
+        released = probe.released(bank, taken[number * frame_pixels])
+        if offered is None or released is None:
+            tb.checker.error(tb.cycle, f"{label}: bank {bank} of frame {number} never offered free "
+                                       f"(status {offered}, releases {released})")
+            continue
+        margins.append(needed - offered)
+        dut._log.info("%s frame %d: bank %d offered free at cycle %d (last release %d), %d cycles after the "
+                      "frame's last pixel; frame %d takes its first pixel at cycle %d, a margin of %d cycles",
+                      label, number, bank, offered, released - 1, offered - last_pixel, number + 2, needed,
+                      needed - offered)
+        tb.checker.expect(offered >= released, tb.cycle,
+                          f"{label}: bank {bank} offered free at {offered}, before its last release at {released - 1}")
+        tb.checker.expect(needed >= offered, tb.cycle,
+                          f"{label}: bank {bank} of frame {number} free at {offered}, after frame {number + 2} "
+                          f"took its first pixel at {needed}")
+    tb.checker.expect(len(margins) == max(frames_sent - 2, 0) and margins, tb.cycle,
+                      f"{label}: {len(margins)} bank margins measured for {frames_sent} frames")
+    if margins:
+        dut._log.info("%s: the bank of frame n was free at least %d cycles before frame n + 2 took its first pixel "
+                      "(frame store bank status, hierarchical read)", label, min(margins))
+    return margins
+
+
+def check_estimated(tb, label):
+    """Check that every ion on the ion stream carries an estimate, so the width rounds really ran."""
+    ions = [ion for frame in tb.ions.frames.values() for ion in frame.ions]
+    estimated = sum(1 for ion in ions if ion["motion"]["estimated"])
+    tb.log.info("%s: %d of %d ions on the ion stream estimated", label, estimated, len(ions))
+    tb.checker.expect(ions and estimated == len(ions), tb.cycle,
+                      f"{label}: {estimated} of {len(ions)} ions estimated, every species has the estimator on")
+
+
 async def record_latencies(dut, tb, images):
     """Send each frame alone and measure its last pixel to its published record"""
     changes, stop = [], []
@@ -136,43 +277,51 @@ async def send_back_to_back(dut, tb, images, label):
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def latency_32_ions_linear(dut):
-    """32 ions on the last rows, four 9x9 species, four rounds: record within 20,000 cycles of the last pixel"""
+    """32 ions on the last rows, four 9x9 species, 4 + 2 rounds: record within 20,000 cycles of the last pixel"""
     seed = seed_from_env(1601)
     started = time.time()
     tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, 32, species=4, fit_iters=4, poll_cycles=5000,
-                              watchdog_cycles=600_000, extra=((REGS.SH_PSF, species_psf_word(4)),))
+                              watchdog_cycles=600_000, extra=measure_registers(4))
     latencies = await record_latencies(dut, tb, lattice_frames(32, 1, 2, seed, HEIGHT - 6.0))
-    dut._log.info("32-ion record latency on 512x64: worst %d cycles, limit %d (RING_HEAD read back to back); "
-                  "%.0f s of wall time", max(latencies), LATENCY_LIMIT, time.time() - started)
+    dut._log.info("32-ion record latency on 512x64 with %d width rounds: worst %d cycles, limit %d (RING_HEAD "
+                  "read back to back); %.0f s of wall time", WIDTH_ROUNDS, max(latencies), LATENCY_LIMIT,
+                  time.time() - started)
     tb.checker.expect(max(latencies) <= LATENCY_LIMIT, tb.cycle,
                       f"record latency {max(latencies)} cycles, the specification's limit is {LATENCY_LIMIT}")
     await drain(tb, host, limit=100_000)
+    check_estimated(tb, "32 ions in a line")
     await finish(tb, host)
 
 
 @cocotb.test(timeout_time=600, timeout_unit="ms")
 async def throughput_64_ions_2d(dut):
-    """Back-to-back 512x64 frames of a 4x16 crystal in 2D mode, four species and rounds: tready stays high"""
+    """Back-to-back 512x64 frames of a 4x16 crystal in 2D mode, four species, 4 + 2 rounds: tready stays high"""
     seed = seed_from_env(1602)
     started = time.time()
     tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, 64, mode=1, species=4, fit_iters=4, poll_cycles=2000,
-                              watchdog_cycles=800_000, extra=((REGS.SH_PSF, species_psf_word(4)),))
-    await send_back_to_back(dut, tb, lattice_frames(16, 4, 3, seed, HEIGHT - 8.0), "64 ions in 2D")
-    dut._log.info("64 ions in 2D: %.0f s of wall time", time.time() - started)
+                              watchdog_cycles=1_000_000, extra=measure_registers(4))
+    probe = BankReleaseProbe(tb)
+    await send_back_to_back(dut, tb, lattice_frames(16, 4, 4, seed, HEIGHT - 8.0), "64 ions in 2D")
     await drain(tb, host, limit=200_000)
+    bank_margins(dut, tb, probe, WIDTH * HEIGHT, "64 ions in 2D")
+    check_estimated(tb, "64 ions in 2D")
+    dut._log.info("64 ions in 2D: %.0f s of wall time", time.time() - started)
     await finish(tb, host)
 
 
 @cocotb.test(timeout_time=600, timeout_unit="ms")
 async def throughput_compact_crystal_2d(dut):
-    """Back-to-back 512x64 frames of a compact 64-ion crystal at two widths, width 1.2, 9x9, four rounds"""
+    """Back-to-back 512x64 frames of a compact 64-ion crystal at two widths, width 1.2, 9x9, 4 + 2 rounds"""
     seed = seed_from_env(1604)
     started = time.time()
     sigma = frames.SPECIES_SIGMA[0]
     tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, 64, mode=1, species=1, fit_iters=4, poll_cycles=2000,
-                              watchdog_cycles=800_000, extra=((REGS.SH_PSF, species_psf_word(1)),))
+                              watchdog_cycles=800_000, extra=measure_registers(1))
+    probe = BankReleaseProbe(tb)
     await send_back_to_back(dut, tb, crystal_frames(8, 8, 3, seed, 2.0, sigma), "compact crystal in 2D")
     await drain(tb, host, limit=200_000)
+    bank_margins(dut, tb, probe, WIDTH * HEIGHT, "compact crystal in 2D")
+    check_estimated(tb, "compact crystal in 2D")
 
     # Report how many ions the detector resolved and how heavy their fit was
     for number, counts in enumerate(fitted_neighbour_counts(tb)):
@@ -184,12 +333,12 @@ async def throughput_compact_crystal_2d(dut):
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def latency_32_ions_dense(dut):
-    """32 ions of width 1.2 in a chain at five widths, 9x9, four rounds: every ion fitted, record within 20,000 cycles"""
+    """32 ions of width 1.2 in a chain at five widths, 9x9, 4 + 2 rounds: all fitted, record within 20,000 cycles"""
     seed = seed_from_env(1605)
     started = time.time()
     sigma = frames.SPECIES_SIGMA[0]
     tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, 32, species=1, fit_iters=4, poll_cycles=5000,
-                              watchdog_cycles=600_000, extra=((REGS.SH_PSF, species_psf_word(1)),))
+                              watchdog_cycles=600_000, extra=measure_registers(1))
     images, truths = chain_frames(2, seed, 5.0, sigma, HEIGHT - 6.0)
     latencies = await record_latencies(dut, tb, images)
     dut._log.info("32-ion dense chain record latency on 512x64: worst %d cycles, limit %d; %.0f s of wall time",
@@ -207,16 +356,17 @@ async def latency_32_ions_dense(dut):
         tb.checker.expect(counts == full, tb.cycle,
                           f"frame {number}: neighbour counts {counts}, the full chain gives {full}")
     tb.checker.expect(len(fitted) == len(truths), tb.cycle, f"{len(fitted)} frames fitted, {len(truths)} sent")
+    check_estimated(tb, "dense chain")
     await finish(tb, host)
 
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def latency_32_ions_rows(dut):
-    """32 ions in two staggered rows 7 pixels apart, four 9x9 species, four rounds: record within 20,000 cycles"""
+    """32 ions in two staggered rows 7 pixels apart, four 9x9 species, 4 + 2 rounds: record within 20,000 cycles"""
     seed = seed_from_env(1603)
     started = time.time()
     tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, 32, species=4, fit_iters=4, poll_cycles=5000,
-                              watchdog_cycles=600_000, extra=((REGS.SH_PSF, species_psf_word(4)),))
+                              watchdog_cycles=600_000, extra=measure_registers(4))
     latencies = await record_latencies(dut, tb, zigzag_frames(2, seed, 7.0, HEIGHT - 6.0))
     dut._log.info("32-ion two-row record latency on 512x64: worst %d cycles, limit %d; %.0f s of wall time",
                   max(latencies), LATENCY_LIMIT, time.time() - started)
@@ -225,4 +375,5 @@ async def latency_32_ions_rows(dut):
     await drain(tb, host, limit=100_000)
     for number, counts in enumerate(fitted_neighbour_counts(tb)):
         dut._log.info("two rows frame %d: %d ions fitted, neighbours per ion %s", number, len(counts), counts)
+    check_estimated(tb, "two rows")
     await finish(tb, host)

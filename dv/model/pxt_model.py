@@ -1,6 +1,6 @@
 # Pyroxenite-ICT reference model
 
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 import numpy as np
 
@@ -55,6 +55,11 @@ STATE_RATE = state_model.STATE_RATE
 STATE_DARK_BASE = state_model.STATE_DARK_BASE
 STATE_BRIGHT_BASE = state_model.STATE_BRIGHT_BASE
 STATE_BAND_BASE = state_model.STATE_BAND_BASE
+MOTION_BASE_BASE = 0x1C0
+MOTION_CTRL = 0x1D0
+MOTION_RATE = 0x1D4
+MOTION_CONVERGE = 0x1D8
+MOTION_LIMIT_BASE = 0x1E0
 GATE_BASE = 0x400
 GATE_COUNT = 64
 TMPL_BASE = 0x1000
@@ -66,7 +71,7 @@ MAX_SPECIES = 4
 
 ID_VALUE = 0x50585431
 VERSION_MAJOR = 1
-VERSION_MINOR = 1
+VERSION_MINOR = 2
 VERSION_VALUE = VERSION_MAJOR << 16 | VERSION_MINOR
 CTRL_ENABLE = 1 << 0
 CTRL_COMMIT = 1 << 1
@@ -121,6 +126,7 @@ EV_ION_LOST = 3
 EV_ERROR = 4
 EV_ORDER_REPORT = 5
 EV_STATE_REPORT = 6
+EV_MOTION = 7
 
 ERR_SHORT_LINE = 0
 ERR_LONG_LINE = 1
@@ -155,6 +161,16 @@ FLAG_CONVERGED = 1 << 4
 FLAG_CLIPPED = 1 << 5
 FLAG_EMPTY = 1 << 6
 FLAG_SPECIES_CONFIRMED = 1 << 7
+
+# Motion flags, as in the record's motion word from bit 56
+MOTION_SATURATED = 1 << 0
+MOTION_SINGULAR = 1 << 1
+MOTION_CLIPPED = 1 << 2
+MOTION_CONVERGED = 1 << 3
+MOTION_ESTIMATED = 1 << 4
+MOTION_SPOILED = MOTION_SATURATED | MOTION_SINGULAR | MOTION_CLIPPED
+MOTION_COUNT_LIMIT = 255
+ALARM_RISE = 1 << 6
 
 MAX_CANDIDATES = 128
 MAX_IONS = 64
@@ -413,6 +429,13 @@ class Ion:
     clipped: bool = False
     crowded: bool = False
     scores: tuple = (0x8000,) * 4
+    motion_vx: int = 0
+    motion_vy: int = 0
+    motion_flags: int = 0
+
+    @property
+    def motion_usable(self):
+        return bool(self.motion_flags & MOTION_ESTIMATED) and not self.motion_flags & MOTION_SPOILED
 
 
 @dataclass
@@ -426,6 +449,14 @@ class Track:
     new: bool = False
     ion: Ion = None
     origin: int = None
+    average_x: int = 0
+    average_y: int = 0
+    estimates: int = 0
+    alarm: bool = False
+
+    def reported_average(self):
+        """Averages vx and vy in Q5.9, M >>> 7 per axis."""
+        return self.average_x >> 7, self.average_y >> 7
 
 
 @dataclass
@@ -444,6 +475,25 @@ def coast_limits(value):
 
 
 @dataclass
+class MotionParams:
+    """MOTION_CTRL, MOTION_RATE and MOTION_LIMIT as the track table samples them."""
+    rounds: int = 0
+    enable: int = 0
+    rate: tuple = (3,) * MAX_SPECIES
+    limit: tuple = (0x40,) * MAX_SPECIES
+
+    @classmethod
+    def from_registers(cls, live):
+        ctrl = live[MOTION_CTRL]
+        return cls(rounds=ctrl & 0x3, enable=ctrl >> 8 & 0xF,
+                   rate=tuple(live[MOTION_RATE] >> (4 * s) & 0xF for s in range(MAX_SPECIES)),
+                   limit=tuple(live[MOTION_LIMIT_BASE + 4 * s] & 0x7FFF for s in range(MAX_SPECIES)))
+
+    def on(self, species):
+        return self.rounds != 0 and bool(self.enable >> species & 1)
+
+
+@dataclass
 class TrackParams:
     alpha: int = 0x80
     beta: int = 0x40
@@ -451,6 +501,7 @@ class TrackParams:
     skip_site: int = 0x100
     skip_ion: int = 0x100
     gates: tuple = (0xFFFF,) * GATE_COUNT
+    motion: MotionParams = field(default_factory=MotionParams)
 
     def limit_of(self, species):
         """Coast limit of a species; an int coast_limit holds for every species."""
@@ -499,6 +550,7 @@ class TrackResult:
     costs: list
     answer: object = None
     job: StateJob = None
+    motion_events: list = field(default_factory=list)
 
 
 def ions_from_candidates(candidates):
@@ -655,14 +707,23 @@ class Tracker:
                 b += 1
         self.tracks = merged
 
+        # Average motion estimates and test alarms, in the new site order
+        motion_events = []
+        for site, track in enumerate(self.tracks):
+            change = motion_update(track, params.motion)
+            if change is not None:
+                motion_events.append(site | (ALARM_RISE if change else 0))
+
         matched = sum(1 for j in match if j is not None)
         answer = self.search_frame(frame_num, config, search or SearchParams(),
                                    bool(status & STATUS_TRACKS_CLEARED))
-        words = self.record_words(frame_num, config, status, len(ions), matched, total_cost, answer)
+        words = self.record_words(frame_num, config, status, len(ions), matched, total_cost, answer,
+                                  params.motion)
         self.job = self.state_job(frame_num, config, bool(status & STATUS_TRACKS_CLEARED), answer)
         return TrackResult(words=words, lost_sites=lost_sites, match=match,
                            total_cost=total_cost, matched=matched, status=status,
-                           ions=ions, costs=costs, answer=answer, job=self.job)
+                           ions=ions, costs=costs, answer=answer, job=self.job,
+                           motion_events=motion_events)
 
     def state_job(self, frame_num, config, cleared, answer=None):
         """Job and site beats that the track table sends the state discriminator."""
@@ -682,8 +743,10 @@ class Tracker:
         return StateJob(frame_num=frame_num, mode=config.mode, ion_count=config.ion_count,
                         x0=config.x0, y0=config.y0, cleared=cleared, sites=sites)
 
-    def record_words(self, frame_num, config, status, ion_total, matched, total_cost, answer=None):
+    def record_words(self, frame_num, config, status, ion_total, matched, total_cost, answer=None,
+                     motion=None):
         """Record words; answer is the permutation search's answer for the frame."""
+        motion = motion or MotionParams()
         held = len(self.tracks)
         header = [
             (frame_num & MASK32)
@@ -730,7 +793,55 @@ class Tracker:
                 | (track.coast & 0xFF) << 48
                 | (confirmed_species & 0x3) << 56,
             ]
-        return header + entries
+        motion_words = [motion_word(self.tracks[site], motion) if site < held else 0
+                        for site in range(config.ion_count)]
+        return header + entries + motion_words
+
+
+def motion_update(track, motion):
+    """Take the ion's estimate into the track's average and test the alarm.
+
+    Returns True when the alarm rose, False when it fell, None otherwise."""
+    if not motion.on(track.species):
+        track.average_x = track.average_y = track.estimates = 0
+        track.alarm = False
+        return None
+    rate = motion.rate[track.species]
+    ion = track.ion
+    if ion is not None and ion.motion_usable:
+        target_x = _signed(ion.motion_vx, 14) * 128
+        target_y = _signed(ion.motion_vy, 14) * 128
+        if track.estimates == 0:
+            track.average_x, track.average_y = target_x, target_y
+        else:
+            track.average_x += (target_x - track.average_x) >> rate
+            track.average_y += (target_y - track.average_y) >> rate
+        track.estimates = min(track.estimates + 1, MOTION_COUNT_LIMIT)
+
+    # Rise and fall with hysteresis on the exact sum of both axes
+    average_x, average_y = track.reported_average()
+    total = average_x + average_y
+    limit = motion.limit[track.species]
+    if not track.alarm and track.estimates >= 1 << rate and total >= limit:
+        track.alarm = True
+        return True
+    if track.alarm and 4 * total < 3 * limit:
+        track.alarm = False
+        return False
+    return None
+
+
+def motion_word(track, motion):
+    """Motion section word of a held track."""
+    if not motion.on(track.species):
+        return 0
+    average_x, average_y = track.reported_average()
+    word = (average_x & 0x3FFF) | (average_y & 0x3FFF) << 14 | int(track.alarm) << 61
+    ion = track.ion
+    if ion is not None:
+        word |= ((ion.motion_vx & 0x3FFF) << 28 | (ion.motion_vy & 0x3FFF) << 42
+                 | (ion.motion_flags & 0x1F) << 56)
+    return word
 
 
 # Matcher and fitter, float64 models and the tolerances of their chapters
@@ -817,16 +928,29 @@ def fit_candidates(context, codes, candidates):
     return fitted, bool(overflow), results
 
 
+def motion_flags_of(fields):
+    """Motion flag bits of a decoded pxt_motion_est_t."""
+    return ((MOTION_SATURATED if fields["saturated"] else 0)
+            | (MOTION_SINGULAR if fields["singular"] else 0)
+            | (MOTION_CLIPPED if fields["clipped"] else 0)
+            | (MOTION_CONVERGED if fields["converged"] else 0)
+            | (MOTION_ESTIMATED if fields["estimated"] else 0))
+
+
 def ions_from_stream(frame):
     """Ions and end-of-frame status seen on the ion stream for one frame."""
     ions = []
     for beat in frame.ions:
         flags = beat["flags"]
+        motion = beat.get("motion") or {"vx": 0, "vy": 0, "saturated": 0, "singular": 0,
+                                        "clipped": 0, "converged": 0, "estimated": 0}
         ions.append(Ion(x=beat["x"], y=beat["y"], species=beat["species"],
                         score=beat["best_score"], margin=beat["margin"],
                         unfitted=bool(flags["unfitted"]), converged=bool(flags["converged"]),
                         clipped=bool(flags["clipped"]), crowded=bool(flags["crowded"]),
-                        scores=tuple(beat["scores"])))
+                        scores=tuple(beat["scores"]),
+                        motion_vx=_signed(motion["vx"], 14), motion_vy=_signed(motion["vy"], 14),
+                        motion_flags=motion_flags_of(motion)))
     return ions, frame.status or {}
 
 
@@ -1187,6 +1311,14 @@ def _box_ok(value):
     return box % 2 == 1 and 3 <= box <= 15
 
 
+def _motion_ctrl_ok(value):
+    return value & 0x3 != 3
+
+
+def _motion_rate_ok(value):
+    return all((value >> (4 * n) & 0xF) <= 7 for n in range(MAX_SPECIES))
+
+
 # address: (reset, mask, check)
 SHADOW_REGISTERS = {
     SH_MODE: (0x01010100, 0x07077F01, _mode_ok),
@@ -1216,6 +1348,14 @@ LIVE_REGISTERS = {
     CAL_BAD_COUNT: (0, 0xFFFF, None),
 }
 LIVE_REGISTERS.update(state_model.STATE_REGISTERS)
+LIVE_REGISTERS.update({
+    MOTION_CTRL: (0, 0xF03, _motion_ctrl_ok),
+    MOTION_RATE: (0x3333, 0xFFFF, _motion_rate_ok),
+    MOTION_CONVERGE: (0x0040, 0xFFFF, None),
+})
+for _species in range(MAX_SPECIES):
+    LIVE_REGISTERS[MOTION_BASE_BASE + 4 * _species] = (0, 0xFFFF, None)
+    LIVE_REGISTERS[MOTION_LIMIT_BASE + 4 * _species] = (0x0040, 0x7FFF, None)
 ACTIVE_OFFSET = ACT_MODE - SH_MODE
 
 # Framing states
@@ -1554,6 +1694,7 @@ class PxtModel:
             skip_site=skip & 0xFFFF,
             skip_ion=skip >> 16 & 0xFFFF,
             gates=tuple(self.gates),
+            motion=MotionParams.from_registers(live),
         )
         tmpl = self.active[SH_TMPL]
         psf = self.active[SH_PSF]
@@ -1746,6 +1887,8 @@ class PxtModel:
             self._bump("CNT_IONS_LOST")
             self._raise_irq(IRQ_ION_LOST)
             self._event(EV_ION_LOST, site, context.frame_num, key=(base, sequence, 1 + number))
+        for number, payload in enumerate(result.motion_events):
+            self._event(EV_MOTION, payload, context.frame_num, key=(base, sequence, 1 + MAX_IONS, number))
         for number, (kind, payload) in enumerate(result.answer.events):
             if kind == EV_REORDER:
                 self._bump("CNT_REORDERS")

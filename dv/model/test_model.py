@@ -349,7 +349,7 @@ def test_scenes_deterministic_and_in_range():
 def test_register_resets():
     model = pm.PxtModel()
     expected = {
-        pm.ID: 0x50585431, pm.VERSION: 0x00010001, pm.CTRL: 0, pm.STATUS: 0,
+        pm.ID: 0x50585431, pm.VERSION: 0x00010002, pm.CTRL: 0, pm.STATUS: 0,
         pm.SH_MODE: 0x01010100, pm.SH_TMPL: 0x9999, pm.SH_PSF: 0x18181818,
         pm.SH_WIN_SIZE: 0x00400080, pm.ACT_MODE: 0x01010100, pm.ACT_WIN_SIZE: 0x00400080,
         pm.CAL_GAIN: 0x1000, pm.DET_BOX: 15, pm.DET_TAPS: 0x060F1B22,
@@ -357,10 +357,13 @@ def test_register_resets():
         pm.TRACK_COAST: 0x03030303, pm.ASSIGN_SKIP: 0x01000100, pm.ACQUIRE: 0x00030800,
         pm.REORDER: 0x00020800, pm.FIT_CONVERGE: 0x10, pm.RING_SLOTS: 2,
         pm.GATE_BASE: 0xFFFF, pm.GATE_BASE + 4 * 63: 0xFFFF, 0x100: 0, 0x144: 0, 0x148: 0,
+        pm.MOTION_BASE_BASE: 0, pm.MOTION_BASE_BASE + 12: 0, pm.MOTION_CTRL: 0,
+        pm.MOTION_RATE: 0x3333, pm.MOTION_CONVERGE: 0x40, pm.MOTION_LIMIT_BASE: 0x40,
+        pm.MOTION_LIMIT_BASE + 12: 0x40,
     }
     for addr, value in expected.items():
         assert model.read(addr) == (value, False), hex(addr)
-    for addr in (0x018, 0x054, 0x074, 0x14C, 0x1C0, 0x500, 0x1240, 0x1024, 0x1FFC, 0x2000, 0x002):
+    for addr in (0x018, 0x054, 0x074, 0x14C, 0x1DC, 0x1F0, 0x500, 0x1240, 0x1024, 0x1FFC, 0x2000, 0x002):
         assert model.read(addr) == (0, True), hex(addr)
     assert model.read(0x1000) == (0, False)
 
@@ -374,6 +377,7 @@ def test_register_refusals():
         (pm.DET_BOX, 4), (pm.DET_BOX, 1), (pm.RING_BASE, 0x400), (pm.RING_SLOTS, 1),
         (pm.RING_TAIL, 2), (pm.ID, 0), (pm.STATUS, 0), (pm.ACT_MODE, 0x01010100),
         (pm.RING_HEAD, 0), (0x100, 0), (0x1240, 0), (0x018, 0),
+        (pm.MOTION_CTRL, 0x0F03), (pm.MOTION_RATE, 0x3833), (pm.MOTION_RATE, 0xF333),
     ]
     for addr, value in refused:
         before = model.read(addr)
@@ -383,6 +387,12 @@ def test_register_refusals():
     assert model.read(pm.DET_BOX)[0] == 15
     assert not model.write(pm.SH_MODE, 0x04044001)
     assert not model.write(pm.RING_BASE, 0x8000_0800)
+    assert not model.write(pm.MOTION_CTRL, 0xFFFF_FF02)
+    assert model.read(pm.MOTION_CTRL)[0] == 0x0F02
+    assert not model.write(pm.MOTION_RATE, 0x7777_7707)
+    assert model.read(pm.MOTION_RATE)[0] == 0x7707
+    assert not model.write(pm.MOTION_LIMIT_BASE + 8, 0xFFFF_FFFF)
+    assert model.read(pm.MOTION_LIMIT_BASE + 8)[0] == 0x7FFF
 
     # Ring geometry is refused while enabled
     assert not model.write(pm.CTRL, pm.CTRL_ENABLE)
@@ -413,7 +423,8 @@ def test_register_header_addresses():
                  "DET_THRESHOLD", "MATCH_THRESHOLD", "TRACK_GAIN", "TRACK_COAST",
                  "ASSIGN_SKIP", "ACQUIRE", "REORDER", "FIT_CONVERGE", "RING_BASE",
                  "RING_SLOTS", "RING_HEAD", "RING_TAIL", "GATE_BASE", "TMPL_BASE",
-                 "TMPL_END", "ID_VALUE", "VERSION_VALUE"):
+                 "TMPL_END", "ID_VALUE", "VERSION_VALUE", "MOTION_CTRL", "MOTION_RATE",
+                 "MOTION_CONVERGE"):
         assert int(defined[name], 16) == getattr(pm, name), name
     for name, addr in zip(pm.COUNTER_NAMES, sorted(pm.COUNTER_ADDRESSES)):
         assert int(defined[name], 16) == addr, name
@@ -427,7 +438,7 @@ def test_version_and_status_fields_follow_the_header():
     version = pm.PxtModel().read(pm.VERSION)[0]
     major = (version & defined["VERSION_MAJOR_MASK"]) >> defined["VERSION_MAJOR_SHIFT"]
     minor = (version & defined["VERSION_MINOR_MASK"]) >> defined["VERSION_MINOR_SHIFT"]
-    assert (major, minor) == (1, 1)
+    assert (major, minor) == (1, 2)
 
 
 def test_ring_busy_while_a_frame_is_received():
@@ -576,7 +587,8 @@ def test_chain_records_follow_truth():
     for raw in raw_frames:
         model.push_frame(raw)
     for (slot, frame_num, words), truth in zip(model.records(), truths):
-        assert len(words) == 4 + 2 * 8
+        assert len(words) == 4 + 3 * 8
+        assert words[4 + 2 * 8:] == [0] * 8
         assert words[0] & pm.MASK32 == frame_num
         x = np.array([(words[4 + 2 * n] & 0x3FFFF) / 256 for n in range(8)])
         assert np.max(np.abs(x - np.sort(truth.x))) < 1.0
@@ -624,7 +636,7 @@ def test_clear_on_ion_count_change():
     model.push_frame(flat_frame())
     statuses = [words[1] & 0xFF for _, _, words in model.records()]
     assert statuses == [pm.STATUS_TRACKS_CLEARED, 0, pm.STATUS_TRACKS_CLEARED]
-    assert [len(words) for _, _, words in model.records()] == [12, 12, 16]
+    assert [len(words) for _, _, words in model.records()] == [16, 16, 22]
     assert model.records()[2][2][0] >> 32 & 0xFF == 6
 
 
@@ -1019,3 +1031,261 @@ def test_frame_without_seen_ions_is_an_error():
         assert "never left the fitter" in str(error)
     else:
         raise AssertionError("a frame without seen ions was not reported")
+
+
+# Micromotion averages
+
+PKG = os.path.join(HERE, "..", "..", "rtl", "common", "pxt_pkg.sv")
+USABLE = pm.MOTION_ESTIMATED
+
+
+def reference_average(values, rate):
+    """Averages M of one axis after each estimate, by the recurrence written with floor division."""
+    out = []
+    average = None
+    for value in values:
+        target = value * 128
+        average = target if average is None else average + (target - average) // 2 ** rate
+        out.append(average)
+    return out
+
+
+def motion_ion(x, vx=0, vy=0, flags=USABLE, species=0):
+    return pm.Ion(x=x * 256, y=8 * 256, species=species, unfitted=False,
+                  motion_vx=vx, motion_vy=vy, motion_flags=flags)
+
+
+def motion_params(rounds=1, enable=0x1, rate=1, limit=0x40):
+    return pm.TrackParams(coast_limit=3, motion=pm.MotionParams(rounds=rounds, enable=enable,
+                                                                 rate=(rate,) * 4, limit=(limit,) * 4))
+
+
+def motion_fields(word):
+    def s14(value):
+        value &= 0x3FFF
+        return value - 0x4000 if value & 0x2000 else value
+    return (s14(word), s14(word >> 14), s14(word >> 28), s14(word >> 42), word >> 56 & 0x1F,
+            word >> 61 & 1, word >> 62)
+
+
+def test_motion_average_hand_worked():
+    track = pm.Track(x=0, y=0)
+    motion = pm.MotionParams(rounds=1, enable=1, rate=(2,) * 4, limit=(0x7FFF,) * 4)
+    for value, average in ((100, 12800), (200, 16000), (200, 18400)):
+        track.ion = motion_ion(0, vx=value, vy=-value)
+        pm.motion_update(track, motion)
+        assert track.average_x == average
+    assert track.reported_average() == (143, -144)
+    assert track.estimates == 3
+
+    # Negative averages round toward minus infinity
+    track = pm.Track(x=0, y=0)
+    motion = pm.MotionParams(rounds=2, enable=1, rate=(1,) * 4, limit=(0x7FFF,) * 4)
+    for value, average, reported in ((-3, -384, -3), (-1, -256, -2), (0, -128, -1), (0, -64, -1)):
+        track.ion = motion_ion(0, vx=value)
+        pm.motion_update(track, motion)
+        assert (track.average_x, track.reported_average()[0]) == (average, reported)
+
+
+@pytest.mark.parametrize("rate", range(8))
+def test_motion_average_against_reference(rate):
+    rng = np.random.default_rng(7100 + rate)
+    values = [int(v) for v in rng.integers(-8192, 8192, 300)]
+    track = pm.Track(x=0, y=0)
+    motion = pm.MotionParams(rounds=1, enable=1, rate=(rate,) * 4, limit=(0x7FFF,) * 4)
+    seen = []
+    for value in values:
+        track.ion = motion_ion(0, vx=value, vy=value // 3)
+        pm.motion_update(track, motion)
+        seen.append((track.average_x, track.average_y))
+    assert [x for x, _ in seen] == reference_average(values, rate)
+    assert [y for _, y in seen] == reference_average([v // 3 for v in values], rate)
+    assert track.estimates == 255
+
+    # The fixed point stays within the floor error of a float64 moving average
+    ema = values[0] / 512
+    for value, (average, _) in zip(values[1:], seen[1:]):
+        ema += (value / 512 - ema) / 2 ** rate
+        assert abs(average / 65536 - ema) <= 2 ** rate * 2 ** -16 + 1e-12
+    print(f"rate {rate}: 300 estimates bit exact, last average {seen[-1][0] / 65536:.5f} px^2")
+
+
+def test_motion_average_check_can_fail():
+    assert reference_average([100, 200], 2) != reference_average([100, 201], 2)
+    assert reference_average([-3, -1], 1) == [-384, -256]
+
+
+@pytest.mark.parametrize("flags,taken", [
+    (pm.MOTION_ESTIMATED, True),
+    (pm.MOTION_ESTIMATED | pm.MOTION_CONVERGED, True),
+    (pm.MOTION_ESTIMATED | pm.MOTION_CLIPPED, False),
+    (pm.MOTION_ESTIMATED | pm.MOTION_SINGULAR, False),
+    (pm.MOTION_ESTIMATED | pm.MOTION_SATURATED, False),
+    (0, False),
+])
+def test_motion_flags_gate_the_average(flags, taken):
+    track = pm.Track(x=0, y=0)
+    motion = pm.MotionParams(rounds=1, enable=1)
+    track.ion = motion_ion(0, vx=40, vy=-7, flags=flags)
+    pm.motion_update(track, motion)
+    assert (track.average_x, track.average_y, track.estimates) == ((40 * 128, -7 * 128, 1) if taken else (0, 0, 0))
+    assert motion_fields(pm.motion_word(track, motion)) == (
+        (40, -7) if taken else (0, 0)) + (40, -7, flags, 0, 0)
+
+
+def test_motion_word_matches_the_package_layout():
+    text = open(PKG).read()
+    body = re.search(r"typedef struct packed \{([^{}]*)\}\s*pxt_motion_word_t;", text).group(1)
+    widths = {"reserved": 2, "alarm": 1, "flags": 5, "frame_vy": 14, "frame_vx": 14,
+              "avg_vy": 14, "avg_vx": 14}
+    names = re.findall(r"(\w+);", body)
+    assert names == list(widths)
+    offsets = {}
+    position = sum(widths.values())
+    assert position == 64
+    for name in names:
+        position -= widths[name]
+        offsets[name] = position
+    assert offsets == {"avg_vx": 0, "avg_vy": 14, "frame_vx": 28, "frame_vy": 42, "flags": 56,
+                       "alarm": 61, "reserved": 62}
+    flags = re.search(r"typedef struct packed \{([^{}]*)\}\s*pxt_motion_flags_t;", text).group(1)
+    assert re.findall(r"logic (\w+);", flags) == ["estimated", "converged", "clipped", "singular", "saturated"]
+
+    track = pm.Track(x=0, y=0, average_x=-5 * 128, average_y=3 * 128 + 5, alarm=True)
+    track.ion = motion_ion(0, vx=-8192, vy=8191, flags=pm.MOTION_ESTIMATED | pm.MOTION_SATURATED)
+    word = pm.motion_word(track, pm.MotionParams(rounds=2, enable=1))
+    assert word == ((-5 & 0x3FFF) << offsets["avg_vx"] | 3 << offsets["avg_vy"]
+                    | 0x2000 << offsets["frame_vx"] | 0x1FFF << offsets["frame_vy"]
+                    | 0x11 << offsets["flags"] | 1 << offsets["alarm"])
+
+
+def test_alarm_rise_needs_the_count_and_falls_with_hysteresis():
+    tracker = pm.Tracker()
+    config = pm.TrackConfig(mode=0, ion_count=1, width=64, height=16)
+    params = motion_params(rate=2, limit=0x100)
+    events = []
+    # 0.5 px^2 on each axis from the start: the sum 1.0 reaches 0x100 (0.5) at once, but needs 4 estimates
+    for frame, value in enumerate([256] * 5 + [0] * 6):
+        result = tracker.process(frame, config, params, [motion_ion(20, vx=value, vy=value)])
+        events += [(frame, payload) for payload in result.motion_events]
+    assert events[0] == (3, pm.ALARM_RISE)
+    track = tracker.tracks[0]
+    assert not track.alarm and len(events) == 2
+
+    # Fall at the first frame with 4 * sum < 3 * limit, that is sum below 0x0C0
+    averages = reference_average([256] * 5 + [0] * 6, 2)
+    sums = [2 * (a >> 7) for a in averages]
+    fall = next(k for k in range(5, 11) if 4 * sums[k] < 3 * 0x100)
+    assert events[1] == (fall, 0)
+    assert sums[fall - 1] >= 0xC0
+    print(f"alarm rose in frame 3, fell in frame {fall} at sum {sums[fall]:#x}")
+
+
+def test_alarm_limit_edges():
+    # Exactly at the limit rises, and exactly at three quarters of it stays
+    tracker = pm.Tracker()
+    config = pm.TrackConfig(mode=0, ion_count=1, width=64, height=16)
+    params = motion_params(rate=0, limit=0x100)
+    first = tracker.process(0, config, params, [motion_ion(20, vx=0x80, vy=0x80)])
+    assert first.motion_events == [pm.ALARM_RISE]
+    held = tracker.process(1, config, params, [motion_ion(20, vx=0x60, vy=0x60)])
+    assert held.motion_events == [] and tracker.tracks[0].alarm
+    fell = tracker.process(2, config, params, [motion_ion(20, vx=0x60, vy=0x5F)])
+    assert fell.motion_events == [0]
+    below = tracker.process(3, config, params, [motion_ion(20, vx=0x80, vy=0x7F)])
+    assert below.motion_events == [] and not tracker.tracks[0].alarm
+    # Negative sums never rise against a limit of 0 unless they reach it
+    params = motion_params(rate=0, limit=0)
+    assert tracker.process(4, config, params, [motion_ion(20, vx=-1, vy=0)]).motion_events == []
+    assert tracker.process(5, config, params, [motion_ion(20, vx=1, vy=-1)]).motion_events == [pm.ALARM_RISE]
+
+
+def test_motion_follows_its_track():
+    tracker = pm.Tracker()
+    config = pm.TrackConfig(mode=0, ion_count=4, width=128, height=16)
+    params = motion_params(rate=0, limit=0x100)
+    ions = [motion_ion(30), motion_ion(50, vx=0x200, vy=0), motion_ion(70)]
+    first = tracker.process(0, config, params, ions)
+    assert first.motion_events == [1 | pm.ALARM_RISE]
+
+    # A new ion on the left renumbers the moving track to site 2, and it keeps its average
+    ions = [motion_ion(10), motion_ion(30), motion_ion(50, vx=0x40, vy=0), motion_ion(70)]
+    second = tracker.process(1, config, params, ions)
+    assert second.motion_events == [2]
+    assert [t.average_x >> 7 for t in tracker.tracks] == [0, 0, 0x40, 0]
+    words = second.words[4 + 2 * 4:]
+    assert motion_fields(words[2])[:3] == (0x40, 0, 0x40)
+
+    # Its average follows the track through a loss on the left; the event names the new index
+    tracker.process(2, config, params, [motion_ion(30), motion_ion(50, vx=0x200), motion_ion(70)])
+    for frame in range(3, 6):
+        result = tracker.process(frame, config, params, [motion_ion(30), motion_ion(50, vx=0x10),
+                                                         motion_ion(70)])
+    assert result.lost_sites == [0]
+    assert [t.x >> 8 for t in tracker.tracks] == [30, 50, 70]
+    assert tracker.tracks[1].average_x >> 7 == 0x10
+
+
+def test_motion_events_in_site_order_after_ion_lost():
+    model = fresh_model(width=128, height=16, ion_count=4)
+    ions = {}
+
+    class Frame:
+        def __init__(self, beats):
+            self.ions = beats
+            self.status = {}
+
+    def beat(x, vx=0):
+        return {"x": x * 256, "y": 8 * 256, "species": 0, "best_score": 0x7000, "margin": 0x7000,
+                "flags": {"unfitted": 0, "converged": 1, "clipped": 0, "crowded": 0},
+                "scores": [0x7000, 0x8000, 0x8000, 0x8000],
+                "motion": {"vx": vx & 0x3FFF, "vy": 0, "estimated": 1, "converged": 1, "clipped": 0,
+                           "singular": 0, "saturated": 0}}
+
+    model.ion_source = ions.get
+    assert not model.write(pm.MOTION_CTRL, 0x0101)
+    assert not model.write(pm.MOTION_RATE, 0)
+    assert not model.write(pm.TRACK_COAST, 0)
+    scenes = [[beat(20), beat(40, 0x100), beat(60, 0x100)],
+              [beat(40, 0), beat(60, 0)]]
+    for frame, scene in enumerate(scenes):
+        ions[frame] = Frame(scene)
+        model.push_frame(flat_frame(width=128, height=16))
+    kinds = [pm.decode_event(e)[:3] for e in model.events() if e >> 60 != pm.EV_FRAME_DONE]
+    order = [k for k in kinds if k[0] in (pm.EV_ION_LOST, pm.EV_MOTION)]
+    assert order == [(pm.EV_MOTION, 0, 1 | pm.ALARM_RISE), (pm.EV_MOTION, 0, 2 | pm.ALARM_RISE),
+                     (pm.EV_ION_LOST, 0, 0), (pm.EV_MOTION, 0, 0), (pm.EV_MOTION, 0, 1)]
+    records = model.records()
+    assert [len(words) for _, _, words in records] == [16, 16]
+    assert records[1][2][4 + 8 + 3] == 0
+
+
+def test_motion_off_clears_without_an_event():
+    tracker = pm.Tracker()
+    config = pm.TrackConfig(mode=0, ion_count=2, width=64, height=16)
+    params = motion_params(rate=0, limit=0x40)
+    assert tracker.process(0, config, params, [motion_ion(20, vx=0x80)]).motion_events == [pm.ALARM_RISE]
+
+    # Another species enabled: this track's estimator is off
+    off = motion_params(rate=0, limit=0x40, enable=0x2)
+    result = tracker.process(1, config, off, [motion_ion(20, vx=0x80)])
+    assert result.motion_events == [] and result.words[4 + 4] == 0
+    track = tracker.tracks[0]
+    assert (track.average_x, track.estimates, track.alarm) == (0, 0, False)
+
+    # Back on, the average starts again from the next estimate
+    result = tracker.process(2, config, params, [motion_ion(20, vx=0x30)])
+    assert result.motion_events == [] and tracker.tracks[0].average_x == 0x30 * 128
+    assert tracker.process(3, config, motion_params(rounds=0), [motion_ion(20, vx=0x80)]).words[8] == 0
+
+
+def test_clear_drops_the_alarm_without_an_event():
+    tracker = pm.Tracker()
+    params = motion_params(rate=0, limit=0x40)
+    tracker.process(0, pm.TrackConfig(ion_count=2), params, [motion_ion(20, vx=0x80)])
+    assert tracker.tracks[0].alarm
+    result = tracker.process(1, pm.TrackConfig(ion_count=3), params, [motion_ion(20, flags=0)])
+    assert result.status & pm.STATUS_TRACKS_CLEARED
+    assert result.motion_events == [] and not tracker.tracks[0].alarm
+    assert motion_fields(result.words[4 + 6]) == (0, 0, 0, 0, 0, 0, 0)
+    assert len(result.words) == 4 + 3 * 3

@@ -158,7 +158,7 @@ async def every_shadow_field_committed_in_flight(dut):
                                                 f"{[hex(v) for v in want]}")
     fields = record_fields(host)
     dut._log.info("records (ION_COUNT, mode, cleared, words): %s", fields)
-    expected = [(4, 1, 4 + 4 * 2)] * 4 + [(64, 0, 4 + 64 * 2)] * 4
+    expected = [(4, 1, 4 + 4 * 3)] * 4 + [(64, 0, 4 + 64 * 3)] * 4
     seen = [(count, mode, words) for count, mode, _, words in fields]
     tb.checker.expect(seen == expected, tb.cycle, f"records {seen}, expected {expected}")
     cleared = [fields_row[2] for fields_row in fields]

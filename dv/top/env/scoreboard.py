@@ -6,21 +6,47 @@ from .regs import REGS
 
 HEADER_WORDS = 4
 ENTRY_WORDS = 2
-MAX_RECORD_WORDS = 4 + 2 * 64
+MOTION_WORDS = 1
+MAX_RECORD_WORDS = HEADER_WORDS + (ENTRY_WORDS + MOTION_WORDS) * 64
 EVENT_QUEUE_DEPTH = 8
 KIND_FRAME_DONE, KIND_ORDER_ACQUIRED, KIND_REORDER, KIND_ION_LOST, KIND_ERROR, KIND_ORDER_REPORT = 0, 1, 2, 3, 4, 5
 KIND_STATE_REPORT = 6
+KIND_MOTION = 7
 ERROR_MISSING_START, ERROR_WRITE = 2, 5
+# Reserved bits 63:62 set, so no record word can hold it
+POISON_WORD = 0xA5A5_A5A5_A5A5_A5A5
 KIND_NAMES = {0: "frame done", 1: "order acquired", 2: "reorder", 3: "ion lost", 4: "error", 5: "order report",
-              6: "state report"}
+              6: "state report", 7: "motion"}
 
 
 def record_length(word0):
+    return HEADER_WORDS + (ENTRY_WORDS + MOTION_WORDS) * ((word0 >> 32) & 0xFF)
+
+
+def motion_index(word0):
+    """Index of the first motion word of a record."""
     return HEADER_WORDS + ENTRY_WORDS * ((word0 >> 32) & 0xFF)
 
 
-def describe_word(index, word):
-    """Name the fields of one record word, for failure messages."""
+def signed14(value):
+    value &= 0x3FFF
+    return value - 0x4000 if value & 0x2000 else value
+
+
+def describe_motion(entry, word):
+    return (f"motion {entry}: average {signed14(word) / 512:.4f}, {signed14(word >> 14) / 512:.4f} "
+            f"frame {signed14(word >> 28) / 512:.4f}, {signed14(word >> 42) / 512:.4f} "
+            f"flags {(word >> 56) & 0x1F:#04x} alarm {(word >> 61) & 1}")
+
+
+def describe_word(index, word, word0=None):
+    """Name the fields of one record word, for failure messages.
+
+    Give word0, the record's header word 0, to name the motion words."""
+    if word == POISON_WORD:
+        return "never written since the slot was freed"
+    if word0 is not None and index >= motion_index(word0):
+        return describe_motion(index - motion_index(word0), word)
     if index == 0:
         return (f"frame {word & 0xFFFFFFFF} ions {(word >> 32) & 0xFF} tracks {(word >> 40) & 0xFF} "
                 f"received {(word >> 48) & 0xFF} mode {(word >> 56) & 1}")
@@ -49,7 +75,9 @@ class RingHost:
     """Host software: polls RING_HEAD, copies each published slot, frees it.
 
     While the host owns a slot (published, tail not yet past it) any write
-    into it is an error."""
+    into it is an error. Every slot the host gives back is filled with
+    POISON_WORD, so a word the block leaves unwritten shows in the next
+    record of that slot."""
 
     def __init__(self, tb, poll_cycles=64, auto_free=True):
         self.tb = tb
@@ -65,7 +93,13 @@ class RingHost:
         self.head = 0
         self.tail = 0
         self.generation += 1
+        for slot in range(self.tb.ring_slots):
+            self.poison(slot)
         cocotb.start_soon(self.poll(self.generation))
+
+    def poison(self, slot):
+        base = self.tb.ring_base + slot * REGS.RING_SLOT_BYTES
+        self.tb.memory.fill(base, MAX_RECORD_WORDS, POISON_WORD)
 
     def stop(self):
         self.generation += 1
@@ -112,6 +146,10 @@ class RingHost:
             await self.free(self.head)
 
     async def free(self, tail):
+        slots = self.tb.ring_slots
+        freeing = [(self.tail + k) % slots for k in range((tail - self.tail) % slots)]
+        for slot in freeing:
+            self.poison(slot)
         transfer = await self.tb.write(REGS.RING_TAIL, tail, expect_error=False)
         if not transfer.aborted:
             self.tail = tail
@@ -130,10 +168,11 @@ def compare_records(tb, seen, expected, label="records"):
             check.error(tb.cycle, f"{label} {number}: slot {slot} frame {frame}, model slot {want_slot} frame {want_frame}")
         if len(words) != len(want_words):
             check.error(tb.cycle, f"{label} {number} (frame {frame}): {len(words)} words, model {len(want_words)}")
+        head = want_words[0] if want_words else None
         for index, (word, want_word) in enumerate(zip(words, want_words)):
             if word != want_word:
                 check.error(tb.cycle, f"{label} {number} (frame {frame}) word {index}: "
-                                      f"{describe_word(index, word)} | model {describe_word(index, want_word)}")
+                                      f"{describe_word(index, word, head)} | model {describe_word(index, want_word, head)}")
                 break
     return min(len(seen), len(expected))
 

@@ -847,6 +847,7 @@ def motion_word(track, motion):
 # Matcher and fitter, float64 models and the tolerances of their chapters
 
 POSITION_TOLERANCE = 1.0 / 64
+MOTION_TOLERANCE = 1.0 / 64
 SCORE_TOLERANCE = 2
 CHOICE_TOLERANCE = 4
 FLAG_MARGIN = 2.0 ** -10
@@ -865,7 +866,9 @@ class FittedIon:
         return Ion(x=f.x_q8, y=f.y_q8, species=m.species, score=m.best_score & 0xFFFF,
                    margin=m.margin & 0xFFFF, unfitted=False, converged=f.converged,
                    clipped=f.clipped, crowded=f.crowded,
-                   scores=tuple(score & 0xFFFF for score in m.scores))
+                   scores=tuple(score & 0xFFFF for score in m.scores),
+                   motion_vx=f.motion.vx_code, motion_vy=f.motion.vy_code,
+                   motion_flags=f.motion.flags_code)
 
 
 def _species_used(context):
@@ -890,7 +893,11 @@ def _fit_config(context):
                                tmpl_size=tuple(_size_used(k) for k in context.tmpl_sizes),
                                fit_iters=context.fit_iters,
                                converge_code=context.converge_threshold,
-                               win_width=context.width, win_height=context.height)
+                               win_width=context.width, win_height=context.height,
+                               motion_rounds=context.motion_ctrl & 0x3,
+                               motion_enable=context.motion_ctrl >> 8 & 0xF,
+                               motion_base=tuple(context.motion_base),
+                               motion_converge=context.motion_converge)
 
 
 def _window(ion):
@@ -1022,7 +1029,71 @@ def check_score_fields(context, seen):
     return messages
 
 
-def compare_ions(context, codes, candidates, results, seen, seen_status, deviations=None):
+def _band_edges(context, species):
+    sigma = max(context.psf_widths[species], 8) / 16.0
+    return sigma * sigma / 2.0, sigma * sigma + 2.5
+
+
+def compare_motion(context, number, ion, motion, deviations=None):
+    """Differences between an ion's motion estimate and the float64 width rounds.
+
+    Values must lie within MOTION_TOLERANCE px^2 and flags must agree,
+    except where the model's pivot ratio, step or widths lie within that
+    tolerance of the limit that decides them. deviations receives the
+    (vx, vy) offset in px^2 of every estimate compared."""
+    messages = []
+    label = f"ion {number}"
+    estimated = bool(ion.motion_flags & MOTION_ESTIMATED)
+    if estimated != motion.estimated:
+        return [f"{label}: motion estimated {int(estimated)}, model {int(motion.estimated)}"]
+    if not estimated:
+        if ion.motion_vx or ion.motion_vy or ion.motion_flags:
+            messages.append(f"{label}: motion vx {ion.motion_vx} vy {ion.motion_vy} flags "
+                            f"{ion.motion_flags:#04x} without an estimate")
+        return messages
+    if any(0.5 * 2.0 ** -12 <= ratio <= 2.0 * 2.0 ** -12 for _, ratio in motion.history):
+        return messages
+    singular = bool(ion.motion_flags & MOTION_SINGULAR)
+    if singular != motion.singular:
+        messages.append(f"{label}: motion singular {int(singular)}, model {int(motion.singular)}")
+    saturated = bool(ion.motion_flags & MOTION_SATURATED)
+    if saturated != motion.saturated:
+        messages.append(f"{label}: motion saturated {int(saturated)}, model {int(motion.saturated)}")
+
+    # Values, within the tolerance of the clamped float64 estimate
+    offsets = []
+    for axis, got, want in (("vx", ion.motion_vx, motion.vx), ("vy", ion.motion_vy, motion.vy)):
+        want = min(max(want, -16.0), 16.0 - 1.0 / 512)
+        offsets.append(_signed(got, 14) / 512 - want)
+        if abs(offsets[-1]) > MOTION_TOLERANCE:
+            messages.append(f"{label}: {axis} {_signed(got, 14) / 512:.4f} px^2, model {want:.4f}, "
+                            f"off by {abs(offsets[-1]):.4f}")
+    if deviations is not None:
+        deviations.append(tuple(offsets))
+    step = motion.step
+    if step is None:
+        return messages
+
+    # Flags decided on the last round, unless the model lies at their limit
+    threshold = context.motion_converge / 4096
+    converged = bool(ion.motion_flags & MOTION_CONVERGED)
+    near = any(abs(abs(step[k]) - threshold) <= MOTION_TOLERANCE for k in (0, 1))
+    if converged != motion.converged and not near:
+        messages.append(f"{label}: motion converged {int(converged)}, model {int(motion.converged)} "
+                        f"(step {step[0]:.4f}, {step[1]:.4f})")
+    low, high = _band_edges(context, ion.species)
+    widths = [value for params, _ in motion.history if params is not None for value in params[:2]]
+    near = (any(abs(abs(step[k]) - 2.0) <= MOTION_TOLERANCE for k in (0, 1))
+            or any(abs(value - edge) <= MOTION_TOLERANCE for value in list(motion.moved) + widths
+                   for edge in (low, high)))
+    clipped = bool(ion.motion_flags & MOTION_CLIPPED)
+    if clipped != motion.clipped and not near:
+        messages.append(f"{label}: motion clipped {int(clipped)}, model {int(motion.clipped)}")
+    return messages
+
+
+def compare_ions(context, codes, candidates, results, seen, seen_status, deviations=None,
+                 motion_deviations=None):
     """Differences between the ions seen and the float64 models, as messages.
 
     A candidate whose score code lies within SCORE_TOLERANCE of the
@@ -1116,6 +1187,7 @@ def compare_ions(context, codes, candidates, results, seen, seen_status, deviati
                                 f"model {want:.4f}, off by {abs(got / 256 - want):.4f} px")
         if ion.crowded != fit.crowded:
             messages.append(f"ion {number}: crowded {int(ion.crowded)}, model {int(fit.crowded)}")
+        messages += compare_motion(context, number, ion, fit.motion, motion_deviations)
 
         # Flags may differ only where the model's quantity lies at its limit
         ratio = fit.pivot_ratio
@@ -1394,6 +1466,9 @@ class FrameContext:
     x0: int = 0
     y0: int = 0
     state: object = None
+    motion_ctrl: int = 0
+    motion_base: tuple = (0,) * MAX_SPECIES
+    motion_converge: int = 0x40
 
 
 def template_location(addr):
@@ -1451,6 +1526,7 @@ class PxtModel:
         self.cal_memory = None
         self.ion_mismatches = []
         self.position_deviations = []
+        self.motion_deviations = []
 
         # Framing
         self.state = IDLE
@@ -1726,6 +1802,9 @@ class PxtModel:
             x0=self.active[SH_WIN_ORIGIN] & 0xFFFF,
             y0=self.active[SH_WIN_ORIGIN] >> 16 & 0xFFFF,
             state=state_model.StateParams.from_registers(live),
+            motion_ctrl=live[MOTION_CTRL],
+            motion_base=tuple(live[MOTION_BASE_BASE + 4 * s] for s in range(MAX_SPECIES)),
+            motion_converge=live[MOTION_CONVERGE],
         )
         self.next_frame_num = (self.next_frame_num + 1) & MASK32
         self._bump("CNT_FRAMES_SEEN")
@@ -1853,7 +1932,7 @@ class PxtModel:
         if observed is not None:
             ions, seen_status = ions_from_stream(observed)
             for message in compare_ions(context, codes, candidates, results, ions, seen_status,
-                                        self.position_deviations):
+                                        self.position_deviations, self.motion_deviations):
                 self.ion_mismatches.append((context.frame_num, message))
             ion_overflow = bool(seen_status.get("ion_overflow", ion_overflow))
         else:

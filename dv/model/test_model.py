@@ -984,7 +984,13 @@ def stream_frames(model):
             beats.append({"x": ion.x, "y": ion.y, "species": ion.species, "best_score": ion.score,
                           "margin": ion.margin, "scores": list(ion.scores),
                           "flags": {"unfitted": int(ion.unfitted), "converged": int(ion.converged),
-                                    "clipped": int(ion.clipped), "crowded": int(ion.crowded)}})
+                                    "clipped": int(ion.clipped), "crowded": int(ion.crowded)},
+                          "motion": {"vx": ion.motion_vx & 0x3FFF, "vy": ion.motion_vy & 0x3FFF,
+                                     "estimated": ion.motion_flags >> 4 & 1,
+                                     "converged": ion.motion_flags >> 3 & 1,
+                                     "clipped": ion.motion_flags >> 2 & 1,
+                                     "singular": ion.motion_flags >> 1 & 1,
+                                     "saturated": ion.motion_flags & 1}})
         seen[entry["frame_num"]] = SeenFrame(beats, {"ion_overflow": 0})
     return seen
 
@@ -1289,3 +1295,47 @@ def test_clear_drops_the_alarm_without_an_event():
     assert result.motion_events == [] and not tracker.tracks[0].alarm
     assert motion_fields(result.words[4 + 6]) == (0, 0, 0, 0, 0, 0, 0)
     assert len(result.words) == 4 + 3 * 3
+
+
+def motion_model(raw_frames, seen=None, **options):
+    model = fresh_model(**options)
+    base = int(round((1.2 ** 2 + 1 / 12) * 4096))
+    for addr, value in ((pm.MOTION_CTRL, 0x0102), (pm.MOTION_RATE, 0x1111),
+                        (pm.MOTION_BASE_BASE, base), (pm.MOTION_LIMIT_BASE, 0x0080),
+                        (pm.SH_PSF, 0x18181813), (pm.CTRL, pm.CTRL_ENABLE | pm.CTRL_COMMIT)):
+        assert not model.write(addr, value)
+    if seen is not None:
+        model.ion_source = seen.get
+    for raw in raw_frames:
+        model.push_frame(raw)
+    return model
+
+
+def test_seen_motion_checked_against_the_width_rounds():
+    raw_frames, truths = frames.micromotion_chain(species=(0, 0, 0, 0), moving=(1,), amplitude=1.2,
+                                                  direction=0.0, n_frames=4, width=96, height=24)
+    options = dict(width=96, height=24, ion_count=4)
+    own = motion_model(raw_frames, **options)
+    seen = stream_frames(own)
+
+    # The model's own estimates pass, and the moving ion raises its alarm
+    same = motion_model(raw_frames, seen, **options)
+    assert same.records() == own.records() and not same.ion_mismatches
+    assert len(same.motion_deviations) == 16
+    moving = [pm.decode_event(e)[2] for e in own.events() if e >> 60 == pm.EV_MOTION]
+    assert moving == [1 | pm.ALARM_RISE], moving
+    vx = [ion.motion_vx / 512 for ion in own.frame_log[-1]["ions"]]
+    print("vx of the last frame", [f"{v:.3f}" for v in vx], "truth", truths[-1].notes["motion"])
+    # A Gaussian fitted to a smeared image reads more than a^2 / 2 (0.72 px^2 here)
+    assert 0.72 <= vx[1] <= 1.1 and all(abs(v) < 0.15 for k, v in enumerate(vx) if k != 1)
+
+    # vx 9 LSB off, a flag cleared and an estimate where none was made are each found
+    seen[1].ions[1]["motion"]["vx"] = (seen[1].ions[1]["motion"]["vx"] + 9) & 0x3FFF
+    seen[2].ions[0]["motion"]["saturated"] ^= 1
+    seen[3].ions[2]["motion"]["estimated"] = 0
+    wrong = motion_model(raw_frames, seen, **options)
+    messages = [f"{frame}: {text}" for frame, text in wrong.ion_mismatches]
+    print("\n".join(messages))
+    assert any(text.startswith("1: ion 1: vx") for text in messages)
+    assert any(text.startswith("2: ion 0: motion saturated") for text in messages)
+    assert any(text.startswith("3: ion 2: motion estimated 0") for text in messages)

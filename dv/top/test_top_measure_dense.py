@@ -12,7 +12,7 @@ from env.scene import species_psf_word
 from env.tb import seed_from_env
 
 import dense_crystal
-from test_top_measure import fitted_neighbour_counts, send_back_to_back
+from test_top_measure import BankReleaseProbe, bank_margins, fitted_neighbour_counts, send_back_to_back
 
 COLUMNS, ROWS = 8, 8
 PITCH = 6.5
@@ -57,9 +57,11 @@ async def throughput_dense_crystal_2d(dut):
     # Send the frames back to back while RING_HEAD is watched
     changes, stop = [], []
     cocotb.start_soon(watch_head(tb, changes, stop))
+    probe = BankReleaseProbe(tb)
     await send_back_to_back(dut, tb, images, "dense crystal in 2D")
     await drain(tb, host, limit=200_000)
     stop.append(True)
+    bank_margins(dut, tb, probe, dense_crystal.WIDTH * dense_crystal.HEIGHT, "dense crystal in 2D")
 
     # Last pixel of each frame to its published record
     frame_pixels = dense_crystal.WIDTH * dense_crystal.HEIGHT

@@ -240,7 +240,7 @@ class TrackAverages:
             # Take a clean estimate into the average
             fields = motion_fields(entry["motion"])
             usable = fields["flags"] & ESTIMATED and not fields["flags"] & SPOILED
-            if entry["flags"] & ENTRY_PRESENT and usable:
+            if usable:
                 targets = (fields["vx"] * 128, fields["vy"] * 128)
                 for axis in (0, 1):
                     if track[2] == 0:

@@ -100,6 +100,8 @@ class IonFrame:
         self.status = None
         self.complete = False
         self.cycle = None
+        self.start_cycle = None
+        self.first_ion_cycle = None
 
 
 class IonMonitor:
@@ -146,6 +148,7 @@ class IonMonitor:
             if self.current is not None:
                 self.checker.error(cycle, f"ion stream: SOF of frame {frame_num} inside frame {self.current.frame_num}")
             self.current = IonFrame(frame_num, beat["ctx"])
+            self.current.start_cycle = cycle
             return
         if self.current is None:
             self.checker.error(cycle, f"ion stream: beat kind {kind} of frame {frame_num} outside a frame")
@@ -153,6 +156,8 @@ class IonMonitor:
         if frame_num != self.current.frame_num:
             self.checker.error(cycle, f"ion stream: frame {frame_num} beat inside frame {self.current.frame_num}")
         if kind == BEAT_ITEM:
+            if not self.current.ions:
+                self.current.first_ion_cycle = cycle
             self.current.ions.append(beat["ion"])
             return
         self.current.status = beat["ctx"]["status"]

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .regs import REPO_ROOT
+from .regs import REGS, REPO_ROOT
 
 _MODEL = str(REPO_ROOT / "dv" / "model")
 if _MODEL not in sys.path:
@@ -14,75 +14,69 @@ if _MODEL not in sys.path:
 import frames
 import pxt_model as pm
 
-# Exposure phases of the smear, enough to make the arcsine profile smooth at a 1.5 px amplitude
-SMEAR_PHASES = 48
-
 # Pixel integration adds 1/12 px^2 to a still ion's squared width
 PIXEL_VARIANCE = 1.0 / 12.0
 
 
 @dataclass
 class MotionIon:
-    """One ion of a scene: place, brightness, and per-frame amplitude, direction and light."""
+    """One ion of a scene: place, light, width, and per-frame motion amplitude."""
     x: float
     y: float
     photons: float
+    sigma: float = frames.SPECIES_SIGMA[0]
+    species: int = 0
     amplitude: dict = field(default_factory=dict)
-    direction: tuple = (1.0, 0.0)
+    direction: float = 0.0
     dark: tuple = ()
-    first: int = 0
+    path: dict = field(default_factory=dict)
 
     def amplitude_in(self, frame):
         return self.amplitude.get(frame, 0.0)
 
+    def place_in(self, frame):
+        return self.path.get(frame, (self.x, self.y))
+
     def shines_in(self, frame):
-        return frame >= self.first and frame not in self.dark
+        return frame not in self.dark
 
 
-def smeared_fractions(ion, frame, sigma, height, width, x, y):
-    """Pixel fractions of an ion driven along its direction over the exposure."""
-    amplitude = ion.amplitude_in(frame)
-    if amplitude == 0.0:
-        return frames.pixel_fractions(x, y, sigma, height, width)
-    ux, uy = ion.direction
-    norm = np.hypot(ux, uy)
-    phases = 2.0 * np.pi * (np.arange(SMEAR_PHASES) + 0.5) / SMEAR_PHASES
-    total = np.zeros((height, width))
-    for offset in amplitude * np.sin(phases):
-        total += frames.pixel_fractions(x + offset * ux / norm, y + offset * uy / norm, sigma, height, width)
-    return total / SMEAR_PHASES
+def moving(frames_range, amplitude):
+    """Amplitude dict for a range of frames."""
+    return {frame: amplitude for frame in frames_range}
 
 
-def render_scene(ions, n_frames, width, height, seed, sigma=1.4, background=6.0, jitter=0.03):
-    """Camera frames of the scene and, per frame, the true squared-width growth of each ion."""
+def render_scene(ions, n_frames, width, height, seed, background=6.0, jitter=0.03):
+    """Frames of the scene with the model's moving-ion renderer, and their truths.
+
+    Each truth's notes["motion"] holds the true (vx, vy) growth of every ion."""
     rng = np.random.default_rng(seed)
     images = []
-    growth = []
+    truths = []
     for number in range(n_frames):
-        expected = np.full((height, width), float(background))
-        frame_growth = []
-        for ion in ions:
-            x = ion.x + rng.normal(0.0, jitter)
-            y = ion.y + rng.normal(0.0, jitter)
-            if not ion.shines_in(number):
-                frame_growth.append(None)
-                continue
-            photons = ion.photons * rng.uniform(0.95, 1.05)
-            expected += photons * smeared_fractions(ion, number, sigma, height, width, x, y)
-            ux, uy = ion.direction
-            norm = np.hypot(ux, uy)
-            spread = ion.amplitude_in(number) ** 2 / 2.0
-            frame_growth.append((spread * (ux / norm) ** 2, spread * (uy / norm) ** 2))
-        electrons = rng.poisson(expected)
-        adu = np.rint(frames.CAMERA_OFFSET + frames.CAMERA_GAIN * electrons)
-        images.append(np.clip(adu, 0, 65535).astype(np.uint16))
-        growth.append(frame_growth)
-    return images, growth
+        places = np.array([ion.place_in(number) for ion in ions], dtype=float)
+        x = places[:, 0] + rng.normal(0.0, jitter, len(ions))
+        y = places[:, 1] + rng.normal(0.0, jitter, len(ions))
+        photons = np.array([ion.photons * rng.uniform(0.95, 1.05) if ion.shines_in(number) else 0.0
+                            for ion in ions])
+        amplitude = np.array([ion.amplitude_in(number) for ion in ions])
+        direction = np.array([ion.direction for ion in ions])
+        truth = frames.Truth(x=x, y=y, photons=photons, sigma=np.array([ion.sigma for ion in ions]),
+                             background=background, motion=amplitude, direction=direction)
+        growth_x, growth_y = frames.motion_truth(amplitude, direction)
+        truth.notes["motion"] = list(zip(growth_x.tolist(), growth_y.tolist()))
+        truth.notes["species"] = [ion.species for ion in ions]
+        images.append(frames.render(truth, height, width, rng))
+        truths.append(truth)
+    return images, truths
 
 
-def chain_ions(count, width, height, photons=3000.0, margin=12.0):
+def chain_ions(count, width, height, photons=3000.0, margin=12.0, species=None):
+    """A chain along x at equal spacing, every ion of species 0 unless species lists them."""
+    species = species or (0,) * count
     spacing = (width - 2 * margin) / max(count - 1, 1)
-    return [MotionIon(x=margin + spacing * k, y=height / 2 - 0.5, photons=photons) for k in range(count)]
+    return [MotionIon(x=margin + spacing * k, y=height / 2 - 0.5, photons=photons,
+                      sigma=frames.SPECIES_SIGMA[species[k]], species=species[k]) for k in range(count)]
 
 
 def q412(value):
@@ -93,19 +87,28 @@ def q69(value):
     return int(round(value * 512)) & 0x7FFF
 
 
-def motion_registers(rounds=1, enable=0x1, rate=1, limit=0.3, base=None, converge=None):
-    """MOTION_* writes: rate and limit are one value for every species or four."""
-    rates = rate if isinstance(rate, (tuple, list)) else (rate,) * 4
-    limits = limit if isinstance(limit, (tuple, list)) else (limit,) * 4
-    writes = [(pm.MOTION_CTRL, rounds & 0x3 | (enable & 0xF) << 8),
-              (pm.MOTION_RATE, sum((r & 0xF) << (4 * s) for s, r in enumerate(rates)))]
-    writes += [(pm.MOTION_LIMIT_BASE + 4 * s, q69(value)) for s, value in enumerate(limits)]
-    if base is not None:
-        bases = base if isinstance(base, (tuple, list)) else (base,) * 4
-        writes += [(pm.MOTION_BASE_BASE + 4 * s, q412(value)) for s, value in enumerate(bases)]
+def per_species(value):
+    return tuple(value) if isinstance(value, (tuple, list)) else (value,) * 4
+
+
+def ctrl_word(rounds, enable):
+    return (rounds << REGS.MOTION_CTRL_ROUNDS_SHIFT & REGS.MOTION_CTRL_ROUNDS_MASK
+            | enable << REGS.MOTION_CTRL_ENABLE_SHIFT & REGS.MOTION_CTRL_ENABLE_MASK)
+
+
+def motion_registers(rounds=1, enable=0x1, rate=1, limit=0.4, base=None, converge=None):
+    """MOTION_* writes in px^2: rate, limit and base are one value for every species or four.
+
+    base defaults to the still baseline of each synthetic species' width."""
+    writes = [(REGS.MOTION_CTRL, ctrl_word(rounds, enable)),
+              (REGS.MOTION_RATE, sum((r & REGS.MOTION_RATE_MASK) << REGS.MOTION_RATE_SHIFT(s)
+                                     for s, r in enumerate(per_species(rate))))]
+    writes += [(REGS.MOTION_LIMIT(s), q69(value)) for s, value in enumerate(per_species(limit))]
+    bases = per_species(base) if base is not None else tuple(still_baseline(s) for s in frames.SPECIES_SIGMA)
+    writes += [(REGS.MOTION_BASE(s), q412(value)) for s, value in enumerate(bases)]
     if converge is not None:
-        writes.append((pm.MOTION_CONVERGE, q412(converge)))
-    return writes
+        writes.append((REGS.MOTION_CONVERGE, q412(converge)))
+    return tuple(writes)
 
 
 def still_baseline(sigma):

@@ -1,0 +1,430 @@
+"""Micromotion averages, alarms, events and record words"""
+
+import random
+
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge, Timer
+
+from env.apb import ApbTransfer
+from env.camera import frame_beats, malformed_beats
+from env.flow import bring_up, drain, finish
+from env.motion import (
+    chain_ions,
+    entry_near,
+    log_motion,
+    motion_entries,
+    motion_events,
+    motion_registers,
+    moving,
+    render_scene,
+)
+from env.regs import REGS
+from env.scene import SCENE_REGISTERS, SCENE_SETUP, species_psf_word
+from env.scoreboard import KIND_REORDER, compare_events_exact, compare_records, describe_event, event_source
+from env.tb import RESET_QUIET_CYCLES, mode_word, seed_from_env
+from review_util import pxt_model as pm
+
+# One coast limit for every species
+EVERY_SPECIES = 0x01010101
+
+ACQUIRE = 0x00030400
+REORDER = 0x00020400
+
+
+def scene_registers(species=1, coast=3, **motion):
+    return ((REGS.SH_PSF, species_psf_word(species)), (REGS.TRACK_COAST, coast * EVERY_SPECIES)) + \
+        motion_registers(**motion)
+
+
+# Scenes
+
+def alarm_scene(seed):
+    """Ion 1 of 4 moves diagonally in frames 3 to 7 and is still before and after."""
+    ions = chain_ions(4, 96, 24)
+    ions[1].amplitude = moving(range(3, 8), 1.2)
+    ions[1].direction = np.pi / 6
+    return ions, render_scene(ions, 14, 96, 24, seed)
+
+
+def lost_and_merged_scene(seed):
+    """Ion 2 of 5 moves along y throughout; ion 1 goes dark, is lost and comes back as a new track."""
+    ions = chain_ions(5, 128, 32)
+    ions[2].amplitude = moving(range(1, 14), 1.2)
+    ions[2].direction = np.pi / 2
+    ions[1].dark = tuple(range(5, 10))
+    return ions, render_scene(ions, 14, 128, 32, seed)
+
+
+def reorder_scene(seed, swap_frame=4, transit=3, offset=0.6):
+    """Ions 1 and 2 trade places while ion 3, beside them, moves along y."""
+    ions = chain_ions(5, 128, 32, photons=4000.0, species=(0, 1, 0, 1, 0))
+    ions[3].amplitude = moving(range(0, 12), 1.3)
+    ions[3].direction = np.pi / 2
+    left, right = ions[1], ions[2]
+    for frame in range(12):
+        step = min(max(frame - swap_frame + 1, 0), transit + 1) / (transit + 1)
+        shift = step * (right.x - left.x)
+        lift = offset * np.sin(np.pi * step)
+        left.path[frame] = (left.x + shift, left.y + lift)
+        right.path[frame] = (right.x - shift, right.y - lift)
+    return ions, render_scene(ions, 12, 128, 32, seed)
+
+
+def steady_scene(seed, count=4, width=96, height=24, frames=12, mover=1, amplitude=1.2):
+    """One ion of a chain moves along x in every frame."""
+    ions = chain_ions(count, width, height)
+    ions[mover].amplitude = moving(range(frames), amplitude)
+    return ions, render_scene(ions, frames, width, height, seed)
+
+
+def toggling_scene(seed, frames=6):
+    """Eight ions that all move in odd frames and stand still in even ones."""
+    ions = chain_ions(8, 128, 24, margin=10.0)
+    for ion in ions:
+        ion.amplitude = moving(range(1, frames, 2), 1.3)
+    return ions, render_scene(ions, frames, 128, 24, seed)
+
+
+# Steps
+
+async def send_all(tb, images):
+    height, width = images[0].shape
+    for number, image in enumerate(images):
+        tb.camera.send(frame_beats(image))
+        tb.log.info("cycle %d: frame %d queued", tb.cycle, number)
+        while tb.camera.pending() > 2 * width * height:
+            await tb.wait_cycles(256)
+
+
+async def send_one_at_a_time(tb, host, chunks):
+    for chunk in chunks:
+        tb.camera.send(chunk)
+        await drain(tb, host, settle_cycles=100)
+
+
+def model_motion(tb):
+    tb.sync_model()
+    return motion_events(tb.model.events())
+
+
+def expect_motion(tb, want, label):
+    """The model's motion events must be want, so that the scene tests what it claims."""
+    seen = model_motion(tb)
+    tb.log.info("model motion events (frame, site, rose): %s", seen)
+    tb.checker.expect(seen == want, tb.cycle, f"{label}: model motion events {seen}, scene planned {want}")
+    return seen
+
+
+def log_estimates(tb):
+    deviations = tb.model.motion_deviations
+    worst = max((max(abs(dx), abs(dy)) for dx, dy in deviations), default=0.0)
+    tb.log.info("%d motion estimates compared with the float64 width rounds, largest offset %.5f px^2 "
+                "(limit %.5f)", len(deviations), worst, pm.MOTION_TOLERANCE)
+    tb.checker.expect(deviations, tb.cycle, "no motion estimate was compared with the float64 width rounds")
+
+
+def alarm_frames(records, x):
+    """Alarm of the entry nearest x in every record, None where there is none."""
+    out = []
+    for _, _, words in records:
+        entry = entry_near(words, x)
+        out.append(None if entry is None else entry.alarm)
+    return out
+
+
+# Tests
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def alarm_rises_and_falls(dut):
+    """A moving ion's alarm rises after two estimates and falls once it has stood still"""
+    seed = seed_from_env(3101)
+    ions, (images, _) = alarm_scene(seed)
+    tb, host = await bring_up(dut, seed, 96, 24, 4, extra=scene_registers(rounds=2, rate=1, limit=0.4),
+                              result_ready=0.8)
+    await send_all(tb, images)
+    await drain(tb, host)
+    log_motion(tb, host.records, [ion.x for ion in ions])
+    events = expect_motion(tb, [(4, 1, 1), (9, 1, 0)], "alarm scene")
+    seen = motion_events(tb.sink.events)
+    tb.checker.expect(seen == events, tb.cycle, f"motion events {seen}, model {events}")
+    log_estimates(tb)
+    await finish(tb, host)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def lost_and_merged_beside_mover(dut):
+    """A track lost and a new one merged in beside a moving ion: its average and alarm follow the track"""
+    seed = seed_from_env(3102)
+    ions, (images, _) = lost_and_merged_scene(seed)
+    tb, host = await bring_up(dut, seed, 128, 32, 5, extra=scene_registers(coast=1, rounds=1, rate=1, limit=0.4))
+    await send_all(tb, images)
+    await drain(tb, host)
+    log_motion(tb, host.records, [ion.x for ion in ions])
+    tb.sync_model()
+    model_records = tb.model.records()
+
+    # The scene must renumber the moving ion while its alarm is set
+    mover = ions[2].x
+    sites = [entry_near(words, mover).site for _, _, words in model_records]
+    alarms = alarm_frames(model_records, mover)
+    tb.log.info("moving ion's site %s, alarm %s", sites, alarms)
+    tb.checker.expect(sites[4] == 2 and 1 in sites and sites[-1] == 2, tb.cycle,
+                      f"moving ion at sites {sites}: the scene did not renumber it")
+    rise = alarms.index(1) if 1 in alarms else len(alarms)
+    tb.checker.expect(rise <= 4 and all(alarms[rise:]), tb.cycle, f"model alarm of the moving ion {alarms}")
+    expect_motion(tb, [(rise, 2, 1)], "lost and merged scene")
+    lost = [pm.decode_event(e)[2] for e in tb.model.events() if e >> 60 == pm.EV_ION_LOST]
+    tb.checker.expect(lost == [1], tb.cycle, f"model ion-lost payloads {lost}")
+
+    # The block's own records show the same
+    seen = alarm_frames(host.records, mover)
+    tb.checker.expect(seen == alarms, tb.cycle, f"alarm of the entry at the moving ion {seen}, model {alarms}")
+    log_estimates(tb)
+    await finish(tb, host)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def reorder_beside_mover(dut):
+    """Two ions trade places beside a moving ion: the reorder leaves the averages with their tracks"""
+    seed = seed_from_env(3103)
+    ions, (images, _) = reorder_scene(seed)
+    extra = scene_registers(species=2, rounds=2, enable=0x3, rate=1, limit=0.35) + \
+        ((REGS.ACQUIRE, ACQUIRE), (REGS.REORDER, REORDER))
+    tb, host = await bring_up(dut, seed, 128, 32, 5, species=2, fit_iters=2, extra=extra)
+    await send_all(tb, images)
+    await drain(tb, host)
+    for event in tb.sink.events:
+        if event >> 60:
+            dut._log.info("event %s", describe_event(event))
+    log_motion(tb, host.records, [ion.x for ion in ions])
+    tb.sync_model()
+    reorders = [pm.decode_event(e)[3] for e in tb.model.events() if e >> 60 == KIND_REORDER]
+    tb.checker.expect(reorders, tb.cycle, "the model declared no reorder, the scene tests nothing")
+
+    # The moving ion's average runs on across the reorder, in the model and in the block
+    mover = ions[3].x
+    for label, records in (("model", tb.model.records()), ("block", host.records)):
+        averages = [entry_near(words, mover).average for _, _, words in records]
+        alarms = alarm_frames(records, mover)
+        tb.log.info("%s: moving ion's alarm %s", label, alarms)
+        rise = alarms.index(1) if 1 in alarms else len(alarms)
+        tb.checker.expect(rise <= 3 and all(alarms[rise:]), tb.cycle, f"{label}: alarm of the moving ion {alarms}")
+        for frame in reorders:
+            if 0 < frame < len(averages):
+                before, after = sum(averages[frame - 1]), sum(averages[frame])
+                tb.checker.expect(after >= before / 2, tb.cycle,
+                                  f"{label}: average of the moving ion {before:.3f} before the reorder of "
+                                  f"frame {frame}, {after:.3f} after it")
+    expect_motion(tb, [(rise, 3, 1)], "reorder scene")
+    log_estimates(tb)
+    await finish(tb, host)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def mode_change_clears(dut):
+    """A change to 2D mode clears the tracks: the alarm goes without an event and rises again"""
+    seed = seed_from_env(3104)
+    ions, (images, _) = steady_scene(seed, frames=12, mover=2)
+    tb, host = await bring_up(dut, seed, 96, 24, 4, extra=scene_registers(rounds=1, rate=1, limit=0.4))
+    await send_one_at_a_time(tb, host, [frame_beats(image) for image in images[:6]])
+    await tb.write(REGS.SH_MODE, mode_word(4, 1), expect_error=False)
+    await tb.write(REGS.CTRL, REGS.CTRL_ENABLE | REGS.CTRL_COMMIT, expect_error=False)
+    await tb.wait_status(REGS.STATUS_COMMIT_PENDING, 0)
+    await send_one_at_a_time(tb, host, [frame_beats(image) for image in images[6:]])
+    log_motion(tb, host.records, [ion.x for ion in ions])
+    tb.sync_model()
+    cleared = [frame for _, frame, words in tb.model.records() if words[1] & pm.STATUS_TRACKS_CLEARED]
+    tb.checker.expect(cleared == [0, 6], tb.cycle, f"model cleared the tracks in frames {cleared}")
+    words = tb.model.records()[6][2]
+    tb.checker.expect(not any(entry.alarm for entry in motion_entries(words)), tb.cycle,
+                      "model alarm set in the frame that cleared the tracks")
+    expect_motion(tb, [(1, 2, 1), (7, 2, 1)], "mode change scene")
+    log_estimates(tb)
+    await finish(tb, host, events="exact")
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def aborted_frames_move_nothing(dut):
+    """Frames aborted in mid-frame beside a moving ion change no average, count or alarm"""
+    seed = seed_from_env(3105)
+    rng = random.Random(seed)
+    ions, (images, _) = steady_scene(seed, frames=12, mover=1)
+    tb, host = await bring_up(dut, seed, 96, 24, 4, extra=scene_registers(coast=1, rounds=2, rate=2, limit=0.4))
+    chunks = []
+    for number, image in enumerate(images):
+        if number in (2, 5):
+            chunks.append(malformed_beats(image, "short_line", rng)[0])
+        if number == 8:
+            chunks.append(malformed_beats(image, "line_count", rng)[0])
+        chunks.append(frame_beats(image))
+    await send_one_at_a_time(tb, host, chunks)
+    log_motion(tb, host.records, [ion.x for ion in ions])
+    tb.sync_model()
+
+    # With a rate of 2 the alarm needs four estimates, so aborted frames counted as estimates would show
+    frames = [frame for _, frame, _ in tb.model.records()]
+    tb.checker.expect(len(frames) == 12 and frames[-1] == 14, tb.cycle, f"model records of frames {frames}")
+    alarms = alarm_frames(tb.model.records(), ions[1].x)
+    tb.log.info("model alarm of the moving ion %s", alarms)
+    tb.checker.expect(1 in alarms and alarms.index(1) == 3, tb.cycle, f"model alarm of the moving ion {alarms}")
+    expect_motion(tb, [(4, 1, 1)], "aborted frame scene")
+    log_estimates(tb)
+    await finish(tb, host, events="exact")
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def motion_events_merged_when_full(dut):
+    """Eight alarms toggle every frame while the stream is held: motion events merge, frame-done ones drop"""
+    seed = seed_from_env(3106)
+    ions, (images, _) = toggling_scene(seed)
+    tb, host = await bring_up(dut, seed, 128, 24, 8, extra=scene_registers(rounds=1, rate=0, limit=0.4))
+    tb.sink.hold()
+    await send_one_at_a_time(tb, host, [frame_beats(image) for image in images])
+    tb.checker.expect(not tb.sink.events, tb.cycle, "events taken while tready was low")
+    tb.sink.release()
+    await tb.wait_cycles(200)
+    log_motion(tb, host.records, [ion.x for ion in ions])
+
+    tb.sync_model()
+    raised = tb.model.events()
+    expected, dropped = pm.held_stream_events(raised)
+    rises = [event for event in motion_events(raised) if event[2]]
+    tb.checker.expect(len(rises) >= 12 and len(motion_events(raised)) > 2 * pm.EVENT_QUEUE_DEPTH, tb.cycle,
+                      f"the scene raised {len(motion_events(raised))} motion events: not enough to merge")
+    merged = [event for event in expected if event >> 60 == pm.EV_MOTION and (event >> 56) & 0xF > 1]
+    tb.checker.expect(merged, tb.cycle, "the model merged no motion events")
+    for event in tb.sink.events:
+        dut._log.info("event %s", describe_event(event))
+    compare_events_exact(tb, tb.sink.events, expected)
+    counted = await tb.read_ok(REGS.CNT_EVENTS_DROPPED)
+    tb.checker.expect(counted == dropped, tb.cycle, f"CNT_EVENTS_DROPPED {counted}, expected {dropped}")
+    log_estimates(tb)
+    await finish(tb, host, events="held")
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def motion_events_under_backpressure(dut):
+    """The same toggling alarms with frames back to back, random ready and long holds of the result stream"""
+    seed = seed_from_env(3107)
+    ions, (images, _) = toggling_scene(seed, frames=10)
+    tb, host = await bring_up(dut, seed, 128, 24, 8, extra=scene_registers(rounds=2, rate=0, limit=0.4),
+                              result_ready=0.3)
+    tb.sink.long_hold = (0.002, (300, 2000))
+    await send_all(tb, images)
+    await drain(tb, host)
+    tb.sink.long_hold = None
+    await tb.wait_cycles(2200)
+    tb.log.info("cycle %d: %d events taken", tb.cycle, len(tb.sink.events))
+    tb.checker.expect(len(model_motion(tb)) > 2 * pm.EVENT_QUEUE_DEPTH, tb.cycle,
+                      f"the scene raised {len(model_motion(tb))} motion events")
+    log_estimates(tb)
+    await finish(tb, host, events="held")
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def registers_changed_between_frames(dut):
+    """ROUNDS, ENABLE, MOTION_RATE and MOTION_LIMIT changed between frames; estimator off clears without an event"""
+    seed = seed_from_env(3108)
+    ions, (images, _) = steady_scene(seed, frames=13, mover=1)
+    tb, host = await bring_up(dut, seed, 96, 24, 4, extra=scene_registers(rounds=1, rate=1, limit=0.4))
+    steps = {
+        3: motion_registers(rounds=2, rate=1, limit=0.4),
+        5: motion_registers(rounds=2, enable=0x2, rate=1, limit=0.4),
+        7: motion_registers(rounds=1, rate=0, limit=0.4),
+        9: motion_registers(rounds=1, rate=0, limit=2.0),
+        11: motion_registers(rounds=0, rate=0, limit=0.4),
+    }
+    for number, image in enumerate(images):
+        for addr, value in steps.get(number, ()):
+            await tb.write(addr, value, expect_error=False)
+        await send_one_at_a_time(tb, host, [frame_beats(image)])
+    log_motion(tb, host.records, [ion.x for ion in ions])
+    tb.sync_model()
+
+    # Off for species 0 in frames 5, 6, 11 and 12: every motion word 0
+    for _, frame, words in tb.model.records():
+        if frame in (5, 6, 11, 12):
+            count = (words[0] >> 32) & 0xFF
+            tb.checker.expect(words[4 + 2 * count:] == [0] * count, tb.cycle,
+                              f"model motion words of frame {frame} with the estimator off")
+    expect_motion(tb, [(1, 1, 1), (7, 1, 1), (9, 1, 0)], "register scene")
+    log_estimates(tb)
+    await finish(tb, host, events="exact")
+
+
+def check_before_reset(tb, host, old_model):
+    """Records and events that left before the reset are the model's first ones, unit by unit."""
+    seen = list(host.records)
+    compare_records(tb, seen, old_model.records()[: len(seen)], label="records before reset")
+    host.records.clear()
+    model_events = old_model.events()
+    for source in ("ingest", "track", "writer", "state"):
+        mine = [event for event in tb.sink.events if event_source(event) == source]
+        model = [event for event in model_events if event_source(event) == source][: len(mine)]
+        tb.checker.expect(mine == model, tb.cycle,
+                          f"{source} events before reset {[describe_event(e) for e in mine]}, "
+                          f"model {[describe_event(e) for e in model]}")
+    tb.log.info("before reset: %d records and %d events", len(seen), len(tb.sink.events))
+    tb.sink.events.clear()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def reset_in_width_rounds(dut):
+    """Reset while the fitter runs a frame's width rounds, MOTION_CTRL read in cycle 1, then the scene again"""
+    seed = seed_from_env(3109)
+    ions, (images, _) = steady_scene(seed, count=3, width=64, height=16, frames=12, mover=1)
+    extra = scene_registers(rounds=2, rate=1, limit=0.4)
+    tb, host = await bring_up(dut, seed, 64, 16, 3, extra=extra, fit_iters=2)
+    for image in images[:5]:
+        tb.camera.send(frame_beats(image))
+    await drain(tb, host)
+
+    # Time the fit of frame 4, from its start beat to its first ion
+    fit = tb.ions.frames[4]
+    span = fit.first_ion_cycle - fit.start_cycle
+    tb.log.info("frame 4: first ion %d cycles after the start beat", span)
+    tb.camera.send(frame_beats(images[5]))
+    while tb.ions.current is None or tb.ions.current.frame_num != 5:
+        await tb.wait_cycles(1)
+    await tb.wait_cycles(max(3 * span // 4, 1))
+    tb.checker.expect(tb.ions.current is not None and not tb.ions.current.ions, tb.cycle,
+                      "frame 5 left the fitter before the reset")
+
+    # Reset in the width rounds of frame 5
+    host.stop()
+    await tb.assert_reset()
+    tb.camera.flush()
+    await tb.wait_cycles(3)
+    old_model = tb.renew_model()
+    host.after_reset()
+    check_before_reset(tb, host, old_model)
+    read = tb.apb.submit(ApbTransfer(REGS.MOTION_CTRL, False))
+    await RisingEdge(tb.dut.clk)
+    await Timer(0.5, unit="ns")
+    tb.rst_n.set(1)
+    rise_cycle = tb.cycle
+    tb.log.info("cycle %d: rst_n released, MOTION_CTRL read offered from cycle 1", rise_cycle)
+    await read.done.wait()
+    read_end = None if read.end_cycle is None else read.end_cycle - rise_cycle
+    tb.checker.expect(read_end == RESET_QUIET_CYCLES + 2 and not read.aborted, tb.cycle,
+                      f"APB read offered in cycle 1 ended in cycle {read_end}, expected {RESET_QUIET_CYCLES + 2}")
+    tb.checker.expect(read.rdata == REGS.MOTION_CTRL_RESET and read.slverr == 0, tb.cycle,
+                      f"MOTION_CTRL after reset: {read.rdata} slverr {read.slverr}, reset value "
+                      f"{REGS.MOTION_CTRL_RESET:#x}")
+    for addr in (REGS.MOTION_RATE, REGS.MOTION_LIMIT(0), REGS.MOTION_BASE(0), REGS.MOTION_CONVERGE):
+        value = await tb.read_ok(addr)
+        want, _ = tb.model.read(addr)
+        tb.checker.expect(value == want, tb.cycle, f"register {addr:#x} = {value} after reset, reset value {want:#x}")
+
+    # The scene again: tracks and averages start afresh
+    host.start()
+    await tb.configure(64, 16, 3, ring_slots=tb.ring_slots, cal_offset=SCENE_SETUP["cal_offset"],
+                       extra=SCENE_REGISTERS + extra, fit_iters=2)
+    for image in images[6:]:
+        tb.camera.send(frame_beats(image))
+    await drain(tb, host)
+    log_motion(tb, host.records, [ion.x for ion in ions])
+    expect_motion(tb, [(1, 1, 1)], "scene after reset")
+    log_estimates(tb)
+    await finish(tb, host)

@@ -75,7 +75,9 @@ rtl/track/pxt_track_dist.sv
 rtl/track/pxt_track_cost.sv
 rtl/track/pxt_track_update.sv
 rtl/track/pxt_track_merge.sv
+rtl/track/pxt_track_motion.sv
 rtl/track/pxt_track_record.sv
+rtl/track/pxt_track_issue.sv
 rtl/track/pxt_track_search.sv
 rtl/track/pxt_track_shift.sv
 rtl/track/pxt_track_state_job.sv
@@ -100,6 +102,7 @@ rtl/state/pxt_state_pkg.sv
 rtl/state/pxt_state_level.sv
 rtl/state/pxt_state_read.sv
 rtl/state/pxt_state_rec.sv
+rtl/state/pxt_state_window.sv
 
 // Unit tops
 rtl/ingest/pxt_ingest.sv

@@ -462,7 +462,7 @@ async def moving_ion_among_still_ions(dut):
     want = [(moving_phase.frames[(1 << MOVING_RATE) - 1], MOVING_INDEX | ALARM_RISE)]
     tb.checker.expect(rises_in(events, moving_phase) == want, tb.cycle,
                       f"moving ion: alarms rose {rises_in(events, moving_phase)}, expected {want}")
-    tb.checker.expect(truth <= moving_reading < truth + 0.4, tb.cycle,
+    tb.checker.expect(abs(moving_reading - truth) < 0.15, tb.cycle,
                       f"moving ion reads {moving_reading:.4f} px², a^2 / 2 is {truth:.4f}")
     tb.checker.expect(abs(still_reading) < 0.06, tb.cycle, f"still ions read {still_reading:.4f} px²")
     await finish(tb, host)

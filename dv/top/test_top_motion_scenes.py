@@ -443,7 +443,8 @@ async def moving_ion_among_still_ions(dut):
     """A chain of five ions whose middle one moves at a = 1.0: its alarm alone rises, after 2^k estimates"""
     seed = seed_from_env(3203)
     still, moving = moving_scene(seed, 5, 6)
-    phases = [Phase("still chain", still[:4], rate=MOVING_RATE), Phase("estimator off", still[4:], enable=0)]
+    phases = [Phase("still chain", still[:4], rate=MOVING_RATE),
+              Phase("estimator off", still[4:], enable=0, rate=MOVING_RATE)]
     tb, host = await start_scene(dut, seed, MOVING_IONS, MOVING_SIGMA, None, phases[0])
     for phase in phases:
         await run_phase(tb, host, phase)

@@ -124,6 +124,11 @@ def log_estimates(tb):
     tb.checker.expect(deviations, tb.cycle, "no motion estimate was compared with the float64 width rounds")
 
 
+def first_alarm(alarms):
+    """Index of the first record with the alarm set, or None."""
+    return alarms.index(1) if 1 in alarms else None
+
+
 def alarm_frames(records, x):
     """Alarm of the entry nearest x in every record, None where there is none."""
     out = []
@@ -171,9 +176,10 @@ async def lost_and_merged_beside_mover(dut):
     tb.log.info("moving ion's site %s, alarm %s", sites, alarms)
     tb.checker.expect(sites[4] == 2 and 1 in sites and sites[-1] == 2, tb.cycle,
                       f"moving ion at sites {sites}: the scene did not renumber it")
-    rise = alarms.index(1) if 1 in alarms else len(alarms)
-    tb.checker.expect(rise <= 4 and all(alarms[rise:]), tb.cycle, f"model alarm of the moving ion {alarms}")
-    expect_motion(tb, [(rise, 2, 1)], "lost and merged scene")
+    rise = first_alarm(alarms)
+    tb.checker.expect(rise is not None and rise <= 4 and all(alarms[rise:]), tb.cycle,
+                      f"model alarm of the moving ion {alarms}")
+    expect_motion(tb, [(rise, 2, 1)] if rise is not None else [], "lost and merged scene")
     lost = [pm.decode_event(e)[2] for e in tb.model.events() if e >> 60 == pm.EV_ION_LOST]
     tb.checker.expect(lost == [1], tb.cycle, f"model ion-lost payloads {lost}")
 
@@ -204,19 +210,22 @@ async def reorder_beside_mover(dut):
 
     # The moving ion's average runs on across the reorder, in the model and in the block
     mover = ions[3].x
+    rises = {}
     for label, records in (("model", tb.model.records()), ("block", host.records)):
         averages = [entry_near(words, mover).average for _, _, words in records]
         alarms = alarm_frames(records, mover)
         tb.log.info("%s: moving ion's alarm %s", label, alarms)
-        rise = alarms.index(1) if 1 in alarms else len(alarms)
-        tb.checker.expect(rise <= 3 and all(alarms[rise:]), tb.cycle, f"{label}: alarm of the moving ion {alarms}")
+        rise = rises[label] = first_alarm(alarms)
+        tb.checker.expect(rise is not None and rise <= 3 and all(alarms[rise:]), tb.cycle,
+                          f"{label}: alarm of the moving ion {alarms}")
         for frame in reorders:
             if 0 < frame < len(averages):
                 before, after = sum(averages[frame - 1]), sum(averages[frame])
                 tb.checker.expect(after >= before / 2, tb.cycle,
                                   f"{label}: average of the moving ion {before:.3f} before the reorder of "
                                   f"frame {frame}, {after:.3f} after it")
-    expect_motion(tb, [(rise, 3, 1)], "reorder scene")
+    rise = rises["model"]
+    expect_motion(tb, [(rise, 3, 1)] if rise is not None else [], "reorder scene")
     log_estimates(tb)
     await finish(tb, host)
 
@@ -267,7 +276,7 @@ async def aborted_frames_move_nothing(dut):
     tb.checker.expect(len(frames) == 12 and frames[-1] == 14, tb.cycle, f"model records of frames {frames}")
     alarms = alarm_frames(tb.model.records(), ions[1].x)
     tb.log.info("model alarm of the moving ion %s", alarms)
-    tb.checker.expect(1 in alarms and alarms.index(1) == 3, tb.cycle, f"model alarm of the moving ion {alarms}")
+    tb.checker.expect(first_alarm(alarms) == 3, tb.cycle, f"model alarm of the moving ion {alarms}")
     expect_motion(tb, [(4, 1, 1)], "aborted frame scene")
     log_estimates(tb)
     await finish(tb, host, events="exact")

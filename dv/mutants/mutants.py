@@ -98,6 +98,9 @@ DRAWS = {
                         "rtl/fit/pxt_fit_lane.sv"],
               "control": 2, "data": 2, "skip_reset": True},
     "state": {"files": ["rtl/state"], "control": 2, "data": 2, "skip_reset": True},
+    "micromotion": {"files": ["rtl/fit/pxt_fit_motion.sv", "rtl/fit/pxt_fit_rsqrt.sv",
+                              "rtl/fit/pxt_fit_out.sv", "rtl/track/pxt_track_motion.sv"],
+                    "control": 4, "data": 4, "skip_reset": True},
 }
 
 # Catching test of each folder or file (a file entry wins over its folder)
@@ -120,6 +123,10 @@ TESTS = {
     "rtl/ingest/pxt_ingest_replace.sv": "top.cal",
     "rtl/state": "state.unit",
     "rtl/state/pxt_state_level.sv": "state.level",
+    "rtl/fit/pxt_fit_motion.sv": "fit.motion",
+    "rtl/fit/pxt_fit_rsqrt.sv": "fit.motion",
+    "rtl/fit/pxt_fit_out.sv": "fit.motion",
+    "rtl/track/pxt_track_motion.sv": "track.motion",
 }
 TEST_LISTS = ["dv/units/tests.list", "dv/top/tests.list"]
 # Highest id of a row that has left the table, so that no id is used twice

@@ -9,6 +9,7 @@ ENTRY_WORDS = 2
 MOTION_WORDS = 1
 MAX_RECORD_WORDS = HEADER_WORDS + (ENTRY_WORDS + MOTION_WORDS) * 64
 EVENT_QUEUE_DEPTH = 8
+MERGE_SATURATED = 15
 KIND_FRAME_DONE, KIND_ORDER_ACQUIRED, KIND_REORDER, KIND_ION_LOST, KIND_ERROR, KIND_ORDER_REPORT = 0, 1, 2, 3, 4, 5
 KIND_STATE_REPORT = 6
 KIND_MOTION = 7
@@ -292,8 +293,9 @@ def check_events_held(tb, seen, raised, dropped_counter, history=None):
 
     raised is the model's event list for a stream never held. The first
     eight raised events always fit the queue. A merged message stands for
-    the next 'merged' events of its kind, leaves at the place of the first
-    of them and carries the last one's frame and payload. Frame-done events
+    the next 'merged' events of its kind (15 or more when the count is
+    saturated), leaves at the place of the first of them and carries the
+    last one's frame and payload. Frame-done events
     may be missing, and the missing ones are what CNT_EVENTS_DROPPED counts.
     Nothing else may be lost.
 
@@ -335,6 +337,12 @@ def check_events_held(tb, seen, raised, dropped_counter, history=None):
         else:
             count = max(merged, 1)
             start = cursor.get(kind, 0)
+
+            # A count of 15 is saturated: the message stands for every event up to its own
+            if merged == MERGE_SATURATED:
+                while (start + count - 1 < len(indices)
+                       and raised[indices[start + count - 1]] & ~(0xF << 56) != event & ~(0xF << 56)):
+                    count += 1
             group = indices[start : start + count]
             if len(group) < count:
                 check.error(tb.cycle, f"event {number}: {describe_event(event)} stands for more events than were raised")

@@ -437,3 +437,82 @@ async def reset_in_width_rounds(dut):
     expect_motion(tb, [(1, 1, 1)], "scene after reset")
     log_estimates(tb)
     await finish(tb, host)
+
+
+def random_segment(rng, seed, count, width, height, frames, species):
+    """A chain whose ions start and stop moving at random, with random amplitude and direction."""
+    ions = chain_ions(count, width, height, photons=float(rng.uniform(2500.0, 5000.0)), species=species)
+    for ion in ions:
+        amplitude = 0.0
+        for frame in range(frames):
+            if rng.random() < 0.3:
+                amplitude = float(rng.choice([0.0, 0.6, 1.0, 1.4, 1.4]))
+                ion.direction = float(rng.uniform(0.0, np.pi))
+            if amplitude:
+                ion.amplitude[frame] = amplitude
+    return ions, render_scene(ions, frames, width, height, seed)
+
+
+def random_motion_registers(rng):
+    """Random ROUNDS, enables, rates, limits, baselines and width threshold for two species.
+
+    Most values let alarms change within a segment. Now and then a baseline of 0 or 15.9 px^2
+    gives large positive or negative estimates, a rate of 7 holds an alarm down for 128
+    estimates, and a limit of 0 or 63.9 px^2 keeps it up or down."""
+    def pick(common, rare):
+        return rare[int(rng.integers(0, len(rare)))] if rng.random() < 0.1 else \
+            common[int(rng.integers(0, len(common)))]
+
+    bases = [pick([sigma ** 2 + 1 / 12], [0.0, 15.9, float(rng.uniform(0.0, 8.0))])
+             for sigma in (1.2, 2.0, 1.6, 1.4)]
+    return motion_registers(rounds=int(rng.integers(1, 3)), enable=pick([0x3], [0x1, 0x2]),
+                            rate=tuple(pick([0, 1, 1, 2], [3, 7]) for _ in range(4)),
+                            limit=tuple(pick([0.2, 0.4, 0.4, 0.8], [0.0, 63.9]) for _ in range(4)),
+                            base=tuple(bases), converge=float(rng.choice([0.004, 0.0156, 0.25])))
+
+
+SIZES = ((64, 16, 4), (96, 24, 6), (128, 32, 8))
+
+
+def log_registers(tb, label, writes):
+    tb.log.info("%s: %s", label, ", ".join(f"{addr:#x}={value:#x}" for addr, value in writes))
+
+
+async def run_random(dut, seed, mode):
+    rng = np.random.default_rng(seed)
+    width, height, most = SIZES[int(rng.integers(0, len(SIZES)))]
+    count = int(rng.integers(2, most + 1))
+    species = tuple(int(s) for s in rng.integers(0, 2, count))
+    writes = random_motion_registers(rng)
+    extra = ((REGS.SH_PSF, species_psf_word(2)), (REGS.TRACK_COAST, 2 * EVERY_SPECIES)) + writes
+    tb, host = await bring_up(dut, seed, width, height, count, mode=mode, species=2, fit_iters=2, extra=extra,
+                              camera_gap=0.05, awready=0.7, wready=0.8, b_latency=(0, 8), result_ready=0.7)
+    tb.log.info("%dx%d, mode %d, %d ions of species %s", width, height, mode, count, species)
+    for segment in range(4):
+        if segment:
+            writes = random_motion_registers(rng)
+            for addr, value in writes:
+                await tb.write(addr, value, expect_error=False)
+        log_registers(tb, f"segment {segment}", writes)
+        ions, (images, _) = random_segment(rng, seed * 10 + segment, count, width, height, 8, species)
+        await send_all(tb, images)
+        await drain(tb, host)
+    log_motion(tb, host.records, [ion.x for ion in ions])
+    events = model_motion(tb)
+    tb.log.info("model motion events (frame, site, rose): %s", events)
+    tb.checker.expect(len([event for event in events if event[2]]) >= 2, tb.cycle,
+                      f"the random scenes raised only {events}")
+    log_estimates(tb)
+    await finish(tb, host)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def random_motion_segments(dut):
+    """Random chains and motion, random MOTION_* registers per segment, camera gaps and bus backpressure"""
+    await run_random(dut, seed_from_env(3110), mode=0)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def random_motion_segments_2d(dut):
+    """The random segments in 2D mode, where the events name tracks"""
+    await run_random(dut, seed_from_env(3111), mode=1)

@@ -21,9 +21,9 @@ from env.motion import (
 )
 from env.regs import REGS
 from env.scene import SCENE_REGISTERS, SCENE_SETUP, species_psf_word
-from env.scoreboard import KIND_REORDER, compare_events_exact, compare_records, describe_event, event_source
+from env.scoreboard import KIND_REORDER, compare_events_exact, describe_event
 from env.tb import RESET_QUIET_CYCLES, mode_word, seed_from_env
-from review_util import pxt_model as pm
+from review_util import check_before_reset, pxt_model as pm
 
 # One coast limit for every species
 EVERY_SPECIES = 0x01010101
@@ -360,22 +360,6 @@ async def registers_changed_between_frames(dut):
     expect_motion(tb, [(1, 1, 1), (7, 1, 1), (9, 1, 0)], "register scene")
     log_estimates(tb)
     await finish(tb, host, events="exact")
-
-
-def check_before_reset(tb, host, old_model):
-    """Records and events that left before the reset are the model's first ones, unit by unit."""
-    seen = list(host.records)
-    compare_records(tb, seen, old_model.records()[: len(seen)], label="records before reset")
-    host.records.clear()
-    model_events = old_model.events()
-    for source in ("ingest", "track", "writer", "state"):
-        mine = [event for event in tb.sink.events if event_source(event) == source]
-        model = [event for event in model_events if event_source(event) == source][: len(mine)]
-        tb.checker.expect(mine == model, tb.cycle,
-                          f"{source} events before reset {[describe_event(e) for e in mine]}, "
-                          f"model {[describe_event(e) for e in model]}")
-    tb.log.info("before reset: %d records and %d events", len(seen), len(tb.sink.events))
-    tb.sink.events.clear()
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")

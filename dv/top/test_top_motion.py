@@ -23,7 +23,7 @@ from env.regs import REGS
 from env.scene import SCENE_REGISTERS, SCENE_SETUP, species_psf_word
 from env.scoreboard import KIND_REORDER, compare_events_exact, describe_event
 from env.tb import RESET_QUIET_CYCLES, mode_word, seed_from_env
-from review_util import check_before_reset, pxt_model as pm
+from review_util import check_before_reset, frames as frames_module, pxt_model as pm
 
 # One coast limit for every species
 EVERY_SPECIES = 0x01010101
@@ -419,6 +419,56 @@ async def reset_in_width_rounds(dut):
     await drain(tb, host)
     log_motion(tb, host.records, [ion.x for ion in ions])
     expect_motion(tb, [(1, 1, 1)], "scene after reset")
+    log_estimates(tb)
+    await finish(tb, host)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def limit_changed_on_coasting_track(dut):
+    """A moving ion goes dark: a raised limit drops its alarm and a lowered one raises it while it coasts"""
+    seed = seed_from_env(3112)
+    ions = chain_ions(4, 96, 24)
+    ions[1].amplitude = moving(range(0, 4), 1.2)
+    ions[1].dark = tuple(range(4, 8))
+    images, _ = render_scene(ions, 12, 96, 24, seed)
+    tb, host = await bring_up(dut, seed, 96, 24, 4, extra=scene_registers(coast=6, rounds=1, rate=1, limit=0.4))
+    steps = {5: motion_registers(rounds=1, rate=1, limit=3.0), 6: motion_registers(rounds=1, rate=1, limit=0.2),
+             8: motion_registers(rounds=1, rate=1, limit=0.4)}
+    for number, image in enumerate(images):
+        for addr, value in steps.get(number, ()):
+            await tb.write(addr, value, expect_error=False)
+        await send_one_at_a_time(tb, host, [frame_beats(image)])
+    log_motion(tb, host.records, [ion.x for ion in ions])
+    tb.sync_model()
+    coasting = [frame for _, frame, words in tb.model.records()
+                if not motion_entries(words)[1].present]
+    tb.checker.expect(coasting == [4, 5, 6, 7], tb.cycle, f"model: site 1 coasts in frames {coasting}")
+    expect_motion(tb, [(1, 1, 1), (5, 1, 0), (6, 1, 1), (9, 1, 0)], "coasting scene")
+    log_estimates(tb)
+    await finish(tb, host, events="exact")
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def saturated_mover_never_averaged(dut):
+    """A moving ion bright enough to saturate carries the saturated flag: no estimate, no alarm"""
+    seed = seed_from_env(3113)
+    ions = chain_ions(4, 96, 24)
+    for ion in ions[1:3]:
+        ion.amplitude = moving(range(0, 8), 1.2)
+    ions[1].photons = frames_module.SATURATED_PHOTONS
+    images, _ = render_scene(ions, 8, 96, 24, seed)
+    tb, host = await bring_up(dut, seed, 96, 24, 4, extra=scene_registers(rounds=2, rate=0, limit=0.4))
+    await send_all(tb, images)
+    await drain(tb, host)
+    log_motion(tb, host.records, [ion.x for ion in ions])
+    flagged = await tb.read_ok(REGS.CNT_FLAGGED_PIXELS)
+    tb.checker.expect(flagged, tb.cycle, "the bright ion flagged no pixel, the scene tests nothing")
+    tb.sync_model()
+    for _, frame, words in tb.model.records():
+        entry = entry_near(words, ions[1].x)
+        tb.checker.expect(entry is not None and entry.flags & pm.MOTION_SATURATED and entry.average == (0.0, 0.0),
+                          tb.cycle, f"model frame {frame}: saturated mover {entry}")
+    expect_motion(tb, [(0, 2, 1)], "saturated scene")
     log_estimates(tb)
     await finish(tb, host)
 

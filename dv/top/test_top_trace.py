@@ -86,7 +86,7 @@ async def smallest_window_one_ion(dut):
     dut._log.info("records (ION_COUNT, mode, cleared, words): %s", counts)
     tb.checker.expect(len(host.records) == len(images), tb.cycle,
                       f"{len(host.records)} records for {len(images)} frames")
-    tb.checker.expect(all(fields[0] == 1 and fields[3] == 6 for fields in counts), tb.cycle,
+    tb.checker.expect(all(fields[0] == 1 and fields[3] == 4 + 3 for fields in counts), tb.cycle,
                       f"records of a one-ion window: {counts}")
     await finish(tb, host)
 

@@ -165,7 +165,7 @@ async def abort_mid_frame_then_two_frames(dut):
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def write_error_on_one_burst(dut):
-    """SLVERR on the middle burst of a three-burst record (review row 4)"""
+    """SLVERR on the second burst of a four-burst record (review row 4)"""
     seed = seed_from_env(1403)
     width, height, ions = 128, 32, 16
     tb, host = await bring_up(dut, seed, width, height, ions, ring_slots=8, awready=0.7, wready=0.7,
@@ -192,7 +192,9 @@ async def write_error_on_one_burst(dut):
     slot_bursts = [(item.addr - slot_base, item.len + 1, item.resp) for item in tb.memory.bursts
                    if slot_base <= item.addr < slot_base + REGS.RING_SLOT_BYTES]
     dut._log.info("bursts into slot %d (offset, beats, response): %s", head, slot_bursts)
-    want_bursts = [(0, 16, OKAY), (128, 16, SLVERR), (256, 4, OKAY), (0, 16, OKAY), (128, 16, OKAY), (256, 4, OKAY)]
+    # 16 ions make a record of 52 words
+    want_bursts = [(0, 16, OKAY), (128, 16, SLVERR), (256, 16, OKAY), (384, 4, OKAY),
+                   (0, 16, OKAY), (128, 16, OKAY), (256, 16, OKAY), (384, 4, OKAY)]
     tb.checker.expect(slot_bursts == want_bursts, tb.cycle, f"bursts into slot {head}: {slot_bursts}")
     tb.checker.expect(burst.resp == SLVERR, tb.cycle, "the armed burst was not failed")
     await expect_counters(tb, {"CNT_WRITE_ERRORS": 1, "CNT_RECORD_OVERFLOW": 1, "CNT_RECORDS": 3,

@@ -40,9 +40,11 @@ def scene_registers(species=1, coast=3, **motion):
 # Scenes
 
 def alarm_scene(seed):
-    """Ion 1 of 4 moves diagonally in frames 3 to 7 and is still before and after."""
+    """Ion 1 of 4 moves diagonally in frames 2 to 7 and is still before and after.
+
+    Its alarm rises in frame 2, the frame of the order-acquired event."""
     ions = chain_ions(4, 96, 24)
-    ions[1].amplitude = moving(range(3, 8), 1.2)
+    ions[1].amplitude = moving(range(2, 8), 1.2)
     ions[1].direction = np.pi / 6
     return ions, render_scene(ions, 14, 96, 24, seed)
 
@@ -142,7 +144,7 @@ def alarm_frames(records, x):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def alarm_rises_and_falls(dut):
-    """A moving ion's alarm rises after two estimates and falls once it has stood still"""
+    """A moving ion's alarm rises with the order-acquired event and falls once the ion has stood still"""
     seed = seed_from_env(3101)
     ions, (images, _) = alarm_scene(seed)
     tb, host = await bring_up(dut, seed, 96, 24, 4, extra=scene_registers(rounds=2, rate=1, limit=0.4),
@@ -150,7 +152,9 @@ async def alarm_rises_and_falls(dut):
     await send_all(tb, images)
     await drain(tb, host)
     log_motion(tb, host.records, [ion.x for ion in ions])
-    events = expect_motion(tb, [(4, 1, 1), (9, 1, 0)], "alarm scene")
+    events = expect_motion(tb, [(2, 1, 1), (9, 1, 0)], "alarm scene")
+    acquired = [pm.decode_event(e)[3] for e in tb.model.events() if e >> 60 == pm.EV_ORDER_ACQUIRED]
+    tb.checker.expect(acquired == [2], tb.cycle, f"model order acquired in frames {acquired}")
     seen = motion_events(tb.sink.events)
     tb.checker.expect(seen == events, tb.cycle, f"motion events {seen}, model {events}")
     log_estimates(tb)

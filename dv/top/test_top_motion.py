@@ -21,9 +21,9 @@ from env.motion import (
 )
 from env.regs import REGS
 from env.scene import SCENE_REGISTERS, SCENE_SETUP, species_psf_word
-from env.scoreboard import KIND_REORDER, compare_events_exact, compare_records, describe_event, event_source
+from env.scoreboard import KIND_REORDER, compare_events_exact, describe_event
 from env.tb import RESET_QUIET_CYCLES, mode_word, seed_from_env
-from review_util import pxt_model as pm
+from review_util import check_before_reset, frames as frames_module, pxt_model as pm
 
 # One coast limit for every species
 EVERY_SPECIES = 0x01010101
@@ -40,9 +40,11 @@ def scene_registers(species=1, coast=3, **motion):
 # Scenes
 
 def alarm_scene(seed):
-    """Ion 1 of 4 moves diagonally in frames 3 to 7 and is still before and after."""
+    """Ion 1 of 4 moves diagonally in frames 2 to 7 and is still before and after.
+
+    At the default seed its alarm rises in frame 2, the frame of the order-acquired event."""
     ions = chain_ions(4, 96, 24)
-    ions[1].amplitude = moving(range(3, 8), 1.2)
+    ions[1].amplitude = moving(range(2, 8), 1.2)
     ions[1].direction = np.pi / 6
     return ions, render_scene(ions, 14, 96, 24, seed)
 
@@ -116,6 +118,14 @@ def expect_motion(tb, want, label):
     return seen
 
 
+def expect_motion_shape(tb, rule, plan, label):
+    """The model's motion events must fit rule, a test of the list that plan describes."""
+    seen = model_motion(tb)
+    tb.log.info("model motion events (frame, site, rose): %s", seen)
+    tb.checker.expect(rule(seen), tb.cycle, f"{label}: model motion events {seen}, scene planned {plan}")
+    return seen
+
+
 def log_estimates(tb):
     deviations = tb.model.motion_deviations
     worst = max((max(abs(dx), abs(dy)) for dx, dy in deviations), default=0.0)
@@ -142,7 +152,7 @@ def alarm_frames(records, x):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def alarm_rises_and_falls(dut):
-    """A moving ion's alarm rises after two estimates and falls once it has stood still"""
+    """A moving ion's alarm rises with the order-acquired event and falls once the ion has stood still"""
     seed = seed_from_env(3101)
     ions, (images, _) = alarm_scene(seed)
     tb, host = await bring_up(dut, seed, 96, 24, 4, extra=scene_registers(rounds=2, rate=1, limit=0.4),
@@ -150,7 +160,11 @@ async def alarm_rises_and_falls(dut):
     await send_all(tb, images)
     await drain(tb, host)
     log_motion(tb, host.records, [ion.x for ion in ions])
-    events = expect_motion(tb, [(4, 1, 1), (9, 1, 0)], "alarm scene")
+    events = expect_motion_shape(
+        tb, lambda seen: [event[1:] for event in seen] == [(1, 1), (1, 0)] and 2 <= seen[0][0] <= 7 <= seen[1][0],
+        "a rise of site 1 while it moves and its fall once it stands still", "alarm scene")
+    acquired = [pm.decode_event(e)[3] for e in tb.model.events() if e >> 60 == pm.EV_ORDER_ACQUIRED]
+    tb.checker.expect(acquired == [2], tb.cycle, f"model order acquired in frames {acquired}")
     seen = motion_events(tb.sink.events)
     tb.checker.expect(seen == events, tb.cycle, f"motion events {seen}, model {events}")
     log_estimates(tb)
@@ -248,7 +262,9 @@ async def mode_change_clears(dut):
     words = tb.model.records()[6][2]
     tb.checker.expect(not any(entry.alarm for entry in motion_entries(words)), tb.cycle,
                       "model alarm set in the frame that cleared the tracks")
-    expect_motion(tb, [(1, 2, 1), (7, 2, 1)], "mode change scene")
+    expect_motion_shape(
+        tb, lambda seen: [event[1:] for event in seen] == [(2, 1), (2, 1)] and seen[0][0] < 6 <= seen[1][0],
+        "one rise of site 2 before the clear in frame 6 and one after it", "mode change scene")
     log_estimates(tb)
     await finish(tb, host, events="exact")
 
@@ -362,22 +378,6 @@ async def registers_changed_between_frames(dut):
     await finish(tb, host, events="exact")
 
 
-def check_before_reset(tb, host, old_model):
-    """Records and events that left before the reset are the model's first ones, unit by unit."""
-    seen = list(host.records)
-    compare_records(tb, seen, old_model.records()[: len(seen)], label="records before reset")
-    host.records.clear()
-    model_events = old_model.events()
-    for source in ("ingest", "track", "writer", "state"):
-        mine = [event for event in tb.sink.events if event_source(event) == source]
-        model = [event for event in model_events if event_source(event) == source][: len(mine)]
-        tb.checker.expect(mine == model, tb.cycle,
-                          f"{source} events before reset {[describe_event(e) for e in mine]}, "
-                          f"model {[describe_event(e) for e in model]}")
-    tb.log.info("before reset: %d records and %d events", len(seen), len(tb.sink.events))
-    tb.sink.events.clear()
-
-
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def reset_in_width_rounds(dut):
     """Reset while the fitter runs a frame's width rounds, MOTION_CTRL read in cycle 1, then the scene again"""
@@ -437,3 +437,135 @@ async def reset_in_width_rounds(dut):
     expect_motion(tb, [(1, 1, 1)], "scene after reset")
     log_estimates(tb)
     await finish(tb, host)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def limit_changed_on_coasting_track(dut):
+    """A moving ion goes dark: a raised limit drops its alarm and a lowered one raises it while it coasts"""
+    seed = seed_from_env(3112)
+    ions = chain_ions(4, 96, 24)
+    ions[1].amplitude = moving(range(0, 4), 1.2)
+    ions[1].dark = tuple(range(4, 8))
+    images, _ = render_scene(ions, 12, 96, 24, seed)
+    tb, host = await bring_up(dut, seed, 96, 24, 4, extra=scene_registers(coast=6, rounds=1, rate=1, limit=0.4))
+    steps = {5: motion_registers(rounds=1, rate=1, limit=3.0), 6: motion_registers(rounds=1, rate=1, limit=0.2),
+             8: motion_registers(rounds=1, rate=1, limit=0.4)}
+    for number, image in enumerate(images):
+        for addr, value in steps.get(number, ()):
+            await tb.write(addr, value, expect_error=False)
+        await send_one_at_a_time(tb, host, [frame_beats(image)])
+    log_motion(tb, host.records, [ion.x for ion in ions])
+    tb.sync_model()
+    coasting = [frame for _, frame, words in tb.model.records()
+                if not motion_entries(words)[1].present]
+    tb.checker.expect(coasting == [4, 5, 6, 7], tb.cycle, f"model: site 1 coasts in frames {coasting}")
+    expect_motion_shape(tb, lambda seen: seen[:3] == [(1, 1, 1), (5, 1, 0), (6, 1, 1)] and len(seen) == 4
+                        and seen[3][1:] == (1, 0) and seen[3][0] >= 8,
+                        "a rise in frame 1, a fall in 5 and a rise in 6 while site 1 coasts, and a fall once "
+                        "it is back and still", "coasting scene")
+    log_estimates(tb)
+    await finish(tb, host, events="exact")
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def saturated_mover_never_averaged(dut):
+    """A moving ion bright enough to saturate carries the saturated flag: no estimate, no alarm"""
+    seed = seed_from_env(3113)
+    ions = chain_ions(4, 96, 24)
+    for ion in ions[1:3]:
+        ion.amplitude = moving(range(0, 8), 1.2)
+    ions[1].photons = frames_module.SATURATED_PHOTONS
+    images, _ = render_scene(ions, 8, 96, 24, seed)
+    tb, host = await bring_up(dut, seed, 96, 24, 4, extra=scene_registers(rounds=2, rate=0, limit=0.4))
+    await send_all(tb, images)
+    await drain(tb, host)
+    log_motion(tb, host.records, [ion.x for ion in ions])
+    flagged = await tb.read_ok(REGS.CNT_FLAGGED_PIXELS)
+    tb.checker.expect(flagged, tb.cycle, "the bright ion flagged no pixel, the scene tests nothing")
+    tb.sync_model()
+    for _, frame, words in tb.model.records():
+        entry = entry_near(words, ions[1].x)
+        tb.checker.expect(entry is not None and entry.flags & pm.MOTION_SATURATED and entry.average == (0.0, 0.0),
+                          tb.cycle, f"model frame {frame}: saturated mover {entry}")
+    expect_motion(tb, [(0, 2, 1)], "saturated scene")
+    log_estimates(tb)
+    await finish(tb, host)
+
+
+def random_segment(rng, seed, count, width, height, frames, species):
+    """A chain whose ions start and stop moving at random, with random amplitude and direction."""
+    ions = chain_ions(count, width, height, photons=float(rng.uniform(2500.0, 5000.0)), species=species)
+    for ion in ions:
+        amplitude = 0.0
+        for frame in range(frames):
+            if rng.random() < 0.3:
+                amplitude = float(rng.choice([0.0, 0.6, 1.0, 1.4, 1.4]))
+                ion.direction = float(rng.uniform(0.0, np.pi))
+            if amplitude:
+                ion.amplitude[frame] = amplitude
+    return ions, render_scene(ions, frames, width, height, seed)
+
+
+def random_motion_registers(rng):
+    """Random ROUNDS, enables, rates, limits, baselines and width threshold for two species.
+
+    Most values let alarms change within a segment. Now and then a baseline of 0 or 15.9 px^2
+    gives large positive or negative estimates, a rate of 7 holds an alarm down for 128
+    estimates, and a limit of 0 or 63.9 px^2 keeps it up or down."""
+    def pick(common, rare):
+        return rare[int(rng.integers(0, len(rare)))] if rng.random() < 0.1 else \
+            common[int(rng.integers(0, len(common)))]
+
+    bases = [pick([sigma ** 2 + 1 / 12], [0.0, 15.9, float(rng.uniform(0.0, 8.0))])
+             for sigma in (1.2, 2.0, 1.6, 1.4)]
+    return motion_registers(rounds=int(rng.integers(1, 3)), enable=pick([0x3], [0x1, 0x2]),
+                            rate=tuple(pick([0, 1, 1, 2], [3, 7]) for _ in range(4)),
+                            limit=tuple(pick([0.2, 0.4, 0.4, 0.8], [0.0, 63.9]) for _ in range(4)),
+                            base=tuple(bases), converge=float(rng.choice([0.004, 0.0156, 0.25])))
+
+
+SIZES = ((64, 16, 4), (96, 24, 6), (128, 32, 8))
+
+
+def log_registers(tb, label, writes):
+    tb.log.info("%s: %s", label, ", ".join(f"{addr:#x}={value:#x}" for addr, value in writes))
+
+
+async def run_random(dut, seed, mode):
+    rng = np.random.default_rng(seed)
+    width, height, most = SIZES[int(rng.integers(0, len(SIZES)))]
+    count = int(rng.integers(2, most + 1))
+    species = tuple(int(s) for s in rng.integers(0, 2, count))
+    writes = random_motion_registers(rng)
+    extra = ((REGS.SH_PSF, species_psf_word(2)), (REGS.TRACK_COAST, 2 * EVERY_SPECIES)) + writes
+    tb, host = await bring_up(dut, seed, width, height, count, mode=mode, species=2, fit_iters=2, extra=extra,
+                              camera_gap=0.05, awready=0.7, wready=0.8, b_latency=(0, 8), result_ready=0.7)
+    tb.log.info("%dx%d, mode %d, %d ions of species %s", width, height, mode, count, species)
+    for segment in range(4):
+        if segment:
+            writes = random_motion_registers(rng)
+            for addr, value in writes:
+                await tb.write(addr, value, expect_error=False)
+        log_registers(tb, f"segment {segment}", writes)
+        ions, (images, _) = random_segment(rng, seed * 10 + segment, count, width, height, 8, species)
+        await send_all(tb, images)
+        await drain(tb, host)
+    log_motion(tb, host.records, [ion.x for ion in ions])
+    events = model_motion(tb)
+    tb.log.info("model motion events (frame, site, rose): %s", events)
+    tb.checker.expect(len([event for event in events if event[2]]) >= 2, tb.cycle,
+                      f"the random scenes raised only {events}")
+    log_estimates(tb)
+    await finish(tb, host)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def random_motion_segments(dut):
+    """Random chains and motion, random MOTION_* registers per segment, camera gaps and bus backpressure"""
+    await run_random(dut, seed_from_env(3110), mode=0)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def random_motion_segments_2d(dut):
+    """The random segments in 2D mode, where the events name tracks"""
+    await run_random(dut, seed_from_env(3111), mode=1)

@@ -9,7 +9,8 @@ fitter against a float64 run of its algorithm. Cases 23 to 29 are
 weaknesses that the known issues listed before and faults that a later
 line-by-line review of the solver and the proofs found. Cases 30 to 35
 come from a review of two later changes of the plan: every qualifying
-neighbour subtracted in parallel lanes, and the state discriminator. The
+neighbour subtracted in parallel lanes, and the state discriminator. Cases
+36 to 41 come from the review of the micromotion estimator's plan. The
 table keeps each failing case, its
 severity, the fix and the test or run that covers it, named by its row in the
 tests lists and its testcase.
@@ -302,3 +303,80 @@ tests lists and its testcase.
      - A change of the window origin shifts every track by the difference,
        and the discriminator corrects its apertures the same way.
      - ``top.state_track_changes::origin_and_mode_changes``
+   * - 36
+     - A 6-ion chain. The dark ion at site 1 is lost while the ion at site 3
+       moves with an amplitude of 1 pixel and has its alarm up. The track
+       table renumbers its sites, and averages kept by entry number in a
+       unit on the record stream hand the moving ion's average to the still
+       ion now at entry 3 for 13 frames, which then sends a false falling
+       event.
+     - high
+     - The averages, counts and alarms live in the track table beside
+       position and velocity and move with their tracks through every
+       removal, merge and renumbering (:doc:`tracking`, Micromotion
+       averages). There is no separate averaging unit.
+     - ``top.motion::lost_and_merged_beside_mover``,
+       ``track.motion::test_lost_and_merged``, ``pxt_track_chk``
+       (motion events follow the site origins)
+   * - 37
+     - Width 1.2, amplitude 1 pixel, one width round. The last step is the
+       estimate itself, so a convergence gate keeps no moving ion in the
+       average and no alarm rises, and with two rounds it drops the largest
+       motions. A band sized from a²/2 clips a Gaussian fitted to a smeared
+       image, which reads 1.44 px² at an amplitude of 1.5 pixel.
+     - high
+     - Convergence is information only. Only missing, clipped, singular and
+       saturated estimates stay out of the average. The step clip (2 px²)
+       and the band (σ²/2 to σ² + 5/2 px²) were chosen by the float64
+       study.
+     - ``make motion-study``, ``fit.motion::test_estimate_amplitudes``,
+       ``fit.motion::test_estimate_clips``,
+       ``track.motion::test_refused``
+   * - 38
+     - A still ion of true width 2.03 whose width is programmed as 2.0
+       reads vx + vy of about 0.24 px² against σ², above the 0.125 px²
+       limit, so its alarm is up in every frame. The camera's pixel
+       integration adds a similar offset.
+     - high
+     - A baseline per species (``MOTION_BASE``, Q4.12 px²) is subtracted
+       from the fitted squared widths, and software calibrates it from
+       still ions. A baseline of 0 reports the squared widths.
+     - ``top.motion_scenes::baseline_calibrated_from_still_ions``,
+       ``fit.motion::test_estimate_baseline``, ``make motion-study``
+       (baseline from still ions)
+   * - 39
+     - Width 2.0, 5,000 photons, background 5, 9x9 window. The Cramér-Rao
+       bound on vx + vy is 0.32 px² a frame, so with k = 3 and a 0.125 px²
+       limit a still ion has its alarm up in 7 % to 13 % of its frames
+       against a 1 % target.
+     - high
+     - The k = 3, 0.125 px² target holds for widths up to 1.5. Above that
+       the target uses k = 4 and 0.25 px². The study still misses at widths
+       1.8 and 2.0 and on chains at three widths, which the known issues
+       list.
+     - ``make motion-study`` at both settings
+   * - 40
+     - The plan asked for per-ion vx, vy and flags bit exact with a model
+       whose fitter is float64 only, so averages, alarms and events could
+       not be checked bit for bit near any limit.
+     - medium
+     - Per-ion values and flags are checked against the float64 width
+       rounds within 1/64 px² and a stated margin at the flags' limits.
+       Averages, alarms, events and motion words are checked bit for bit
+       against the model fed the per-ion values that the motion words
+       carry.
+     - ``top.motion`` (every testcase), ``top.motion_scenes``,
+       ``fit.motion``, ``make accuracy`` (motion part)
+   * - 41
+     - With four position and two width rounds at 63 neighbours an ion a
+       frame takes about 32,500 cycles, 1 % inside the frame time. The bank
+       of frame N is released only after the tracker finishes frame N-1,
+       whose fit now takes six rounds, which leaves about 2,200 cycles
+       before frame N+2 needs the bank in the worst case. The 32-ion record
+       grows by about 1,460 cycles and to 100 beats.
+     - low
+     - A width round costs what a position round costs for the ions it
+       takes, and the margins are measured.
+     - ``fit.motion_review::test_cycles_budget`` (32,500 cycles),
+       ``top.measure`` (bank margin and record latency with two width
+       rounds)

@@ -107,7 +107,7 @@ or ``ID::testcase`` for one testcase.
        frames a scene.
    * - Fitter timing before layout
      - ``make synth-pxt_fitter`` meets the layout estimate by 1 ps. Its
-       ideal-clock slack is -227 ps, on the operand select of the solver's
+       ideal-clock slack is -142 ps, on the operand select of the solver's
        shared multiply unit (``pxt_fit_mac``) into its slice products.
        Slicing the operand to 16 bits, or registering the selected operands
        a cycle ahead, would mend it and was not done.
@@ -150,13 +150,15 @@ or ``ID::testcase`` for one testcase.
        :doc:`interface` are pinned in the unit benches, not through APB at
        the top level.
    * - Default state discriminator settings
-     - The reset values of ``STATE_RATE`` (k = 3) and ``STATE_BAND`` (16 to
-       1,000 photoelectrons) miss the misclassification targets of
-       :doc:`state` (5.3 % misread from frame 20 and 25.7 % after the
-       background step, on the sequences of ``make state-study``). The
-       targets are met with k = 2 and a band of 0.25 to 0.9 times the
-       expected bright-dark separation, which depends on the aperture, the
-       photon number and the background, so no reset value fits every use.
+     - The reset band of ``STATE_BAND`` (16 to 1,000 photoelectrons) misses
+       the misclassification targets of :doc:`state` even with the reset
+       rate k = 2: 4.177 % misread from frame 20 and 22.052 % after the
+       background step on the 60 sequences of ``make state-study``
+       (``python3 dv/scripts/state_study.py --reset-values``). The targets
+       are met with a band of 0.25 to 0.9 times the expected bright-dark
+       separation, which depends on the aperture, the photon number and the
+       background, so no reset value fits every use (see :doc:`state`,
+       Choosing the rate and the band).
    * - Power of the state study in CI
      - The CI subset (``dv/model/test_state_study.py``, 8 sequences) checks
        the study's mechanics but not the misclassification target, because
@@ -164,18 +166,73 @@ or ``ID::testcase`` for one testcase.
        the 60 sequences of ``make state-study`` judge it. The study runs on
        the reference model, not on the RTL, whose agreement with the model
        is checked bit for bit by the top-level tests.
-   * - Levels at the top level
-     - The levels are not visible at the ports, so the top-level tests see
-       them only through the state bits. A band clamp that moves one
-       photoelectron too late was not caught at the top level, and a wrong
-       level move at the upper band end by one of three scenes. The level
-       bench (``state.level``) checks the level arithmetic bit for bit.
-   * - State report series at the top level
-     - A series of two or more events that meets a partly full queue needs
-       more than 10 tracks, past the 8-ion size of the top-level tests, and
-       a drop because a pending register is occupied is not provoked at the
-       top level. Both are checked by ``result.state`` and the model's own
-       tests.
-   * - Seeds of the new tests
-     - The state and neighbour-lane tests were run at seed 1 only.
+   * - Seeds of two state scenes
+     - Every state and neighbour-lane row was run at ``PXT_SEED`` 2 to 6
+       (see :doc:`verification`, Top-level tests). Two scenes fail their own checks
+       at one seed each, while the block still equals the model. At seed 6
+       ``top.state_track_changes::aborted_frame_under_tracker_delays`` has
+       the aperture rows of all five aborted frames read before the abort,
+       so it shows no frame read after it. At seed 3
+       ``top.state_measure::report_latency_32_ions_linear`` draws a chain
+       that leaves one of 32 ions untracked, in the model as in the block.
+       At seed 2 ``fit.motion::test_estimate_lane_counts`` finds one
+       position 0.0161 pixel from the float64 model, on an ion with 25
+       neighbours whose amplitude fell to 1 in round 1 (the case of the
+       clamped amplitude above).
+   * - Level window reads that meet an update
+     - The top-level tests read the level window between frames. Reads that
+       meet a frame's level update are checked only in
+       ``state.unit::test_state_window``, which accepts either version of
+       the table around the update.
+   * - Micromotion alarm at widths above 1.6 and on close chains
+     - With two width rounds, 5,000 photons and a background up to 5
+       (``make motion-study``), the alarm target (moving ions up in at
+       least 99 % of ion-frames from frame 16, still ions in at most 1 %)
+       is met on isolated ions at widths 1.2 to 1.6 and on chains at four
+       widths at widths 1.2 to 1.8. Isolated still ions are up in 1.7 % of
+       frames at width 1.8. At width 2.0 isolated ions give 98.1 % and
+       13.4 %, chains at four widths 95.8 % and 8.9 %. On chains at three
+       widths moving ions are up in 72 % to 100 % and still ions in 3.5 %
+       to 39.9 %, because each window holds the cores of its neighbours.
+       The first estimate starts the average at full weight and still
+       weighs about 0.38 at frame 16 with k = 4, and one frame's vx + vy
+       scatters by 0.44 to 0.50 px² at width 2.0, where a 9x9 window
+       reaches only two widths. An average whose shift grows with the
+       count (``min(k, bit_length(c))``) met the target up to width 1.8 in
+       the study. It changes the plan's rule that the first estimate starts
+       the average, so it was not built.
+   * - Micromotion RMS on chains at four widths
+     - The RMS errors of vx and vy against the truth must be within 5 % of
+       a float64 version's. With two width rounds the chains at four widths
+       and width 1.2 reach 1.087 times the reference, and with one round
+       the chains at four widths reach up to 1.43 times it at widths 1.2
+       to 1.6 (``make motion-study``). Every other group meets. On chains
+       at three widths the reference, a per-window least-squares width fit,
+       does not converge in 60 rounds, so the comparison there is weak.
+   * - Reset values of the micromotion alarm
+     - ``MOTION_RATE`` (k = 3) and ``MOTION_LIMIT`` (0.125 px²) reset to
+       the setting of the detection target for widths 1.2 to 1.5. Above
+       1.5 the target uses k = 4 and 0.25 px², which you program. At width
+       2.0 with the reset values, calibrated still ions crossed the limit on
+       5 of 8 seeds in a float64 scan, so ``top.motion_scenes`` uses 45,000
+       photons for its still ions of width 2.03.
+   * - Motion across a declared reorder in the track bench
+     - The track unit bench replaces the permutation search with a stub, so
+       averages across a declared reorder are checked only at the top level
+       (``top.motion::reorder_beside_mover``).
+   * - Reset in the width rounds at the top level
+     - ``top.motion::reset_in_width_rounds`` places the reset at three
+       quarters of the time from the frame's start beat to its first ion,
+       an estimate of when the width rounds run, not an observation. The
+       fitter bench resets inside a width round that it observes
+       (``fit.motion_review``).
+   * - Clip flag of the first width round in the float model
+     - The float64 model keeps the last width round's step only, so a
+       round-1 step near the 2 px² clip is not excluded from the
+       top-level comparison of the clipped flag. The fitter bench compares
+       every round's flags.
+   * - Bank release seen only inside the design
+     - No port or register shows when a bank is released, so
+       ``top.measure`` reads the frame store's bank status through the
+       design hierarchy for its bank margin.
 

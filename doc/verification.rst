@@ -37,8 +37,10 @@ Running the tests
 a simulator error, a time-out or a test module that no row runs is a
 failure. ``make test-ID`` runs one row. ``PXT_SEED`` changes the simulator
 seed, which is 1 by default, and every test draws its stimulus from fixed
-named seeds of its own. The state rows (``state.*`` and ``top.state_*``)
-move those seeds with ``PXT_SEED`` and keep their stimulus at seed 1. A failing test that is listed in
+named seeds of its own. The state rows (``state.*`` and ``top.state_*``),
+``fit.neighbours``, ``fit.review``, ``fit.motion``, ``fit.motion_review``
+and ``top.measure_dense`` move those seeds with ``PXT_SEED`` and keep
+their stimulus at seed 1. A failing test that is listed in
 :doc:`known_issues` is counted as skipped and printed as ``XFAIL``.
 
 Unit tests
@@ -103,6 +105,12 @@ compares with and every testcase. The rows are these:
        through the window origin shift
    * - ``track.review``
      - A coast limit of 255, which never loses a track
+   * - ``track.motion``
+     - Micromotion averages, alarm rise and fall, motion events and the
+       record's motion section against the bench model: losses and merges
+       beside a moving ion, species changes, k = 0 and k = 7, count
+       saturation, the estimator switched off and on, coasting, refused
+       estimates, mode and ion-count clears, and a random run in both modes
    * - ``assign.dp``
      - The dynamic program against a reference recurrence and a brute-force
        search, corner sizes 0 to 64, forbidden entries, and the cycle bound
@@ -123,16 +131,24 @@ compares with and every testcase. The rows are these:
        of its own cycle, a drop while a pending register is occupied, the
        place of a series among the events and order reports of its cycle,
        and a random mix with every source under backpressure
+   * - ``result.motion``
+     - Records of 64 ions (196 words, 13 bursts) under backpressure, with a
+       write error on a last burst and a full ring, motion events through a
+       full queue and a held stream with merged counts up to 15, and their
+       order among the other kinds in one cycle and in the pending registers
    * - ``regs``
      - Reset values, every register including the ``STATE_*`` registers and
        the per-species limits of ``TRACK_COAST``, refusals (an aperture
        other than 1, 3, 5, 7 or 9, a band with ``LO`` above ``HI``),
        interrupt, counters including ``CNT_STATE_DROPPED``, commit capture
-       including the same-cycle cases, APB in and after reset
+       including the same-cycle cases, APB in and after reset, the
+       ``MOTION_*`` registers with their refused values, and the level
+       window with wait states, a refused write and a read in the first
+       cycle after reset
    * - ``regs.same_cycle``
      - ``ENABLE`` and ``RING_TAIL`` at their outputs in the cycle after the
-       access phase, and register and template accesses under way through
-       reset
+       access phase, and register, template and level window accesses
+       under way through reset
    * - ``regs.tables``
      - Calibration registers (reset, read-back, refused values and strobes),
        template reads and writes through a matcher stand-in with held ready
@@ -184,7 +200,23 @@ compares with and every testcase. The rows are these:
      - Chains and 2D crystals fitted with 1 to 4 rounds against the model,
        and the RMS error against the truth round by round
    * - ``fit.accuracy_ci``
-     - The position-accuracy target on a subset of about 900 ions
+     - The position-accuracy target on a subset of about 900 ions, and the
+       motion target on its estimates
+   * - ``fit.motion``
+     - Width rounds against the float64 model: isolated moving ions (0 to
+       1.5 pixel along x, y and the diagonal, widths 1.2 and 2.0, one and
+       two width rounds), neighbour counts around the lane passes up to 63,
+       the step clip and both ends of the band, width-singular windows,
+       flagged pixels and windows cut by the frame window, enabled and
+       disabled species in one frame, baselines and the top of Q5.9, and
+       positions, flags and scores bit-identical to the same frames
+       without width rounds
+   * - ``fit.motion_review``
+     - ``MOTION_CTRL`` changed while the frame before is fitted (``ROUNDS``
+       of 3 used as 2), an aborted frame with and without backpressure,
+       reset in a width round, and the frame cycles of the schedule with
+       enabled and disabled species and for 64 ions with 63 neighbours,
+       four position and two width rounds
    * - ``perm.unit``
      - Every frame's answer, events and order reports against a brute-force
        search of up to 8 sites, linear and 2D, acquisition, site edits,
@@ -297,12 +329,29 @@ lists every testcase.
        chain on the last rows, a dense chain at five widths and two
        staggered rows, and the 64-ion throughput on back-to-back 512x64
        frames in 2D mode, for a 4x16 crystal and a compact crystal at two
-       widths
+       widths, all with four position and two width rounds and every
+       species estimated, and the margin by which a frame's bank is free
+       before the frame after next needs it, read from the frame store's
+       bank status inside the design
    * - ``top.measure_dense``
      - The 64-ion throughput on back-to-back 512x64 frames in 2D mode for
        the densest 8 x 8 crystal that the detector resolves in full (6.5
        pixels, width 2.0), with every ion fitted and its neighbour count
        checked
+   * - ``top.motion``
+     - Motion averages, alarms, events and motion words against the model
+       bit for bit, and every ion's estimate against the float64 width
+       rounds within 1/64 px²: alarm rise and fall, a neighbour lost and
+       merged in beside a moving ion, a reorder, a mode change, aborted
+       frames, a full queue and backpressure, register changes between
+       frames and on a coasting track, a saturated mover, reset in the
+       width rounds with an APB read in the first cycle after it, and
+       random segments in both modes
+   * - ``top.motion_scenes``
+     - Still ions of width 2.03 programmed as 2.0, read with a baseline of
+       0, of the programmed width and calibrated from the still ions as
+       software would, and a moving ion among still ones that raises its
+       alarm alone after 2^k estimates
    * - ``top.trace``
      - The smallest window (16x8, one ion, every 9x9 template clipped) and
        the largest (512x128, ions on the last rows), a chain of about 64
@@ -438,6 +487,37 @@ still equal to the model. Both are listed in :doc:`known_issues`.
    * - ``top.state_series``
      - 1
      - Passed at every seed
+
+The neighbour-lane and width-round rows were run the same way at seeds 2
+to 6.
+
+.. list-table:: Neighbour-lane and width-round rows at seeds 2 to 6
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Row
+     - Testcases
+     - Result
+   * - ``fit.neighbours``
+     - 6
+     - Passed at every seed, on the fitter before and after the width
+       rounds
+   * - ``fit.review``
+     - 3
+     - Passed at every seed, on the fitter before and after the width
+       rounds
+   * - ``fit.motion``
+     - 7
+     - Passed at seeds 3 to 6, with estimates at most 0.0093 px² from the
+       model. At seed 2 ``test_estimate_lane_counts`` found one position
+       0.0161 pixel from the model (listed in :doc:`known_issues`)
+   * - ``fit.motion_review``
+     - 5
+     - Passed at every seed
+   * - ``top.measure_dense``
+     - 1
+     - Passed at every seed, records at most 13,684 cycles after the last
+       pixel, ``tready`` never low, 64 of 64 ions fitted
 
 Mutation testing
 ----------------
@@ -1281,6 +1361,37 @@ none of them has yet been seen hit there.
      - ``pxt_top_cov``
      - A state report offered while the result stream is held
      - ``top.state_events``
+   * - ``c_motion_estimated``, ``c_motion_converged``,
+       ``c_motion_clipped``, ``c_motion_singular``, ``c_motion_saturated``
+     - ``pxt_fitter_cov``
+     - An ion beat with each motion flag set
+     - FITCOV
+   * - ``c_band_clip``
+     - ``pxt_fitter_cov``
+     - A squared width clamped to the band
+     - FITCOV
+   * - ``c_one_width_round``, ``c_two_width_rounds``
+     - ``pxt_fitter_cov``
+     - A frame fitted with one width round, and one with two
+     - FITCOV
+   * - ``c_alarm_rise``, ``c_alarm_fall``, ``c_alarm_lost``
+     - ``pxt_track_cov``
+     - A motion alarm that rises, one that falls, and a track lost with its
+       alarm up
+     - ``track.motion``
+   * - ``c_refused_clipped``, ``c_refused_singular``,
+       ``c_refused_saturated``
+     - ``pxt_track_cov``
+     - An estimate kept out of the average for each of its three flags
+     - ``track.motion``
+   * - ``c_motion_merged``
+     - ``pxt_result_cov``
+     - A motion event merged into its pending register
+     - ``result.motion``
+   * - ``c_record_196_words``
+     - ``pxt_result_cov``
+     - A record of 64 ions with its motion section, 196 words
+     - ``result.motion``
 
 A coverage run of ``state.unit`` alone (``python3 dv/scripts/coverage.py
 state.unit``) hit ``c_window_wait`` 508 times and ``c_window_during_update``

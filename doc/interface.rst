@@ -220,7 +220,8 @@ rising edge after the rise, the ports open as follows:
      - A transfer whose setup phase is in cycle 3 or later runs normally. A
        transfer already under way in cycles 1 and 2 is taken as if its setup
        phase were in cycle 3. It ends in cycle 4, except for a template
-       access, which then takes the wait states of `Template table`_. Every
+       access or a level window read, which then takes the wait states of
+       `Template table`_ or `Level window`_. Every
        template row is unwritten after reset, so such a write ends in cycle
        13 at the earliest and a read in cycle 6 at the earliest.
    * - Pixel stream
@@ -576,7 +577,7 @@ frame with the new set reaches it.
 
 Live parameters (``CAL_*``, ``DET_*``, ``MATCH_THRESHOLD``, ``TRACK_*``,
 ``ASSIGN_SKIP``, ``ACQUIRE``, ``REORDER``, ``FIT_CONVERGE``, ``STATE_*``,
-``GATE``) take no
+``MOTION_*``, ``GATE``) take no
 commit. Each unit samples the ones it uses when it starts a frame, so a write
 takes effect for a given frame at a unit-dependent point. The calibration
 fetch samples the map addresses, stride and list length when it starts to

@@ -309,8 +309,9 @@ of a track that has no ion in it.
 Each change of an alarm in step 3 sends a motion event (kind 7) with the
 track's site index after step 8 and bit 6 set for a rise. Motion events
 leave after the frame's ion-lost events, in site order, one a cycle at
-most, and a frame's events all leave before its first record word. A track
-whose estimator is switched off loses its alarm without an event, and its
+most, and a frame's events all leave before its first record word. They
+are raised ahead of the frame's order-acquired, reorder and order-report
+events. A track whose estimator is switched off loses its alarm without an event, and its
 first estimate after the estimator is switched on again starts a new
 average.
 

@@ -1237,7 +1237,9 @@ into the width table, and two reciprocal square root units make each
 axis' inverse width ``1 / sqrt(s)`` and ratio on the way. They add 5
 cycles, and the next round reads its first parameters 9 cycles after the
 last update of the round before, so no round reads a width that is not
-yet written. The fitter's checker asserts that order.
+yet written. The fitter's checker asserts that order. The output can read
+an ion 4 cycles after the last update, so the squared widths of that
+update are also kept in a register, from which the output takes them.
 
 Timing
 ------
@@ -1562,10 +1564,11 @@ frames of one and of two width rounds.
    * - ``make accuracy``, ``make fit-study``
      - Not yet rerun on the design with eight lanes
    * - ``make synth-pxt_fitter``
-     - 359,309 cells, 72,418 um² of which 21,459 um² of macros, layout
-       estimate +1 ps (met), ideal-clock slack -227 ps (marginal) from the
-       operand select of a solver multiply unit into its partial products.
-       The release before this one had 258,068 cells
+     - 376,165 cells, 75,876 um² of which 22,532 um² of macros (58, with 3
+       for the width tables and 3 more for the neighbour store), layout
+       estimate +1 ps (met), ideal-clock slack -142 ps (marginal) from the
+       partial products of a solver multiply unit into its product. Before
+       the width rounds the fitter had 359,309 cells and 72,418 um²
    * - ``make equiv-pxt_fitter``
      - Not rerun since the width rounds. Before them it gave equivalent
        (exit 0), the 52 macros compared at their pins

@@ -35,6 +35,10 @@ module pxt_state_chk
     input logic                              state_result_rec_ready,
     input pxt_rec_word_t                     state_result_rec,
     input logic                              state_result_report_valid,
+    input logic                              regs_state_level_req,
+    input logic              [  IonIdxW+1:0] regs_state_level_addr,
+    input logic                              state_regs_level_ack,
+    input logic              [ ApbDataW-1:0] state_regs_level_data,
     input logic                              ctx_room,
     input logic                              desc_push,
     input logic                              desc_room,
@@ -45,6 +49,9 @@ module pxt_state_chk
     input logic              [FrameNumW-1:0] fields_frame_num,
     input pxt_rec_word_t                     rec_merged
 );
+
+  // Window reads wait at most one pass of classification or of the site beats
+  localparam int unsigned LevelWaitMax = MaxIons + 8;
 
   localparam logic [AxiDataW-1:0] StateBits =
       (AxiDataW'((1 << StateRecCountW) - 1) << RecCountLsb) | (AxiDataW'(4'hf) << RecFlagsLsb);
@@ -196,6 +203,93 @@ module pxt_state_chk
       rec_merged.header == track_state_rec.header && rec_merged.last == track_state_rec.last &&
       ((rec_merged.data ^ track_state_rec.data) & ~StateBits) == '0)
   else $error("pxt_state_chk: record word changed outside the state bits");
+
+  // Level window: one answer a request, in bounded time, while the address holds
+  a_level_ack_asked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_regs_level_ack |-> regs_state_level_req)
+  else $error("pxt_state_chk: level window answer without a request");
+
+  a_level_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_state_level_req && !state_regs_level_ack |=> regs_state_level_req &&
+      $stable(
+      regs_state_level_addr
+  ))
+  else $error("pxt_state_chk: level window request dropped or moved before its answer");
+
+  a_level_ack_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(regs_state_level_req) |-> ##[1:LevelWaitMax] state_regs_level_ack)
+  else $error("pxt_state_chk: level window read not answered in %0d cycles", LevelWaitMax);
+
+  a_level_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown(state_regs_level_ack) &&
+      (state_regs_level_ack -> !$isunknown(state_regs_level_data)))
+  else $error("pxt_state_chk: X on the level window answer");
+
+  // Take each record's ion count from its job, which always comes first, so
+  // that the entries are told from the motion words behind them
+  localparam int unsigned RecWordW = 8;
+  localparam int unsigned JobQueueDepth = 4;
+  localparam int unsigned JobPtrW = $clog2(JobQueueDepth);
+
+  logic [JobQueueDepth-1:0][FrameNumW-1:0] job_frame_q;
+  logic [JobQueueDepth-1:0][  IonCntW-1:0] job_ions_q;
+  logic [      JobPtrW-1:0]                job_wr_q;
+  logic [      JobPtrW-1:0]                job_rd_q;
+  logic [        JobPtrW:0]                job_count_q;
+  logic                                    rec_done;
+  logic [     RecWordW-1:0]                rec_word_q;
+  logic [     RecWordW-1:0]                rec_entry_offset;
+  logic                                    rec_entry_first;
+
+  assign rec_done = rec_in_fire && track_state_rec.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_frame_q <= '0;
+      job_ions_q  <= '0;
+      job_wr_q    <= '0;
+      job_rd_q    <= '0;
+      job_count_q <= '0;
+      rec_word_q  <= '0;
+    end else begin
+      if (job_fire) begin
+        job_frame_q[job_wr_q] <= track_state_job.frame_num;
+        job_ions_q[job_wr_q]  <= track_state_job.ion_count;
+        job_wr_q              <= job_wr_q + 1'b1;
+      end
+      if (rec_done) begin
+        job_rd_q <= job_rd_q + 1'b1;
+      end
+      job_count_q <= job_count_q + (JobPtrW + 1)'(job_fire) - (JobPtrW + 1)'(rec_done);
+      if (rec_in_fire) begin
+        rec_word_q <= track_state_rec.last ? '0 : rec_word_q + 1'b1;
+      end
+    end
+  end
+
+  assign rec_entry_offset = rec_word_q - RecWordW'(RecHeaderWords);
+  assign rec_entry_first = rec_word_q >= RecWordW'(RecHeaderWords) && !rec_entry_offset[0] &&
+      32'(rec_entry_offset) < RecEntryWords * 32'(job_ions_q[job_rd_q]);
+
+  a_rec_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_in_fire |-> job_count_q != '0 && job_frame_q[job_rd_q] == track_state_rec.frame_num)
+  else $error("pxt_state_chk: record word of frame %0d without its job", track_state_rec.frame_num);
+
+  a_job_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_fire |-> 32'(job_count_q) < JobQueueDepth || rec_done)
+  else $error("pxt_state_chk: more than %0d jobs ahead of their records", JobQueueDepth);
+
+  // Header words, word 1 of an entry and the motion words pass whole
+  a_rec_only_entries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_in_fire && !rec_entry_first |-> rec_merged == track_state_rec)
+  else $error("pxt_state_chk: record word %0d changed outside word 0 of an entry", rec_word_q);
 
   // Internal queues never overfill, and every response was asked for
   a_desc_room :

@@ -309,6 +309,32 @@ async def test_estimate_baseline(dut):
     await run_motion(dut, stimulus_seed(91), scenes, p_ready=0.8)
 
 
+@cocotb.test()
+async def test_estimate_first_ion_only(dut):
+    """Frames of 1, 2 and 3 ions where only ion 0's species is estimated, W = 1 and 2, apart and as neighbours."""
+    rng = np.random.default_rng(stimulus_seed(8108))
+    scenes = []
+    for width_rounds in (1, 2):
+        for pitch in (14.0, 3.5):
+            for count in (1, 2, 3):
+                xs = [8.0 + pitch * k + rng.uniform(-0.3, 0.3) for k in range(count)]
+                ys = [10.0 + rng.uniform(-0.3, 0.3) for _ in range(count)]
+                scene = ff.make_scene(rng, 48, 20, xs, ys, [4000] * count, [0] + [1] * (count - 1),
+                                      (1.3, 1.8), 5, fit_iters=2, species_count=2,
+                                      motion=[1.0] + [0.5] * (count - 1), direction=0.0)
+                scenes.append(with_motion(scene, width_rounds, enable=0b01))
+
+    # Check the frames reach the case: ion 0 estimated, every later ion not
+    for scene in scenes:
+        on = [scene.cfg.estimating(ion.species) for ion in scene.ions]
+        assert on == [True] + [False] * (len(on) - 1), f"estimated ions {on}"
+        pairs = sum(len(found) for found in fm.find_neighbours(scene.ions, scene.cfg))
+        dut._log.info("%d-ion frame, W = %d: %d neighbour pairs", len(scene.ions),
+                      scene.cfg.width_rounds, pairs)
+    _, frames, _ = await run_motion(dut, stimulus_seed(99), scenes, p_valid=0.8, p_ready=0.7)
+    await same_positions(dut, stimulus_seed(100), scenes, frames)
+
+
 async def wait_for(dut, condition, limit=200000):
     for _ in range(limit):
         if condition():

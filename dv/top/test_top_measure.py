@@ -10,7 +10,7 @@ from env.camera import frame_beats
 from env.flow import bring_up, drain, finish, watch_head
 from env.regs import REGS
 from env.scene import frames, species_psf_word
-from env.tb import seed_from_env
+from env.tb import find_signal, seed_from_env
 
 import fit_model
 
@@ -108,19 +108,6 @@ def zigzag_frames(count, seed, pitch, bottom):
     x = WIDTH / 2 - pitch * 31 / 4 + pitch * (index // 2) + pitch / 2 * (index % 2)
     y = bottom - pitch * (index % 2)
     return render_frames(x, y, count, rng)
-
-
-def find_signal(dut, name):
-    """A signal of the top or of one of its instances, None when the hierarchy has none."""
-    if hasattr(dut, name):
-        return getattr(dut, name)
-    for child in dut:
-        try:
-            if hasattr(child, name):
-                return getattr(child, name)
-        except Exception:
-            continue
-    return None
 
 
 class BankReleaseProbe:

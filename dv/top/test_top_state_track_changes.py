@@ -7,7 +7,7 @@ from cocotb.triggers import RisingEdge
 from env.camera import frame_beats
 from env.flow import bring_up, drain, finish, wait_camera
 from env.regs import REGS
-from env.tb import mode_word
+from env.tb import find_signal, mode_word
 from pxt_model import convert
 from state_track_util import (KIND_STATE_REPORT, bright_bits, coast_word, entry, events_of, levels_for, replay,
                               run_seed, scripted, state_writes)
@@ -16,19 +16,6 @@ STATUS_TRACKS_CLEARED = 1 << 4
 REPORT_LAST = 1 << 23
 CAMERA_OFFSET = 100
 UNIT_GAIN = 0x1000
-
-
-def find_signal(dut, name):
-    """A signal of the top or of one of its instances, None when the hierarchy has none."""
-    if hasattr(dut, name):
-        return getattr(dut, name)
-    for child in dut:
-        try:
-            if hasattr(child, name):
-                return getattr(child, name)
-        except Exception:
-            continue
-    return None
 
 
 class StateReadProbe:

@@ -343,3 +343,16 @@ def mode_word(ion_count, mode=0, species=1, fit_iters=1):
 
 def seed_from_env(default):
     return int(os.environ.get("PXT_TB_SEED", default))
+
+
+def find_signal(dut, name):
+    """A signal of the top or of one of its instances, None when the hierarchy has none."""
+    if hasattr(dut, name):
+        return getattr(dut, name)
+    for child in dut:
+        try:
+            if hasattr(child, name):
+                return getattr(child, name)
+        except Exception:
+            continue
+    return None

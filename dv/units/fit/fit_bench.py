@@ -212,6 +212,25 @@ MOTION_RATE_DEFAULT = 3
 MOTION_LIMIT_DEFAULT = 0x40
 
 
+async def reset_with_beat_offered(dut, beat):
+    """Hold reset three cycles with a beat on offer and both handshakes checked, then release it."""
+    dut.match_fit_beat.value = beat
+    dut.match_fit_valid.value = 1
+    dut.fit_track_ready.value = 1
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+        assert int(dut.match_fit_ready.value) == 0, "ready asserted in reset"
+        assert int(dut.fit_track_valid.value) == 0, "valid asserted in reset"
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    assert int(dut.match_fit_ready.value) == 0, "ready asserted in the first cycle after reset"
+    assert int(dut.fit_track_valid.value) == 0, "valid asserted in the first cycle after reset"
+    await FallingEdge(dut.clk)
+    dut.match_fit_valid.value = 0
+
+
 @dataclass
 class MotionLive:
     """MOTION_CTRL, MOTION_BASE and MOTION_CONVERGE as the fitter samples them."""

@@ -4,12 +4,12 @@ import re
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 
 import fit_beats as fb
 import fit_frames as ff
 import fit_model as fm
-from fit_bench import FitBench, FrameCheck, expected_frame
+from fit_bench import FitBench, FrameCheck, expected_frame, reset_with_beat_offered
 
 
 async def run_scenes(dut, seed, scenes, p_valid=1.0, p_ready=1.0, converge_code=0x10,
@@ -228,21 +228,7 @@ async def test_reset_mid_frame(dut):
     dut._log.info("reset after %d of %d beats", bench.in_taken, len(beats))
 
     # Offer a beat throughout reset and the first cycle after it
-    dut.match_fit_beat.value = beats[0]
-    dut.match_fit_valid.value = 1
-    dut.fit_track_ready.value = 1
-    dut.rst_n.value = 0
-    for _ in range(3):
-        await RisingEdge(dut.clk)
-        assert int(dut.match_fit_ready.value) == 0, "ready asserted in reset"
-        assert int(dut.fit_track_valid.value) == 0, "valid asserted in reset"
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
-    await RisingEdge(dut.clk)
-    assert int(dut.match_fit_ready.value) == 0, "ready asserted in the first cycle after reset"
-    assert int(dut.fit_track_valid.value) == 0, "valid asserted in the first cycle after reset"
-    await FallingEdge(dut.clk)
-    dut.match_fit_valid.value = 0
+    await reset_with_beat_offered(dut, beats[0])
     bench.restart()
     await run_scenes(dut, 10, [ff.chain(rng, 5, 3.0, 1.4, 2000, 6)], bench=bench)
 

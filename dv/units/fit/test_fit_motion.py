@@ -4,14 +4,15 @@ import dataclasses
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 
 import fit_beats as fb
 import fit_frames as ff
 import fit_model as fm
-from fit_bench import FitBench, FrameCheck, MotionLive, expected_frame, stimulus_seed
+from fit_bench import (FitBench, FrameCheck, MotionLive, expected_frame, reset_with_beat_offered,
+                       stimulus_seed)
 from test_fit_neighbours import counted_scene
-from test_fit_review import block_scene, ion_round_cycles, mixed_scene
+from test_fit_review import block_scene, frame_cycles, ion_round_cycles, mixed_scene
 
 ALL_SPECIES = 0xF
 DIAGONAL = np.pi / 4
@@ -438,21 +439,7 @@ async def test_control_reset(dut):
     await bench.stop()
     dut._log.info("reset %d cycles after the EOF beat, in width round 1 of %d cycles",
                   bench.cycle - bench.last_in_cycle, round_cycles)
-    dut.match_fit_beat.value = beats[0]
-    dut.match_fit_valid.value = 1
-    dut.fit_track_ready.value = 1
-    dut.rst_n.value = 0
-    for _ in range(3):
-        await RisingEdge(dut.clk)
-        assert int(dut.match_fit_ready.value) == 0, "ready asserted in reset"
-        assert int(dut.fit_track_valid.value) == 0, "valid asserted in reset"
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
-    await RisingEdge(dut.clk)
-    assert int(dut.match_fit_ready.value) == 0, "ready asserted in the first cycle after reset"
-    assert int(dut.fit_track_valid.value) == 0, "valid asserted in the first cycle after reset"
-    await FallingEdge(dut.clk)
-    dut.match_fit_valid.value = 0
+    await reset_with_beat_offered(dut, beats[0])
     bench.restart()
     after = with_motion(ff.chain(rng, 5, 3.0, 1.4, 2000, 6, fit_iters=2, motion=0.7,
                                  direction=np.pi / 2), 1)
@@ -473,18 +460,6 @@ def motion_formula(scene):
     return total, len(estimated)
 
 
-async def frame_cycles(dut, scene, seed):
-    """Cycles from the EOF beat taken to the EOF beat sent, ready held high, idle before."""
-    bench = FitBench(dut, seed, motion=MotionLive.of(scene.cfg))
-    await bench.start()
-    ctx, _ = expected_frame(scene, 1)
-    bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg))
-    await bench.wait_frames(1)
-    got = bench.take_frames()[0]
-    assert len(got["ions"]) == len(scene.ions), f"{len(got['ions'])} ion beats"
-    return got["eof"]["cycle"] - bench.last_in_cycle
-
-
 @cocotb.test()
 async def test_cycles_mixed_species(dut):
     """Frame cycles with enabled and disabled species, against the chapter's schedule."""
@@ -495,7 +470,7 @@ async def test_cycles_mixed_species(dut):
     for rounds, width_rounds, enable in cases:
         scene = mixed_motion_scene(rng, rounds, width_rounds, enable)
         formula, estimated = motion_formula(scene)
-        cycles = await frame_cycles(dut, scene, stimulus_seed(96))
+        cycles = await frame_cycles(dut, scene, stimulus_seed(96), motion=MotionLive.of(scene.cfg))
         dut._log.info("%d rounds, W = %d, ENABLE %#x, %d of %d ions estimated: %d cycles, "
                       "formula %d", rounds, width_rounds, enable, estimated, len(scene.ions),
                       cycles, formula)
@@ -505,7 +480,7 @@ async def test_cycles_mixed_species(dut):
 
     # Width rounds that no ion of the frame takes cost nothing
     scene = mixed_motion_scene(rng, 2, 2, 0b1000)
-    cycles = await frame_cycles(dut, scene, stimulus_seed(97))
+    cycles = await frame_cycles(dut, scene, stimulus_seed(97), motion=MotionLive.of(scene.cfg))
     formula = motion_formula(with_motion(scene, 0))[0]
     dut._log.info("W = 2 with no ion estimated: %d cycles, %d without width rounds", cycles,
                   formula)
@@ -521,7 +496,7 @@ async def test_cycles_budget(dut):
     scene = with_motion(block_scene(rng, 4), 2)
     formula, estimated = motion_formula(scene)
     assert estimated == 64
-    cycles = await frame_cycles(dut, scene, stimulus_seed(98))
+    cycles = await frame_cycles(dut, scene, stimulus_seed(98), motion=MotionLive.of(scene.cfg))
     dut._log.info("64 ions, 63 neighbours, R = 4, W = 2: %d cycles, formula %d, budget %d",
                   cycles, formula, FRAME_BUDGET)
     assert cycles == formula, f"{cycles} cycles, formula {formula}"

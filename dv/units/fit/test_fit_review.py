@@ -173,12 +173,12 @@ def block_scene(rng, rounds):
     return ff.make_scene(rng, 32, 32, xs, ys, [2000] * 64, [0] * 64, (2.0,), 5, fit_iters=rounds)
 
 
-async def frame_cycles(dut, scene, seed):
+async def frame_cycles(dut, scene, seed, motion=None):
     """Cycles from the EOF beat taken to the EOF beat sent, ready held high, idle before.
 
     Only the beat count is checked here: the tight clusters of these frames
     make the fit diverge, which the other tests cover with compared values."""
-    bench = FitBench(dut, seed)
+    bench = FitBench(dut, seed, motion=motion)
     await bench.start()
     ctx, _ = expected_frame(scene, 1)
     bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg))

@@ -123,9 +123,19 @@ def split_extra(row):
             build.append(word)
         elif word.startswith("+"):
             plusargs.append(word)
+        elif word.startswith("tests="):
+            continue
         else:
             raise SystemExit(f"{row['id']}: extra word {word} has no Verilator meaning")
     return build, plusargs, timeout, start
+
+
+def test_filter(row):
+    """The row's tests= pattern, None when it runs every testcase of its module."""
+    for word in row["extra"]:
+        if word.startswith("tests="):
+            return word.split("=", 1)[1]
+    return None
 
 
 def build_key(row):
@@ -175,6 +185,9 @@ def child_run(spec):
     from cocotb_tools.runner import get_runner
 
     plusargs = spec["plusargs"] + ["+verilator+coverage+file+" + os.path.join(spec["dir"], "coverage.dat")]
+    extra_env = {"PXT_ROOT": ROOT, "PXT_BUILD_DIR": spec["dir"]}
+    if spec.get("filter"):
+        extra_env["COCOTB_TEST_FILTER"] = spec["filter"]
     get_runner("verilator").test(
         test_module=spec["module"],
         hdl_toplevel=spec["top"],
@@ -184,7 +197,7 @@ def child_run(spec):
         results_xml=os.path.join(spec["dir"], "results.xml"),
         seed=spec["seed"],
         plusargs=plusargs,
-        extra_env={"PXT_ROOT": ROOT, "PXT_BUILD_DIR": spec["dir"]},
+        extra_env=extra_env,
     )
     return 0
 
@@ -260,7 +273,8 @@ def run_row(row, build, out, seed):
     _, plusargs, timeout, start = split_extra(row)
     timeout *= TIMEOUT_SCALE
     spec = {"top": row["top"], "module": row["module"], "dir": rdir, "seed": seed,
-            "build": os.path.join(out, "builds", build, "obj"), "plusargs": plusargs}
+            "build": os.path.join(out, "builds", build, "obj"), "plusargs": plusargs,
+            "filter": test_filter(row)}
     pythonpath = [os.path.join(ROOT, row["dir"]), os.path.join(ROOT, "dv"), os.path.join(ROOT, "dv", "model")]
     log = os.path.join(rdir, "sim.log")
     log_line(f"run {row['id']}: {row['module']} on {build}")

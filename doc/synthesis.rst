@@ -157,13 +157,13 @@ includes the macros.
      - Macros
      - Measured by
    * - ``pxt_top``
-     - 1,008,413
-     - 291,882
-     - -327
+     - 1,070,781
+     - 302,493
+     - -142
      - 0
      - -
      - marginal
-     - 32 ``fakeram7_2048x39``, 6 ``fakeram7_256x256``, 51 ``fakeregfile_128x64``, 40 ``fakeregfile_32x46``, 26 ``fakeregfile_64x64``
+     - 32 ``fakeram7_2048x39``, 6 ``fakeram7_256x256``, 55 ``fakeregfile_128x64``, 43 ``fakeregfile_32x46``, 26 ``fakeregfile_64x64``
      - ``make synth-pxt_top``
    * - ``pxt_ingest``
      - 4,651
@@ -193,11 +193,11 @@ includes the macros.
      - 37 ``fakeregfile_128x64``
      - ``make synth-pxt_detector``
    * - ``pxt_track``
-     - 138,367
-     - 20,722
-     - 237
-     - 303
-     - 1,879
+     - 180,999
+     - 26,969
+     - 171
+     - 220
+     - 1,872
      - met
      - none
      - ``make synth-pxt_track``
@@ -211,20 +211,20 @@ includes the macros.
      - 18 ``fakeregfile_64x64``
      - ``make synth-pxt_assign``
    * - ``pxt_result``
-     - 9,897
-     - 2,318
-     - 261
-     - 94
-     - 760
+     - 10,065
+     - 2,608
+     - 213
+     - 37
+     - 771
      - met
-     - 3 ``fakeregfile_128x64``
+     - 4 ``fakeregfile_128x64``
      - ``make synth-pxt_result``
    * - ``pxt_regs``
-     - 11,096
-     - 1,863
-     - 446
-     - 60
-     - 915
+     - 11,855
+     - 1,994
+     - 595
+     - 43
+     - 916
      - met
      - none
      - ``make synth-pxt_regs``
@@ -238,13 +238,13 @@ includes the macros.
      - 8 ``fakeregfile_64x64``
      - ``make synth-pxt_matcher``
    * - ``pxt_fitter``
-     - 359,323
-     - 72,426
-     - -214
+     - 375,665
+     - 75,798
+     - -226
      - 1
      - -
      - marginal
-     - 6 ``fakeram7_256x256``, 6 ``fakeregfile_128x64``, 40 ``fakeregfile_32x46``
+     - 6 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``, 43 ``fakeregfile_32x46``
      - ``make synth-pxt_fitter``
    * - ``pxt_perm``
      - 68,358
@@ -265,11 +265,11 @@ includes the macros.
      - 4 ``fakeregfile_128x64``
      - ``make synth-pxt_cal_fetch``
    * - ``pxt_state``
-     - 33,036
-     - 5,247
-     - 233
-     - 318
-     - 1,553
+     - 33,964
+     - 5,375
+     - 166
+     - 327
+     - 1,552
      - met
      - 1 ``fakeregfile_128x64``
      - ``make synth-pxt_state``
@@ -429,6 +429,12 @@ The whole design is far past 40,000 cells, so every unit is laid out on
 its own with the same configuration and constraints, each as a flat block
 of its own size. Every figure of a routed layout below is measured after
 detailed routing with extracted parasitics. Setup is at WC and hold at BC.
+The units that the micromotion estimator and the level window changed
+(``pxt_fitter``, ``pxt_track``, ``pxt_result``, ``pxt_regs`` and
+``pxt_state``) were laid out again on the RTL of this release. The other
+seven, whose own files did not change, keep the layouts of release 1.1,
+marked ``1.1`` in the RTL column. The package they share gained fields
+that these units do not read.
 
 .. list-table:: Unit layouts
    :header-rows: 1
@@ -452,7 +458,7 @@ detailed routing with extracted parasitics. Setup is at WC and hold at BC.
      - +19.6
      - 0
      - 0
-     - final
+     - 1.1
      - ``make pnr-pxt_ingest``
    * - ``pxt_cal_fetch``
      - 18,955
@@ -462,7 +468,7 @@ detailed routing with extracted parasitics. Setup is at WC and hold at BC.
      - +19.6
      - 0
      - 0
-     - final
+     - 1.1
      - ``make pnr-pxt_cal_fetch``
    * - ``pxt_frame_store``
      - 27,037
@@ -472,7 +478,7 @@ detailed routing with extracted parasitics. Setup is at WC and hold at BC.
      - +9.1
      - 0
      - 0
-     - final
+     - 1.1
      - ``make pnr-pxt_frame_store``
    * - ``pxt_detector``
      - 62,500
@@ -482,7 +488,7 @@ detailed routing with extracted parasitics. Setup is at WC and hold at BC.
      - +14.7
      - 0
      - 0
-     - final
+     - 1.1
      - ``make pnr-pxt_detector``
    * - ``pxt_matcher``
      - 237,345
@@ -492,38 +498,38 @@ detailed routing with extracted parasitics. Setup is at WC and hold at BC.
      - +17.0
      - 0
      - 0
-     - final
+     - 1.1
      - ``make pnr-pxt_matcher``
    * - ``pxt_fitter``
-     - 421,265
-     - 52
-     - 408.1 x 408.1
-     - +221.8
-     - +15.1
+     - 439,626
+     - 58
+     - 417.5 x 417.5
+     - +12.1
+     - +7.2
      - 0
      - 0
      - final
-     - ``make pnr-pxt_fitter PNR_SYNTH=0``
+     - ``make pnr-pxt_fitter``
    * - ``pxt_state``
-     - 44,003
+     - 44,950
      - 1
-     - 112.0 x 112.0
-     - +893.1
-     - +18.0
+     - 113.4 x 113.4
+     - +974.7
+     - +17.5
      - 0
      - 0
      - final
-     - ``make pnr-pxt_state PNR_SYNTH=0``
+     - ``make pnr-pxt_state``
    * - ``pxt_track``
-     - 190,686
+     - 256,200
      - 0
-     - 218.6 x 218.6
-     - +558.9
-     - +16.6
+     - 248.8 x 248.8
+     - +501.3
+     - +19.2
      - 0
      - 0
      - final
-     - ``make pnr-pxt_track PNR_SYNTH=0``
+     - ``make pnr-pxt_track``
    * - ``pxt_assign``
      - 163,078
      - 18
@@ -532,7 +538,7 @@ detailed routing with extracted parasitics. Setup is at WC and hold at BC.
      - +17.4
      - 0
      - 0
-     - final
+     - 1.1
      - ``make pnr-pxt_assign``
    * - ``pxt_perm``
      - 77,128
@@ -542,41 +548,28 @@ detailed routing with extracted parasitics. Setup is at WC and hold at BC.
      - +19.1
      - 0
      - 0
-     - final
+     - 1.1
      - ``make pnr-pxt_perm``
    * - ``pxt_result``
-     - 15,569
-     - 3
-     - 76.0 x 76.0
-     - +623.7
-     - +20.2
+     - 16,136
+     - 4
+     - 80.5 x 80.5
+     - +645.0
+     - +19.1
      - 0
      - 0
      - final
      - ``make pnr-pxt_result``
    * - ``pxt_regs``
-     - 14,839
+     - 16,156
      - 0
-     - 68.4 x 68.4
-     - +692.2
-     - +22.3
+     - 70.6 x 70.6
+     - +698.0
+     - +21.6
      - 0
      - 0
      - final
      - ``make pnr-pxt_regs``
-
-Setup TNS is 0 at WC in every unit. The cell counts include the buffers
-and hold cells of the layout, but no tap or fill cells. Every layout of
-the final RTL also found no port without its delay and no endpoint without
-a check. Where the table names ``PNR_SYNTH=0``, the netlist came from
-``make synth-<unit>`` of the same tree just before.
-
-The RTL files of ``pxt_matcher``, ``pxt_assign``, ``pxt_perm`` and
-``pxt_ingest`` did not change in this release. Only the port struct
-``pxt_live_t`` of ``pxt_pkg`` grew, which the matcher and the ingest unit
-take as an input. All four were laid out again on the final tree, with
-the macro obstruction of `Routing at the register-file macros`_ and the
-new counts.
 
 .. list-table:: Utilization, power and run time of the unit layouts
    :header-rows: 1
@@ -620,22 +613,22 @@ new counts.
      - ``make pnr-pxt_matcher``
    * - ``pxt_fitter``
      - 48%
-     - 152
-     - 6:07
-     - 6.0 GB
-     - ``make pnr-pxt_fitter PNR_SYNTH=0``
+     - 137
+     - 22:03
+     - 5.4 GB
+     - ``make pnr-pxt_fitter``
    * - ``pxt_state``
      - 54%
-     - 7.42
-     - 2:06
-     - 0.8 GB
-     - ``make pnr-pxt_state PNR_SYNTH=0``
+     - 7.68
+     - 5:30
+     - 0.7 GB
+     - ``make pnr-pxt_state``
    * - ``pxt_track``
      - 56%
-     - 15.2
-     - 4:03
-     - 2.8 GB
-     - ``make pnr-pxt_track PNR_SYNTH=0``
+     - 20.8
+     - 12:38
+     - 3.4 GB
+     - ``make pnr-pxt_track``
    * - ``pxt_assign``
      - 51%
      - 42.5
@@ -650,20 +643,22 @@ new counts.
      - ``make pnr-pxt_perm``
    * - ``pxt_result``
      - 55%
-     - 7.46
-     - 1:03
+     - 9.44
+     - 3:03
      - 0.5 GB
      - ``make pnr-pxt_result``
    * - ``pxt_regs``
-     - 53%
-     - 1.72
-     - 1:01
+     - 54%
+     - 1.82
+     - 2:10
      - 0.5 GB
      - ``make pnr-pxt_regs``
 
 Power is that of the flow's final report, with its default switching
 activity. Wall time and peak memory are those of the flow in the make
-call, on 8 threads of a machine shared with other jobs.
+call, on a machine shared with other jobs: 8 threads for the rows of
+release 1.1, and 2 to 4 threads (``PNR_CORES``) for the five units laid
+out again on this release.
 
 Routing at the register-file macros
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1617,24 +1617,30 @@ frames of one and of two width rounds.
    * - ``make test-fit.accuracy_ci``
      - Passes, with the figures of `Formats and accuracy`_
    * - ``make test-fit.motion``
-     - 7 of 7 testcases pass. Of 387 motion estimates, every one lies
+     - 8 of 8 testcases pass. Of 411 motion estimates, every one lies
        within 1/64 px² of the float64 model, the largest difference is
        0.0063 px², and the flags match where the model's compared
        quantity is not near its limit
+   * - ``make test-fit.rsqrt``
+     - 6 of 6 testcases pass, with every inverse width, ratio and shift
+       equal to the rules of `Reciprocal square root`_
    * - ``make test-fit.motion_review``
      - 5 of 5 testcases pass, including the cycle rules of `Timing`_ for
        width rounds over enabled and disabled species, exact on every frame
    * - ``make test-top.measure``
-     - Measured before the width rounds. 5 of 5 testcases pass. The 32-ion linear record leaves at most
-       14,088 cycles after the last pixel, the dense chain at most 8,580
-       with all 32 ions fitted but one or two neighbours each, and the two
-       staggered rows at most 11,430 with 26 ions of one to four neighbours.
-       Back-to-back 2D frames keep ``tready`` high, but of the compact
-       crystal at two widths only 3 of 64 ions reach the fitter, so that row
-       does not load the lanes. The fitter's worst case is the 21,690-cycle
-       frame of `Timing`_
-   * - ``make accuracy``, ``make fit-study``
-     - Not yet rerun on the design with eight lanes
+     - 5 of 5 testcases pass with four position and two width rounds and
+       every species estimated. The 32-ion linear record leaves at most
+       15,354 cycles after the last pixel, the dense chain at most 10,114
+       and the two staggered rows at most 12,752. Back-to-back 2D frames
+       keep ``tready`` high with all 256 ions of four frames estimated, but
+       of the compact crystal at two widths only 3 of 64 ions reach the
+       fitter, so that row does not load the lanes. The fitter's worst case
+       is the 32,500-cycle frame of `Timing`_
+   * - ``make accuracy``
+     - Passes with width rounds on (see `Micromotion study`_ for the
+       motion part): every position within 1/64 pixel of the model
+   * - ``make fit-study``
+     - Not rerun since the width rounds, which do not change positions
    * - ``make synth-pxt_fitter``
      - 376,165 cells, 75,876 um² of which 22,532 um² of macros (58, with 3
        for the width tables and 3 more for the neighbour store), layout

@@ -85,13 +85,15 @@ or ``ID::testcase`` for one testcase.
        5 x 4 crystals of ``make fit-study`` and the chains meet the
        requirement from two widths up.
    * - Fitter difference from the model on a clamped amplitude
-     - In ``make accuracy`` one ion of a 64-ion crystal at two widths
-       (width 1.2, 500 photons), whose amplitude is clamped to 1 after
-       round 1, differs from the float64 model by 0.0179 and 0.0195 pixel
-       after rounds 2 and 3 and by 0.0152 pixel after round 4, the reported
-       result. About 40 % of it comes from the interpolated exponential
-       table. Every other reported coordinate of the run is within 0.0053
-       pixel, and all 6,012 ions are within 1/64 pixel.
+     - In the ``make accuracy`` run of the release before this one, one ion
+       of a 64-ion crystal at two widths (width 1.2, 500 photons), whose
+       amplitude is clamped to 1 after round 1, differed from the float64
+       model by 0.0179 and 0.0195 pixel after rounds 2 and 3 and by 0.0152
+       pixel after round 4, the reported result. About 40 % of it comes
+       from the interpolated exponential table. The run of this release,
+       whose scenes also take width rounds, has every coordinate of its
+       6,055 ions within 0.0041 pixel, but the cause is unchanged, and
+       ``fit.motion`` meets such an ion at ``PXT_SEED=2`` (below).
    * - Round-3 neighbours of the saturation scenes
      - In ``fit.unit::test_residual_saturation`` and
        ``test_residual_sum_saturation`` the neighbours restart at amplitude 1

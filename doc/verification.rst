@@ -211,6 +211,14 @@ compares with and every testcase. The rows are these:
        disabled species in one frame, baselines and the top of Q5.9, and
        positions, flags and scores bit-identical to the same frames
        without width rounds
+   * - ``fit.rsqrt``
+     - The reciprocal square root of the width rounds alone, compared bit
+       for bit with a reference written from the fitter chapter: every code
+       below 4096, powers of two, both ends of every seed step, the lift
+       bounds, the top of the range, random streams with gaps, the tag and
+       reset
+   * - ``fit.rsqrt_tag``
+     - The random and reset testcases of ``fit.rsqrt`` with a 7-bit tag
    * - ``fit.motion_review``
      - ``MOTION_CTRL`` changed while the frame before is fitted (``ROUNDS``
        of 3 used as 2), an aborted frame with and without backpressure,
@@ -705,9 +713,15 @@ is proved. The job and its log are in ``build/mutants/<id>-eqy/``.
      - 4
      - 0
      - 0
+   * - ``micromotion`` (4, 4)
+     - 8
+     - 1
+     - 7
+     - 0
+     - 0
 
-The table holds 40 rows: 38 killed, 19 of them control and 19 data, and two
-waived as equivalent, each proved by eqy. The main-path row ``m08`` left
+The table holds 47 rows: 45 killed and two waived as equivalent, each
+proved by eqy. The main-path row ``m08`` left
 the table when a bug fix rewrote its line. The fitter row ``m29`` inverted
 the condition of an elaboration-time width check, so its copy did not
 build, and the fitter row ``m31`` left when the time-shared solver replaced
@@ -719,7 +733,12 @@ mended (``m27`` with the spacing that formatting gave its line). When the
 neighbour lanes and the state discriminator landed, ``m28``, ``m30``,
 ``m33`` and ``m34`` in the fitter, ``m02`` and ``m12`` in the track table
 and ``m35`` in the register counters were followed in the same way to the
-lines their unchanged statements moved to. The ``solver`` draw takes its
+lines their unchanged statements moved to. When the micromotion estimator
+landed, ``m02``, ``m06``, ``m12`` and ``m14`` in the track table, ``m30``,
+``m32``, ``m33``, ``m34`` and ``m36`` to ``m39`` in the fitter and ``m43``
+in the state discriminator were followed the same way. The statement of
+``m38`` stands twice in ``pxt_fit_prep.sv``, and the row follows the
+own-ion amplitude multiply, where it stood before. The ``solver`` draw takes its
 lines from the files of the time-shared solver, and the ``ring`` draw one
 control line from the register counters. No id is used twice, so the first
 row of a later draw follows the highest id that ever stood in the table.
@@ -730,15 +749,32 @@ model lane (``pxt_fit_lane.sv``). Its rows ``m36`` to ``m39`` are caught by
 ``fit.unit``. The ``state`` draw takes its lines from ``rtl/state``, and its
 rows ``m40`` to ``m43`` are caught by ``state.unit``, the smoke test against
 a direct reading of the chapter. ``state.level`` is the catching test of a
-row in ``pxt_state_level.sv``, and none was drawn there. The status of these
-eight rows is the one that ``mutants.py`` wrote into the table. This guide
-has no record of a complete ``make mutants`` run since they were drawn.
+row in ``pxt_state_level.sv``, and none was drawn there.
+
+The ``micromotion`` draw takes 4 control lines out of 72 and 4 data lines
+out of 32 from the width rounds' estimate unit (``pxt_fit_motion.sv``),
+reciprocal square root (``pxt_fit_rsqrt.sv``) and output stage
+(``pxt_fit_out.sv``), caught by ``fit.motion``, and from the track table's
+averages (``pxt_track_motion.sv``), caught by ``track.motion``. The job and
+site issuer (``pxt_track_issue.sv``) is left out, because it holds issue
+logic that the track table had before and ``track.table`` exercises it.
+``fit.motion`` kills ``m45``, ``m46``, ``m47`` and ``m50``, and
+``track.motion`` kills ``m48`` and ``m49``. ``m44`` loaded a copy of the
+species' inverse widths on every cycle but the frame start. The fitter
+changes them only while its engine is idle, so no test could see the fault,
+and the copy was taken out of the RTL (the width rounds read the fitter's
+frame table directly), so the row left the table. ``m51`` rounded a seed of
+the reciprocal square root down, which stays within the error the chapter
+gave before, and survived ``fit.motion``. The chapter now gives the unit
+bit for bit, and ``fit.rsqrt`` kills the row. Every row was run on the tree
+with the micromotion estimator with ``python3 dv/mutants/mutants.py run -j
+2`` in a few calls rather than one ``make mutants``.
 
 ``m26`` turns ``<`` into ``<=`` in a select that takes the smaller of two
 values, and when they are equal both arms give the same value (3,963
 partitions proved on the line as it now stands). ``m32`` narrows the cast of the constant 2^17 - 1 in a
 compare of the solver's update from 27 to 25 bits, which still holds it
-(665 partitions proved). ``m25`` made the checkers fire and then ran past
+(649 partitions proved on the update stage as it now stands). ``m25`` made the checkers fire and then ran past
 its time limit, which counts as a kill.
 
 Two rows survived at some point and got a new test. ``m14`` set the high

@@ -27,8 +27,9 @@ or ``ID::testcase`` for one testcase.
      - ``make pnr`` was started on the 1.14 M-cell netlist of the earlier
        fitter and stopped in global placement after about 39 minutes, with
        the machine short of memory (placement held 7.5 GB beside other runs).
-       It was not tried again on the 1,008,413-cell netlist of this
-       release. All 12 units are routed one by one from the same
+       It was not tried again on the 1,008,413-cell netlist of release 1.1
+       or the 1,070,781-cell netlist of this release. All 12 units are
+       routed one by one from the same
        configuration and constraints instead (see :doc:`synthesis`,
        Layout), which the requirements allow past 40,000 cells.
    * - Gate-level simulation of a routed ``pxt_top``
@@ -222,6 +223,11 @@ or ``ID::testcase`` for one testcase.
      - The track unit bench replaces the permutation search with a stub, so
        averages across a declared reorder are checked only at the top level
        (``top.motion::reorder_beside_mover``).
+   * - Motion words through the state unit bench
+     - The state discriminator's unit benches still send records of
+       ``4 + 2N`` words with random headers, so the motion words passing
+       through ``pxt_state_rec`` unchanged are checked by the state
+       checker's record rule and the top-level rows, not by ``state.unit``.
    * - Reset in the width rounds at the top level
      - ``top.motion::reset_in_width_rounds`` places the reset at three
        quarters of the time from the frame's start beat to its first ion,

@@ -274,19 +274,22 @@ includes the macros.
      - 1 ``fakeregfile_128x64``
      - ``make synth-pxt_state``
 
-The routed netlist of every unit was checked against the final RTL, which
-is the stronger check, because the router only adds buffers, resizes cells
-and builds the clock tree on the synthesized netlist. Every routed check
-ended with a proof. Those of ``pxt_fitter`` and ``pxt_perm`` ended without
-an answer on their own and were proved with the stages of ``make
-equiv-<unit>`` as hints (``EQ_ROUTED_HINTS=1``, see `Layout`_). The
-synthesized netlists were checked again only where the unit is new or its
-check gave the hints. The fitter's synthesized netlist was proved
-on its RTL before the unused crowded bits were renamed to reserved, which
-changes no logic, and the check on the final RTL ran out of its 1,800 s
-while three other checks shared the machine. Where the reference holds
-constant unknown values, which its findings list, they were taken as
-don't-care.
+The routed netlist of a unit is checked against its RTL, which is the
+stronger check, because the router only adds buffers, resizes cells and
+builds the clock tree on the synthesized netlist. Of the five units laid
+out again on this release, the routed netlists of ``pxt_track``,
+``pxt_result``, ``pxt_regs`` and ``pxt_state`` were proved equal to the
+RTL of this release. The routed fitter was not checked on this release:
+its check ended without an answer on its own in release 1.1 and was proved
+with the stages of ``make equiv-<unit>`` as hints, which apply only when
+the layout was made from the netlist of that run, and this release's
+layout was made from ``make synth-pxt_fitter``. Its synthesized netlist
+was proved equal to the RTL of this release instead (``make
+equiv-pxt_fitter``, 12 minutes, run with ``EQ_WALL_S=4000`` beside other
+jobs). The other seven units keep the checks of release 1.1, where every
+routed check ended with a proof, ``pxt_perm`` with hints. Where the
+reference holds constant unknown values, which its findings list, they
+were taken as don't-care.
 
 .. list-table:: Equivalence of netlists and RTL
    :header-rows: 1
@@ -310,7 +313,7 @@ don't-care.
      - ``make equiv-pxt_detector``, ``make equiv-routed-pxt_detector``
    * - ``pxt_track``
      - not rerun (routed netlist checked)
-     - equivalent
+     - equivalent, on the RTL of this release
      - ``make equiv-pxt_track``, ``make equiv-routed-pxt_track``
    * - ``pxt_assign``
      - not rerun (routed netlist checked)
@@ -318,19 +321,19 @@ don't-care.
      - ``make equiv-pxt_assign``, ``make equiv-routed-pxt_assign``
    * - ``pxt_result``
      - not rerun (routed netlist checked)
-     - equivalent
+     - equivalent, on the RTL of this release
      - ``make equiv-pxt_result``, ``make equiv-routed-pxt_result``
    * - ``pxt_regs``
      - not rerun (routed netlist checked)
-     - equivalent
+     - equivalent, on the RTL of this release
      - ``make equiv-pxt_regs``, ``make equiv-routed-pxt_regs``
    * - ``pxt_matcher``
      - not rerun (routed netlist checked)
      - equivalent
      - ``make equiv-pxt_matcher``, ``make equiv-routed-pxt_matcher``
    * - ``pxt_fitter``
-     - equivalent (RTL before the reserved-bit rename); no answer in 1,800 s on the final RTL
-     - equivalent (with hints)
+     - equivalent, on the RTL of this release
+     - not checked on this release (release 1.1: equivalent with hints)
      - ``make equiv-pxt_fitter``, ``make equiv-routed-pxt_fitter``
    * - ``pxt_perm``
      - equivalent
@@ -341,8 +344,8 @@ don't-care.
      - equivalent
      - ``make equiv-pxt_cal_fetch``, ``make equiv-routed-pxt_cal_fetch``
    * - ``pxt_state``
-     - equivalent
-     - equivalent
+     - equivalent (release 1.1)
+     - equivalent, on the RTL of this release
      - ``make equiv-pxt_state``, ``make equiv-routed-pxt_state``
 
 Layout
@@ -762,7 +765,9 @@ drive. Resizing and buffering in the same step brought the worst slack to
 The routed netlist is flat, so ``make equiv-routed-<top>`` checks a unit
 on a layout of its own, against a reference written from the sources that
 its synthesis read. No hints are given to the checker unless the table
-says so.
+says so. The rows of ``pxt_state``, ``pxt_track``,
+``pxt_result`` and ``pxt_regs`` were checked on the layouts and RTL of
+this release, the others on those of release 1.1.
 
 .. list-table:: Equivalence of routed netlist and RTL
    :header-rows: 1
@@ -793,7 +798,8 @@ says so.
      - don't-care
      - ``make equiv-routed-pxt_matcher``
    * - ``pxt_fitter``
-     - equivalent, with hints
+     - release 1.1: equivalent, with hints. Not checked on the layout of
+       this release
      - don't-care
      - ``make equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1``
    * - ``pxt_state``

@@ -1649,3 +1649,10 @@ sequences with the reference model alone, writing its results to
 on eight sequences, which checks the study's mechanics and that the float64
 levels agree with the exact ones but does not judge the misclassification
 targets.
+
+``make motion-study`` chooses the width rounds' step rule and measures the
+micromotion accuracy and alarm in float64 on the model alone, writing its
+results to ``motion_study`` in the build folder, and
+``dv/model/test_motion_study.py`` runs a small part of it in CI.
+``make accuracy`` also measures the motion estimates of its ions against
+the float64 width rounds, and ``fit.accuracy_ci`` does so on its subset.

@@ -33,23 +33,33 @@ or ``ID::testcase`` for one testcase.
        configuration and constraints instead (see :doc:`synthesis`,
        Layout), which the requirements allow past 40,000 cells.
    * - Gate-level simulation of a routed ``pxt_top``
-     - No routed ``pxt_top`` exists, so the synthesized netlist of the final
-       RTL was run instead (``make gate-sim GATE_NETLIST=synth`` with the
-       rows ``gate.top.reset`` and ``gate.top.linear``), and passed. The 2D
-       row (``gate.top.2d``, about 40 minutes) was not run on this release.
-   * - Synthesized fitter against the final RTL
-     - ``make equiv-pxt_fitter`` on the final RTL ran out of its 1,800 s
-       without an answer while three other checks shared the machine. The
-       check passed on the fitter's RTL before its unused crowded bits were
-       renamed, and the routed fitter is proved equal to the final RTL
-       (``make equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1``).
+     - No routed ``pxt_top`` exists, so the synthesized netlist of this
+       release was run instead (``make gate-sim GATE_NETLIST=synth`` with
+       the rows ``gate.top.reset`` and ``gate.top.linear``), and passed. The
+       gate-level test keeps the width rounds off. The 2D row
+       (``gate.top.2d``) was started beside other runs and ended by the
+       machine's memory limit (the netlist simulation holds about 11 GB),
+       and was not run again on this release.
+   * - Routed fitter against the RTL
+     - The routed ``pxt_fitter`` of this release was not checked. Its check
+       needs the stages of ``make equiv-pxt_fitter`` as hints, which apply
+       only to a layout made from that run's netlist, and the layout was
+       made from ``make synth-pxt_fitter``. A run without hints was stopped
+       to free memory for the gate-level runs. The synthesized fitter of
+       this release is proved equal to its RTL (``make equiv-pxt_fitter``).
    * - Full coverage run
-     - The last complete ``make coverage`` ran on the tree before
-       ``top.measure_dense`` and ``top.order::swap_through_close_pass``
-       were added, and failed on one cover point, ``c_close_pair_swap``,
-       which the new testcase was written to reach. That testcase was run
-       for coverage on its own row (``python3 dv/scripts/coverage.py
-       top.order``), not in a complete run.
+     - ``make coverage`` on this release was started on the final tree
+       beside the CI run and the gate-level run and had not finished its
+       91 rows when the work was handed in, so this release has no complete
+       coverage figures. The last complete run, on release 1.1, failed only
+       on ``c_close_pair_swap``, which ``top.order::swap_through_close_pass``
+       was then written to reach. The track table's rows were run for
+       coverage on their own (``python3 dv/scripts/coverage.py track.motion
+       track.table``: ``rtl/track`` 99.1 % of lines, 96.8 % of branches, all
+       11 track cover points hit), and so were the result, register and
+       state rows, which hit ``c_motion_merged``, ``c_record_196_words``,
+       ``c_window_wait`` and ``c_window_during_update``. The fitter's new
+       cover points were not counted by any coverage run.
 
 .. list-table:: Missed targets and weaknesses
    :header-rows: 1

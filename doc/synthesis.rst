@@ -866,11 +866,13 @@ over the netlist rows is marked recursive for make to show each verdict as
 it comes.
 
 No routed netlist of ``pxt_top`` exists, so the run was made on the
-synthesized one (``make gate-sim GATE_NETLIST=synth``), the netlist of the
-final RTL from ``make synth-pxt_top`` in the table above (1,008,413 cells),
-with the reset and linear rows. The 2D row was not run on this release. The
-linear row took 1,470 s on one core of a machine that also ran layouts and
-CI.
+synthesized one (``make gate-sim GATE_NETLIST=synth``), the netlist of this
+release from ``make synth-pxt_top`` in the table above (1,070,781 cells),
+with the reset and linear rows. The tests keep the width rounds off. The
+linear row took 3,068 s on one core of a machine that also ran a coverage
+run and CI. The 2D row was started beside other runs and ended by the
+machine's memory limit, because the netlist simulation holds about 11 GB,
+and it was not run again on this release.
 
 .. list-table:: Gate-level run of the synthesized ``pxt_top``
    :header-rows: 1
@@ -887,7 +889,7 @@ CI.
        in the RTL run (2,862 and 3,937)
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.linear``
    * - 2D mode, two 64x16 frames
-     - not run on this release
+     - not run to its end on this release (ended by the memory limit)
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.2d``
 
 The RTL run of the same module (row ``gate.rtl``) passed all three tests,

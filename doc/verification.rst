@@ -1401,15 +1401,15 @@ none of them has yet been seen hit there.
        ``c_motion_clipped``, ``c_motion_singular``, ``c_motion_saturated``
      - ``pxt_fitter_cov``
      - An ion beat with each motion flag set
-     - FITCOV
+     - not yet counted by a coverage run
    * - ``c_band_clip``
      - ``pxt_fitter_cov``
      - A squared width clamped to the band
-     - FITCOV
+     - not yet counted by a coverage run
    * - ``c_one_width_round``, ``c_two_width_rounds``
      - ``pxt_fitter_cov``
      - A frame fitted with one width round, and one with two
-     - FITCOV
+     - not yet counted by a coverage run
    * - ``c_alarm_rise``, ``c_alarm_fall``, ``c_alarm_lost``
      - ``pxt_track_cov``
      - A motion alarm that rises, one that falls, and a track lost with its

@@ -38,8 +38,9 @@ or ``ID::testcase`` for one testcase.
        the rows ``gate.top.reset`` and ``gate.top.linear``), and passed. The
        gate-level test keeps the width rounds off. The 2D row
        (``gate.top.2d``) was started beside other runs and ended by the
-       machine's memory limit (the netlist simulation holds about 11 GB),
-       and was not run again on this release.
+       machine's memory limit (the netlist simulation holds about 11 GB). A
+       second run, started on its own near the end of the work, had not
+       finished when the work was handed in.
    * - Routed fitter against the RTL
      - The routed ``pxt_fitter`` of this release was not checked. Its check
        needs the stages of ``make equiv-pxt_fitter`` as hints, which apply

@@ -871,8 +871,9 @@ release from ``make synth-pxt_top`` in the table above (1,070,781 cells),
 with the reset and linear rows. The tests keep the width rounds off. The
 linear row took 3,068 s on one core of a machine that also ran a coverage
 run and CI. The 2D row was started beside other runs and ended by the
-machine's memory limit, because the netlist simulation holds about 11 GB,
-and it was not run again on this release.
+machine's memory limit, because the netlist simulation holds about 11 GB.
+A second run, started on its own near the end of the work, had not finished
+when the work was handed in.
 
 .. list-table:: Gate-level run of the synthesized ``pxt_top``
    :header-rows: 1
@@ -889,7 +890,7 @@ and it was not run again on this release.
        in the RTL run (2,862 and 3,937)
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.linear``
    * - 2D mode, two 64x16 frames
-     - not run to its end on this release (ended by the memory limit)
+     - not finished on this release
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.2d``
 
 The RTL run of the same module (row ``gate.rtl``) passed all three tests,

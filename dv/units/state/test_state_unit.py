@@ -394,6 +394,23 @@ class Bench:
         raise AssertionError(f"cycle {self.cycle}: timed out waiting for {what}")
 
 
+async def offer_frame(bench, rng, num, frame_num, mode, ion_count, x0, y0, width, height, live,
+                      live_word):
+    """Wait for the frame's bank, fill it with a random image and offer its context."""
+    bank_index = num % 2
+    bank = bench.banks[bank_index]
+    await bench.wait(lambda: not bank["busy"], 20000, f"bank {bank_index} free")
+    frame = {"num": frame_num, "mode": mode, "ion_count": ion_count, "x0": x0, "y0": y0,
+             "width": width, "height": height, "live": live,
+             "image": random_image(rng, width, height)}
+    cfg = pack(CFG, {"mode": mode, "ion_count": ion_count, "win_x0": x0, "win_y0": y0,
+                     "win_width": width, "win_height": height})
+    ctx = pack(CTX, {"frame_num": frame["num"], "bank": bank_index, "cfg": cfg})
+    bank.update(busy=1, complete=0, aborted=0, rows=0, frame=frame, released=0)
+    bench.take = (ctx, live_word)
+    return bank, frame
+
+
 async def run_sequence(dut, seed, frames, enable=None, abort_prob=0.15, tracks_max=24):
     bench = Bench(dut, seed)
     rng = bench.rng
@@ -415,17 +432,8 @@ async def run_sequence(dut, seed, frames, enable=None, abort_prob=0.15, tracks_m
             y0 += rng.randrange(-4, 5)
         live = random_live(rng, enable)
         live_word = pack_live(live)
-        bank_index = num % 2
-        bank = bench.banks[bank_index]
-        await bench.wait(lambda: not bank["busy"], 20000, f"bank {bank_index} free")
-        frame = {"num": 1000 + num, "mode": mode, "ion_count": ion_count, "x0": x0, "y0": y0,
-                 "width": width, "height": height, "live": live,
-                 "image": random_image(rng, width, height)}
-        cfg = pack(CFG, {"mode": mode, "ion_count": ion_count, "win_x0": x0, "win_y0": y0,
-                         "win_width": width, "win_height": height})
-        ctx = pack(CTX, {"frame_num": frame["num"], "bank": bank_index, "cfg": cfg})
-        bank.update(busy=1, complete=0, aborted=0, rows=0, frame=frame, released=0)
-        bench.take = (ctx, live_word << 0)
+        bank, frame = await offer_frame(bench, rng, num, 1000 + num, mode, ion_count, x0, y0,
+                                        width, height, live, live_word)
         aborted = rng.random() < abort_prob
         abort_row = rng.randrange(height)
         # Write the rows
@@ -628,17 +636,8 @@ async def test_state_window(dut):
     for num in range(24):
         live = random_live(rng, 0xF)
         live_word = pack_live(live)
-        bank_index = num % 2
-        bank = bench.banks[bank_index]
-        await bench.wait(lambda: not bank["busy"], 20000, f"bank {bank_index} free")
-        frame = {"num": 500 + num, "mode": mode, "ion_count": ion_count, "x0": x0, "y0": y0,
-                 "width": width, "height": height, "live": live,
-                 "image": random_image(rng, width, height)}
-        cfg = pack(CFG, {"mode": mode, "ion_count": ion_count, "win_x0": x0, "win_y0": y0,
-                         "win_width": width, "win_height": height})
-        ctx = pack(CTX, {"frame_num": frame["num"], "bank": bank_index, "cfg": cfg})
-        bank.update(busy=1, complete=0, aborted=0, rows=0, frame=frame, released=0)
-        bench.take = (ctx, live_word)
+        bank, frame = await offer_frame(bench, rng, num, 500 + num, mode, ion_count, x0, y0,
+                                        width, height, live, live_word)
         aborted = num % 7 == 5
         for row in range(height):
             await FallingEdge(dut.clk)

@@ -516,7 +516,9 @@ testbench.
      - RW
      - 0x00003333
      - Averaging rate k of species n in bits [4n+3:4n], 0 to 7, the
-       average moves by 2^-k of the difference. Values above 7 are refused.
+       average moves by 2^-k of the difference once a track has taken
+       2^(k-1) estimates, and faster before (see :doc:`tracking`,
+       Micromotion averages). Values above 7 are refused.
    * - 0x1D8
      - ``MOTION_CONVERGE``
      - RW

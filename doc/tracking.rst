@@ -286,12 +286,13 @@ held:
 
    .. code-block:: text
 
-      M = v * 128                      if c = 0
-      M = M + ((v * 128 - M) >>> k)    otherwise
+      s = min(k, bit_length(c))        bit_length(0) = 0, bit_length(1) = 1,
+                                       bit_length(2) = bit_length(3) = 2, ...
+      M = M + ((v * 128 - M) >>> s)
       c = min(c + 1, 255)
 
-   Every other track keeps ``M`` and ``c``. ``converged`` does not gate
-   the average.
+   with ``c`` the count before the estimate. Every other track keeps ``M``
+   and ``c``. ``converged`` does not gate the average.
 
 3. The reported average is ``avg = M >>> 7`` per axis (signed Q5.9). With
    ``L`` the ``MOTION_LIMIT`` of the species and the sum taken exactly, the
@@ -299,7 +300,17 @@ held:
    and falls when it is set and ``4 * (avg_x + avg_y) < 3 * L``.
 
 A new track starts with ``M = 0``, ``c = 0`` and its alarm clear, and its
-first estimate starts the average. A lost track, and every track of a
+first estimate starts the average: with ``c = 0`` the shift ``s`` is 0, so
+``M`` becomes ``v * 128`` exactly. The shift then grows with the count (0,
+1, 2, 2, 3, 3, 3, 3, 4, ...) until it reaches ``k`` at ``c = 2^(k-1)``,
+so that the early estimates weigh about alike instead of the first one
+weighing most. From then on the average moves at the rate ``2^-k``, which
+it has done for ``2^(k-1)`` estimates when the count first allows the alarm
+(``c >= 2^k``). With ``k = 0`` every estimate replaces the average. The
+warm-up is this design's choice where the plan gives only the rate: with
+the first estimate at full weight it would still weigh about 0.38 at frame
+16 with ``k = 4``, and ``make motion-study`` measured the alarm with both
+rules (see :doc:`fitter`, Micromotion study). A lost track, and every track of a
 cleared table, takes its average and alarm with it and sends no motion
 event. An aborted frame changes no average, count or alarm. The count ``c``
 is not reported. It is kept across changes of ``MOTION_RATE`` and

@@ -7,6 +7,8 @@ import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
 import env.tb
+import pxt_model as pm
+from env.motion import motion_entries, motion_registers
 from env.tb import CLOCK_NS, PxtTb, seed_from_env
 from test_top_clean import run_chain
 
@@ -26,6 +28,10 @@ CONTROL_OUTPUTS = (
     "irq",
 )
 CHECK_CYCLES = 32
+
+# Two width rounds and a short average, so that the netlist's width rounds,
+# averages and motion words are compared with the model as well
+WIDTH_ROUNDS = motion_registers(rounds=2, rate=1, limit=0.4)
 
 
 class ReplayedIons:
@@ -85,6 +91,14 @@ def prepare(dut, name=None):
     env.tb.IonMonitor = lambda dut, checker: ReplayedIons(recorded)
 
 
+def check_estimates(tb):
+    """Fail unless the records carry motion estimates, so that the width rounds did run"""
+    estimated = sum(1 for _, _, words in tb.model.records() for entry in motion_entries(words)
+                    if entry.flags & pm.MOTION_ESTIMATED)
+    tb.log.info("%d record entries carry a motion estimate", estimated)
+    assert estimated > 0, "no record entry carries a motion estimate"
+
+
 def record(tb, name):
     """Keep the ion frames of an RTL run for a later netlist run"""
     folder = os.environ.get("PXT_ION_RECORD")
@@ -122,15 +136,17 @@ async def control_outputs_known_after_reset(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def linear_chain_64x16(dut):
-    """Linear mode: two 64x16 frames with 3 ions, records against the model"""
+    """Linear mode: two 64x16 frames with 3 ions and two width rounds, records against the model"""
     prepare(dut, "linear_chain_64x16")
-    tb = await run_chain(dut, seed_from_env(1602), 64, 16, 3, 2)
+    tb = await run_chain(dut, seed_from_env(1602), 64, 16, 3, 2, extra=WIDTH_ROUNDS)
+    check_estimates(tb)
     record(tb, "linear_chain_64x16")
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def assignment_2d_64x16(dut):
-    """2D mode: two 64x16 frames with 3 ions, records against the model"""
+    """2D mode: two 64x16 frames with 3 ions and two width rounds, records against the model"""
     prepare(dut, "assignment_2d_64x16")
-    tb = await run_chain(dut, seed_from_env(1603), 64, 16, 3, 2, mode=1)
+    tb = await run_chain(dut, seed_from_env(1603), 64, 16, 3, 2, mode=1, extra=WIDTH_ROUNDS)
+    check_estimates(tb)
     record(tb, "assignment_2d_64x16")

@@ -29,6 +29,7 @@ module pxt_track_motion
   localparam int unsigned LimitTripleW = MotionLimitW + 2;
   localparam int unsigned CompareW = LimitTripleW + 1;
   localparam logic [MotionCountW-1:0] CountMax = '1;
+  localparam int unsigned CountLengthW = $clog2(MotionCountW + 1);
   localparam int unsigned RisingBit = IonIdxW;
 
   logic              [      Stages-1:0]              valid_q;
@@ -44,12 +45,10 @@ module pxt_track_motion
   pxt_track_motion_t                                 old_s1;
 
   // Stage 2: distance of the estimate from the mean
-  logic signed       [       MeanW-1:0]              target_x_s2;
-  logic signed       [       MeanW-1:0]              target_y_s2;
   logic signed       [        GapW-1:0]              diff_x_s2;
   logic signed       [        GapW-1:0]              diff_y_s2;
   logic                                              take_s2;
-  logic                                              first_s2;
+  logic              [ MotionRateW-1:0]              shift_s2;
   logic                                              on_s2;
   logic              [ MotionRateW-1:0]              rate_s2;
   logic              [MotionLimitW-1:0]              limit_s2;
@@ -78,17 +77,25 @@ module pxt_track_motion
   logic                                              event_valid_s5;
   pxt_event_t                                        event_s5;
 
-  // Step a mean towards its target by 2^-rate of the distance
-  function automatic logic signed [MeanW-1:0] mean_step(
-      logic signed [MeanW-1:0] mean, logic signed [MeanW-1:0] target, logic signed [GapW-1:0] diff,
-      logic first, logic take, logic [MotionRateW-1:0] rate);
+  // Step a mean towards its target by 2^-shift of the distance. A shift of 0
+  // lands exactly on the target, which starts the average of a new track.
+  function automatic logic signed [MeanW-1:0] mean_step(logic signed [MeanW-1:0] mean,
+                                                        logic signed [GapW-1:0] diff, logic take,
+                                                        logic [MotionRateW-1:0] shift);
     if (!take) begin
       return mean;
     end
-    if (first) begin
-      return target;
+    return MeanW'(GapW'(mean) + (diff >>> shift));
+  endfunction
+
+  // Bit length of a count, 0 for none
+  function automatic logic [CountLengthW-1:0] bit_length(logic [MotionCountW-1:0] count);
+    logic [CountLengthW-1:0] length;
+    length = '0;
+    for (int i = 0; i < MotionCountW; i++) begin
+      if (count[i]) length = CountLengthW'(i + 1);
     end
-    return MeanW'(GapW'(mean) + (diff >>> rate));
+    return length;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -117,20 +124,24 @@ module pxt_track_motion
     end
   end
 
-  // Judge the estimate and take its distance from the mean
+  // Judge the estimate, take its distance from the mean and pick the shift
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      logic signed [MeanW-1:0] target_x;
-      logic signed [MeanW-1:0] target_y;
+      logic signed [       MeanW-1:0] target_x;
+      logic signed [       MeanW-1:0] target_y;
+      logic        [CountLengthW-1:0] length;
       target_x = {est_s1.vx, MeanShift'(0)};
       target_y = {est_s1.vy, MeanShift'(0)};
-      target_x_s2 <= target_x;
-      target_y_s2 <= target_y;
+      length   = bit_length(old_s1.count);
       diff_x_s2 <= GapW'(target_x) - GapW'(old_s1.mean_x);
       diff_y_s2 <= GapW'(target_y) - GapW'(old_s1.mean_y);
       take_s2     <= present_s1 && est_s1.flags.estimated && !est_s1.flags.clipped &&
           !est_s1.flags.singular && !est_s1.flags.saturated;
-      first_s2 <= (old_s1.count == '0);
+      if (length < CountLengthW'(rate_s1)) begin
+        shift_s2 <= MotionRateW'(length);
+      end else begin
+        shift_s2 <= rate_s1;
+      end
       on_s2 <= on_s1;
       rate_s2 <= rate_s1;
       limit_s2 <= limit_s1;
@@ -142,9 +153,9 @@ module pxt_track_motion
   // Move the means and count the estimate
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      avg_s3.mean_x <= mean_step(old_s2.mean_x, target_x_s2, diff_x_s2, first_s2, take_s2, rate_s2);
-      avg_s3.mean_y <= mean_step(old_s2.mean_y, target_y_s2, diff_y_s2, first_s2, take_s2, rate_s2);
-      avg_s3.alarm <= old_s2.alarm;
+      avg_s3.mean_x <= mean_step(old_s2.mean_x, diff_x_s2, take_s2, shift_s2);
+      avg_s3.mean_y <= mean_step(old_s2.mean_y, diff_y_s2, take_s2, shift_s2);
+      avg_s3.alarm  <= old_s2.alarm;
       if (take_s2 && old_s2.count != CountMax) begin
         avg_s3.count <= old_s2.count + 1'b1;
       end else begin

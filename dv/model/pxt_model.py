@@ -811,11 +811,9 @@ def motion_update(track, motion):
     if ion is not None and ion.motion_usable:
         target_x = _signed(ion.motion_vx, 14) * 128
         target_y = _signed(ion.motion_vy, 14) * 128
-        if track.estimates == 0:
-            track.average_x, track.average_y = target_x, target_y
-        else:
-            track.average_x += (target_x - track.average_x) >> rate
-            track.average_y += (target_y - track.average_y) >> rate
+        shift = min(rate, track.estimates.bit_length())
+        track.average_x += (target_x - track.average_x) >> shift
+        track.average_y += (target_y - track.average_y) >> shift
         track.estimates = min(track.estimates + 1, MOTION_COUNT_LIMIT)
 
     # Rise and fall with hysteresis on the exact sum of both axes

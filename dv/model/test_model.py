@@ -1048,10 +1048,13 @@ USABLE = pm.MOTION_ESTIMATED
 def reference_average(values, rate):
     """Averages M of one axis after each estimate, by the recurrence written with floor division."""
     out = []
-    average = None
-    for value in values:
-        target = value * 128
-        average = target if average is None else average + (target - average) // 2 ** rate
+    average = 0
+    for count, value in enumerate(values):
+        # Weight 1 / 2^s with 2^s the smallest power of two above the count, at most 2^rate
+        divisor = 1
+        while divisor <= count and divisor < 2 ** rate:
+            divisor *= 2
+        average += (value * 128 - average) // divisor
         out.append(average)
     return out
 
@@ -1077,11 +1080,11 @@ def motion_fields(word):
 def test_motion_average_hand_worked():
     track = pm.Track(x=0, y=0)
     motion = pm.MotionParams(rounds=1, enable=1, rate=(2,) * 4, limit=(0x7FFF,) * 4)
-    for value, average in ((100, 12800), (200, 16000), (200, 18400)):
+    for value, average in ((100, 12800), (200, 19200), (200, 20800)):
         track.ion = motion_ion(0, vx=value, vy=-value)
         pm.motion_update(track, motion)
         assert track.average_x == average
-    assert track.reported_average() == (143, -144)
+    assert track.reported_average() == (162, -163)
     assert track.estimates == 3
 
     # Negative averages round toward minus infinity
@@ -1110,14 +1113,15 @@ def test_motion_average_against_reference(rate):
 
     # The fixed point stays within the floor error of a float64 moving average
     ema = values[0] / 512
-    for value, (average, _) in zip(values[1:], seen[1:]):
-        ema += (value / 512 - ema) / 2 ** rate
+    for count, (value, (average, _)) in enumerate(zip(values[1:], seen[1:]), start=1):
+        ema += (value / 512 - ema) / 2 ** min(rate, count.bit_length())
         assert abs(average / 65536 - ema) <= 2 ** rate * 2 ** -16 + 1e-12
     print(f"rate {rate}: 300 estimates bit exact, last average {seen[-1][0] / 65536:.5f} px^2")
 
 
 def test_motion_average_check_can_fail():
     assert reference_average([100, 200], 2) != reference_average([100, 201], 2)
+    assert reference_average([100, 200, 200], 2) == [12800, 19200, 20800]
     assert reference_average([-3, -1], 1) == [-384, -256]
 
 

@@ -242,11 +242,11 @@ class TrackAverages:
             usable = fields["flags"] & ESTIMATED and not fields["flags"] & SPOILED
             if usable:
                 targets = (fields["vx"] * 128, fields["vy"] * 128)
+                shift = 0
+                while shift < phase.rate and 1 << shift <= track[2]:
+                    shift += 1
                 for axis in (0, 1):
-                    if track[2] == 0:
-                        track[axis] = targets[axis]
-                    else:
-                        track[axis] += (targets[axis] - track[axis]) >> phase.rate
+                    track[axis] += (targets[axis] - track[axis]) >> shift
                 track[2] = min(track[2] + 1, 255)
 
             # Test the alarm on the exact sum of the reported averages

@@ -141,11 +141,9 @@ def motion_step(track, live):
     limit = live.alarm_limits()[track.species]
     ion = track.ion if track.kind != "coast" else None
     if ion is not None and ion.est & EST_ESTIMATED and not ion.est & EST_REFUSED:
-        if track.count == 0:
-            track.mean_x, track.mean_y = ion.vx * 128, ion.vy * 128
-        else:
-            track.mean_x += (ion.vx * 128 - track.mean_x) >> k
-            track.mean_y += (ion.vy * 128 - track.mean_y) >> k
+        shift = min(k, track.count.bit_length())
+        track.mean_x += (ion.vx * 128 - track.mean_x) >> shift
+        track.mean_y += (ion.vy * 128 - track.mean_y) >> shift
         track.count = min(track.count + 1, 255)
     total = (track.mean_x >> 7) + (track.mean_y >> 7)
     if not track.alarm and track.count >= (1 << k) and total >= limit:

@@ -569,3 +569,100 @@ async def random_motion_segments(dut):
 async def random_motion_segments_2d(dut):
     """The random segments in 2D mode, where the events name tracks"""
     await run_random(dut, seed_from_env(3111), mode=1)
+
+
+def averages_by_rule(estimates, rate, warm_up=True):
+    """Reported averages, count and alarm of one track after each frame, worked from the tracking chapter.
+
+    estimates holds (vx, vy, usable) per frame as Q5.9 integers. With warm_up
+    clear the first estimate sets the average and every later one moves it by
+    2^-rate, the rule before the warm-up, so that a scene can show that it
+    tells the two apart."""
+    means = [0, 0]
+    count = 0
+    out = []
+    for vx, vy, usable in estimates:
+        if usable:
+            shift = min(rate, count.bit_length()) if warm_up else (0 if count == 0 else rate)
+            means = [mean + ((value * 128 - mean) >> shift) for mean, value in zip(means, (vx, vy))]
+            count = min(count + 1, 255)
+        out.append((means[0] >> 7, means[1] >> 7, count))
+    return out
+
+
+def alarms_by_rule(averages, rate, limit):
+    """Alarm after each frame from the averages and counts, with the rise and fall of the tracking chapter."""
+    alarm = 0
+    out = []
+    for average_x, average_y, count in averages:
+        total = average_x + average_y
+        if not alarm and count >= 1 << rate and total >= limit:
+            alarm = 1
+        elif alarm and 4 * total < 3 * limit:
+            alarm = 0
+        out.append(alarm)
+    return out
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def warm_up_weighs_early_estimates_alike(dut):
+    """An ion that moves in frame 0 only, with k = 3: the warm-up of the average
+
+    The record's averages of the mover must follow s = min(k, bit_length(c))
+    on its own frame estimates, so frame 0 reports its estimate and frame 1
+    the floor of the mean of the first two. The alarm must stay clear, where
+    the first estimate at full weight would still hold the average above the
+    limit when the count first allows the alarm (frame 7)."""
+    seed = seed_from_env(3114)
+    rate = 3
+    limit = 0.36
+    ions = chain_ions(4, 96, 24)
+    ions[1].amplitude = moving(range(0, 1), 1.5)
+    images, _ = render_scene(ions, 10, 96, 24, seed)
+    tb, host = await bring_up(dut, seed, 96, 24, 4, extra=scene_registers(rounds=2, rate=rate, limit=limit))
+    await send_all(tb, images)
+    await drain(tb, host)
+    log_motion(tb, host.records, [ion.x for ion in ions])
+
+    # Collect the mover's own frame estimates and reported fields in Q5.9
+    entries = [entry_near(words, ions[1].x) for _, _, words in sorted(host.records, key=lambda record: record[1])]
+    missing = [frame for frame, entry in enumerate(entries) if entry is None or not entry.present]
+    tb.checker.expect(len(entries) == 10 and not missing, tb.cycle,
+                      f"{len(entries)} records, the mover is missing in frames {missing}")
+    entries = [entry for entry in entries if entry is not None]
+    spoiled = pm.MOTION_CLIPPED | pm.MOTION_SINGULAR | pm.MOTION_SATURATED
+    estimates = [(round(entry.frame[0] * 512), round(entry.frame[1] * 512),
+                  bool(entry.flags & pm.MOTION_ESTIMATED and not entry.flags & spoiled)) for entry in entries]
+    reported = [(round(entry.average[0] * 512), round(entry.average[1] * 512), entry.alarm) for entry in entries]
+    tb.checker.expect(len(estimates) >= 2 and estimates[0][2] and estimates[1][2], tb.cycle,
+                      f"the scene needs its first two estimates taken, saw {estimates[:2]}")
+
+    # Compare the averages and alarm with the rule worked from the specification
+    limit_word = round(limit * 512)
+    warm = averages_by_rule(estimates, rate)
+    alarms = alarms_by_rule(warm, rate, limit_word)
+    for frame, ((average_x, average_y, _), alarm, seen) in enumerate(zip(warm, alarms, reported)):
+        tb.log.info("frame %d: estimate %s, average %d,%d alarm %d expected, %s seen", frame, estimates[frame][:2],
+                    average_x, average_y, alarm, seen)
+        tb.checker.expect(seen == (average_x, average_y, alarm), tb.cycle,
+                          f"frame {frame}: average and alarm {seen}, the warm-up rule gives "
+                          f"{(average_x, average_y, alarm)}")
+    if len(estimates) >= 2 and estimates[0][2] and estimates[1][2]:
+        first, second = estimates[0], estimates[1]
+        tb.checker.expect(reported[0][:2] == first[:2], tb.cycle,
+                          f"frame 0 average {reported[0][:2]}, the first estimate is {first[:2]}")
+        mean = ((first[0] + second[0]) >> 1, (first[1] + second[1]) >> 1)
+        tb.checker.expect(reported[1][:2] == mean, tb.cycle,
+                          f"frame 1 average {reported[1][:2]}, the mean of the first two estimates is {mean}")
+
+    # Check that the scene tells the rules apart
+    full_weight = alarms_by_rule(averages_by_rule(estimates, rate, warm_up=False), rate, limit_word)
+    tb.log.info("alarms with the warm-up %s, with the first estimate at full weight %s", alarms, full_weight)
+    tb.checker.expect(not any(alarms) and first_alarm(full_weight) == 7, tb.cycle,
+                      f"scene planned no alarm with the warm-up and a rise in frame 7 without it, "
+                      f"worked {alarms} and {full_weight}")
+    expect_motion(tb, [], "warm-up scene")
+    seen = motion_events(tb.sink.events)
+    tb.checker.expect(seen == [], tb.cycle, f"motion events {seen}, none expected")
+    log_estimates(tb)
+    await finish(tb, host)

@@ -1096,6 +1096,77 @@ def test_motion_average_hand_worked():
         assert (track.average_x, track.reported_average()[0]) == (average, reported)
 
 
+def warm_up_params(rate, limit=0x7FFF):
+    return pm.MotionParams(rounds=1, enable=1, rate=(rate,) * 4, limit=(limit,) * 4)
+
+
+def take_estimate(track, motion, vx, vy, flags=USABLE):
+    track.ion = motion_ion(0, vx=vx, vy=vy, flags=flags)
+    return pm.motion_update(track, motion)
+
+
+def test_motion_warm_up_shifts_by_hand():
+    # k = 3 takes shifts 0, 1, 2, 2, 3, worked by hand on both axes
+    track = pm.Track(x=0, y=0)
+    motion = warm_up_params(3)
+    series = ((64, -3), (192, 4), (0, -1), (320, 2), (96, -7))
+    means = ((8192, -384), (16384, 64), (12288, 16), (19456, 76), (18560, -46))
+    reported = ((64, -3), (128, 0), (96, 0), (152, 0), (145, -1))
+    for (vx, vy), mean, average in zip(series, means, reported):
+        track.ion = motion_ion(0, vx=vx, vy=vy)
+        pm.motion_update(track, motion)
+        assert (track.average_x, track.average_y) == mean
+        assert track.reported_average() == average
+    assert track.estimates == 5
+    print("k = 3: shifts 0, 1, 2, 2, 3 give", [mean for mean, _ in means])
+
+
+def test_motion_warm_up_count_saturates():
+    # k = 7: the count stops at 255 and later estimates still move the average by 1/128
+    track = pm.Track(x=0, y=0)
+    motion = warm_up_params(7)
+    for _ in range(256):
+        track.ion = motion_ion(0, vx=100, vy=-100)
+        pm.motion_update(track, motion)
+    assert (track.average_x, track.average_y, track.estimates) == (12800, -12800, 255)
+    track.ion = motion_ion(0, vx=612, vy=-612)
+    pm.motion_update(track, motion)
+    assert (track.average_x, track.average_y, track.estimates) == (13312, -13312, 255)
+    assert track.reported_average() == (104, -104)
+
+
+def test_motion_warm_up_rate_zero_replaces():
+    # k = 0: every estimate replaces the average and the first one may raise the alarm
+    track = pm.Track(x=0, y=0)
+    motion = warm_up_params(0, limit=8)
+    assert [take_estimate(track, motion, vx, 0) for vx in (10, -20, 7, 8)] == [True, False, None, True]
+    assert (track.average_x, track.estimates) == (1024, 4)
+
+
+def test_motion_warm_up_skips_spoiled_estimates():
+    # A clipped estimate and a frame without an ion leave the count, so the next shift is still 1
+    track = pm.Track(x=0, y=0)
+    motion = warm_up_params(2)
+    take_estimate(track, motion, 100, 0)
+    take_estimate(track, motion, 500, 0, flags=pm.MOTION_ESTIMATED | pm.MOTION_CLIPPED)
+    track.ion = None
+    pm.motion_update(track, motion)
+    assert (track.average_x, track.estimates) == (12800, 1)
+    take_estimate(track, motion, 200, 0)
+    assert (track.average_x, track.estimates) == (19200, 2)
+
+
+def test_motion_warm_up_alarm_waits_for_the_count():
+    # k = 2 and a sum above the limit from the first estimate: the rise waits for c = 4
+    track = pm.Track(x=0, y=0)
+    motion = warm_up_params(2, limit=64)
+    rises = [take_estimate(track, motion, 100, 0) for _ in range(3)]
+    assert rises == [None] * 3 and track.estimates == 3
+    assert take_estimate(track, motion, 100, 0, flags=pm.MOTION_ESTIMATED | pm.MOTION_SATURATED) is None
+    assert take_estimate(track, motion, 100, 0) is True
+    assert track.estimates == 4 and track.alarm
+
+
 @pytest.mark.parametrize("rate", range(8))
 def test_motion_average_against_reference(rate):
     rng = np.random.default_rng(7100 + rate)

@@ -36,6 +36,23 @@ module pxt_track_unit
     input  logic [MaxSpecies-1:0][MotionRateW-1:0] live_motion_rate,
     input  logic [MaxSpecies-1:0][MotionLimitW-1:0] live_motion_limit,
     input  logic                             site_ready,
+    output logic                             perm_job_valid,
+    output logic [ FrameNumW-1:0]            perm_job_frame_num,
+    output logic                             perm_job_clear,
+    output logic [   IonCntW-1:0]            perm_job_sites,
+    output logic                             perm_site_valid,
+    output logic [   IonIdxW-1:0]            perm_site_site,
+    output logic [   IonIdxW-1:0]            perm_site_origin,
+    output logic                             perm_site_fresh,
+    output logic                             perm_site_present,
+    output logic [  SpeciesW-1:0]            perm_site_species,
+    output logic                             perm_site_last,
+    output logic                             perm_answer_valid,
+    output logic                             perm_answer_ready,
+    input  logic [  AxiDataW-1:0]            answer_word2,
+    input  logic [  AxiDataW-1:0]            answer_word3,
+    input  logic [   MaxIons-1:0]            answer_conf,
+    input  logic [   MaxIons-1:0][SpeciesW-1:0] answer_species,
     output logic                             job_valid,
     input  logic                             job_ready,
     output logic [ FrameNumW-1:0]            job_frame_num,
@@ -86,14 +103,21 @@ module pxt_track_unit
   logic            match_ready;
   pxt_match_t      match;
 
-  // Test-bench stand-in for the permutation search: nothing confirmed, no
-  // hypothesis, so the records are those of a table without the search. The
-  // test drives its site ready.
-  logic                           stub_job_valid;
+  // Test-bench stand-in for the permutation search. It takes every job, takes
+  // a site beat whenever site_ready is high and owes one answer from the last
+  // site beat (or from a job without sites) until the track table takes it.
+  // The answer's words and confirmed order are driven by the test, which sets
+  // them before the frame's start beat and keeps them until its record.
+  logic             stub_job_valid;
   pxt_perm_job_t    stub_job;
-  logic                           stub_site_valid;
+  logic             stub_site_valid;
   pxt_perm_site_t   stub_site;
-  logic                           stub_answer_ready;
+  logic             stub_answer_valid;
+  logic             stub_answer_ready;
+  pxt_perm_answer_t stub_answer;
+  logic             stub_answer_owed;
+  logic             stub_answer_taken;
+  logic             stub_answer_en;
 
   always_comb begin
     beat                    = '0;
@@ -125,6 +149,29 @@ module pxt_track_unit
     live.motion.enable      = live_motion_enable;
     live.motion.rate        = live_motion_rate;
     live.motion.limit       = live_motion_limit;
+  end
+
+  // Owe the answer after the last site beat
+  assign stub_answer_owed  = (stub_job_valid && (stub_job.sites == '0))
+                           || (stub_site_valid && site_ready && stub_site.last);
+  assign stub_answer_taken = stub_answer_valid && stub_answer_ready;
+  assign stub_answer_en    = stub_answer_owed || stub_answer_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stub_answer_valid <= 1'b0;
+    end else if (stub_answer_en) begin
+      stub_answer_valid <= stub_answer_owed;
+    end
+  end
+
+  // Assemble the answer from the test's words
+  always_comb begin
+    stub_answer         = '0;
+    stub_answer.word2   = answer_word2;
+    stub_answer.word3   = answer_word3;
+    stub_answer.conf    = answer_conf;
+    stub_answer.species = answer_species;
   end
 
   pxt_track u_track (
@@ -163,9 +210,9 @@ module pxt_track_unit
       .track_perm_site_valid   (stub_site_valid),
       .track_perm_site_ready   (site_ready),
       .track_perm_site         (stub_site),
-      .perm_track_answer_valid (1'b1),
+      .perm_track_answer_valid (stub_answer_valid),
       .perm_track_answer_ready (stub_answer_ready),
-      .perm_track_answer       ('0)
+      .perm_track_answer       (stub_answer)
   );
 
   pxt_assign u_assign (
@@ -207,5 +254,19 @@ module pxt_track_unit
   assign state_site_pred_x       = state_site.pred_x;
   assign state_site_pred_y       = state_site.pred_y;
   assign state_site_last         = state_site.last;
+
+  assign perm_job_valid     = stub_job_valid;
+  assign perm_job_frame_num = stub_job.frame_num;
+  assign perm_job_clear     = stub_job.clear;
+  assign perm_job_sites     = stub_job.sites;
+  assign perm_site_valid    = stub_site_valid;
+  assign perm_site_site     = stub_site.site;
+  assign perm_site_origin   = stub_site.origin;
+  assign perm_site_fresh    = stub_site.fresh;
+  assign perm_site_present  = stub_site.present;
+  assign perm_site_species  = stub_site.species;
+  assign perm_site_last     = stub_site.last;
+  assign perm_answer_valid  = stub_answer_valid;
+  assign perm_answer_ready  = stub_answer_ready;
 
 endmodule

@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "assign"))
 
-from track_model import EV_MOTION, MAX_IONS, Frame, Ion, Live, TrackModel
+from track_model import EV_MOTION, MAX_IONS, Answer, Frame, Ion, Live, TrackModel
 
 BEAT_SOF, BEAT_ITEM, BEAT_EOF = 0, 1, 2
 EV_ION_LOST = 3
@@ -34,6 +34,8 @@ class Bench:
         self.cycle = 0
         self.first_word_cycle = None
         self.last_word_cycle = None
+        self.search = None  # SearchStub of a test that confirms species and declares reorders
+        self.perm_jobs = []
 
     async def start(self):
         dut = self.dut
@@ -44,6 +46,7 @@ class Bench:
                      "job_ready", "state_site_ready"):
             getattr(dut, name).value = 0
         dut.site_ready.value = 1
+        self.set_answer(Answer())
         self.set_live(Live())
         Clock(dut.clk, 3, unit="ns").start()
         dut.rst_n.value = 0
@@ -70,6 +73,50 @@ class Bench:
         for i, g in enumerate(live.gate):
             gate |= g << (16 * i)
         dut.gate.value = gate
+
+    def set_answer(self, answer):
+        dut = self.dut
+        dut.answer_word2.value = answer.word2
+        dut.answer_word3.value = answer.word3
+        dut.answer_conf.value = sum(int(conf) << n for n, conf in enumerate(answer.conf))
+        dut.answer_species.value = sum(species << (2 * n) for n, species in enumerate(answer.species))
+
+    def take_perm_beats(self):
+        """Collect the jobs and site beats that the search stand-in takes in this cycle."""
+        dut = self.dut
+        if int(dut.perm_job_valid.value):
+            self.perm_jobs.append({"frame_num": int(dut.perm_job_frame_num.value),
+                                   "clear": int(dut.perm_job_clear.value),
+                                   "sites": int(dut.perm_job_sites.value), "beats": []})
+        if int(dut.perm_site_valid.value) and int(dut.site_ready.value):
+            assert self.perm_jobs, "search site beat before any search job"
+            self.perm_jobs[-1]["beats"].append({
+                "site": int(dut.perm_site_site.value),
+                "origin": int(dut.perm_site_origin.value),
+                "fresh": int(dut.perm_site_fresh.value),
+                "present": int(dut.perm_site_present.value),
+                "species": int(dut.perm_site_species.value),
+                "last": int(dut.perm_site_last.value),
+            })
+
+    def check_perm(self, label, n_perm, want, tracks):
+        """The frame's one search job and its site beats against the model."""
+        assert len(self.perm_jobs) == n_perm + 1, (
+            f"{label}: {len(self.perm_jobs) - n_perm} search jobs for frame {want.frame_num}")
+        job = self.perm_jobs[n_perm]
+        want_job = {"frame_num": want.frame_num, "clear": int(want.cleared),
+                    "sites": len(want.sites)}
+        got_job = {key: job[key] for key in want_job}
+        assert got_job == want_job, f"{label}: search job {got_job}, expected {want_job}"
+        want_beats = []
+        for site, track in zip(want.sites, tracks):
+            present = track.kind != "coast"
+            want_beats.append({"site": site.site, "origin": site.origin, "fresh": int(site.fresh),
+                               "present": int(present),
+                               "species": track.species if present else 0,
+                               "last": int(site.site == len(want.sites) - 1)})
+        assert job["beats"] == want_beats, (
+            f"{label}: search site beats {job['beats']}, expected {want_beats}")
 
     def take_job_beats(self):
         """Collect state jobs and site beats taken in this cycle, checking their framing."""
@@ -129,6 +176,7 @@ class Bench:
             await RisingEdge(dut.clk)
             self.cycle += 1
             self.take_job_beats()
+            self.take_perm_beats()
             if int(dut.event_valid.value):
                 lost = int(dut.event_kind.value) == EV_ION_LOST
                 assert int(dut.count_ion_lost.value) == int(lost), "lost counter pulse"
@@ -187,9 +235,12 @@ class Bench:
         """Send a frame, wait for its record and check it against the model."""
         self.set_live(live)
         expected = self.model.frame(frame, live)
+        if expected is not None:
+            self.answer(expected[0])
         n_records = len(self.records)
         n_events = len(self.events)
         n_jobs = len(self.jobs)
+        n_perm = len(self.perm_jobs)
         await self.send(BEAT_SOF, frame)
         for ion in frame.ions:
             await self.send(BEAT_ITEM, frame, ion)
@@ -200,6 +251,7 @@ class Bench:
             assert len(self.records) == n_records, f"{label}: aborted frame produced a record"
             assert len(self.events) == n_events, f"{label}: aborted frame produced events"
             assert len(self.jobs) == n_jobs, f"{label}: aborted frame produced a state job"
+            assert len(self.perm_jobs) == n_perm, f"{label}: aborted frame produced a search job"
             self.dut._log.info("%s: frame %d aborted, discarded", label, frame.frame_num)
             return None
         words, lost, motion = expected
@@ -224,6 +276,7 @@ class Bench:
         assert all(cycle < self.first_word_cycle for cycle in cycles), (
             f"{label}: event after the first record word (cycle {self.first_word_cycle}): {cycles}")
         self.check_job(label, n_jobs, self.model.job, self.first_word_cycle)
+        self.check_perm(label, n_perm, self.model.job, self.model.tracks)
         latency = self.first_word_cycle - eof_cycle
         held = (words[0] >> 40) & 0xFF
         self.dut._log.info(
@@ -233,6 +286,21 @@ class Bench:
             (words[1] >> 16) & 0xFFFFFF, len(lost), len(motion), latency,
         )
         return latency, self.last_word_cycle - eof_cycle
+
+    def answer(self, words):
+        """Drive the search's answer for the frame the model has just taken and put it in the
+        expected record words and state site beats."""
+        job = self.model.job
+        if self.search is None:
+            answer = Answer(conf=[False] * len(job.sites), species=[0] * len(job.sites))
+        else:
+            answer = self.search.frame(job, self.model.tracks)
+        self.set_answer(answer)
+        words[2], words[3] = answer.word2, answer.word3
+        for n, site in enumerate(job.sites):
+            site.confirmed = bool(answer.conf[n])
+            site.conf_species = answer.species[n]
+            words[5 + 2 * n] |= (int(site.confirmed) << 47) | (site.conf_species << 56)
 
     def check_job(self, label, n_jobs, want, record_cycle):
         """The frame's one state job, taken before its first record word is offered, against the model."""

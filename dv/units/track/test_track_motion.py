@@ -6,7 +6,7 @@ import cocotb
 
 from test_track import Bench
 from track_model import (EST_CLIPPED, EST_CONVERGED, EST_ESTIMATED, EST_SATURATED, EST_SINGULAR,
-                         EV_MOTION, Frame, Ion, Live)
+                         EV_MOTION, Frame, Ion, Live, SearchStub, swap_code)
 
 GOOD = EST_ESTIMATED | EST_CONVERGED
 
@@ -58,9 +58,10 @@ class Run:
     async def frame(self, ions, label, **fields):
         fields.setdefault("ion_count", self.ion_count)
         fields.setdefault("mode", self.mode)
-        await self.bench.frame(Frame(self.number, ions, width=128, height=40, **fields), self.live,
-                               label)
+        number = self.number
         self.number += 1
+        await self.bench.frame(Frame(number, ions, width=128, height=40, **fields), self.live,
+                               label)
 
 
 @cocotb.test()
@@ -141,6 +142,126 @@ async def test_reorder(dut):
         ions[0].x += 3 * 256
         await run.frame(ions, f"crossing {step}")
     assert len(motion_events(bench)) >= 2, f"events {motion_events(bench)}"
+
+
+def confirmed(bench, record=-1):
+    """(confirmed, confirmed species, species) of every held entry of a record."""
+    words = bench.records[record]
+    held = (words[0][0] >> 40) & 0xFF
+    return [((words[5 + 2 * n][0] >> 47) & 1, (words[5 + 2 * n][0] >> 56) & 0x3,
+             (words[5 + 2 * n][0] >> 38) & 0x3) for n in range(held)]
+
+
+async def declared_reorder(dut, seed, mode, code, pair):
+    """A mover with its alarm up and a track still counting its first estimates while the
+    search declares that the species of sites pair[0] and pair[1] traded places.
+
+    Every estimate series is constant until the mover settles, so M is v * 128 from the first
+    estimate on and the values below hold with or without the warm-up of step 2."""
+    bench = Bench(dut, seed)
+    bench.search = SearchStub()
+    await bench.start()
+    live = Live(rounds=1, enable=0xF, rate=2, limit=256)
+    run = Run(bench, live, 4, mode=mode)
+    species = [0, 0, 1, 1]
+    traded = list(species)
+    traded[pair[0]], traded[pair[1]] = species[pair[1]], species[pair[0]]
+    order = list(range(4))
+    order[pair[0]], order[pair[1]] = pair[1], pair[0]
+
+    def ions(frame, mover=(200, 100)):
+        late = (150, 150) if frame >= 4 else (150, 150, 0)
+        return crystal([(10, 10), mover, late, (20, 30)],
+                       species=species if frame < 5 else traded)
+
+    # Seed the averages: the mover rises at its fourth estimate, the late track starts at 4
+    for n in range(5):
+        await run.frame(ions(n), f"seed {n}")
+    assert motion_events(bench) == [(3, 1, True)], f"events {motion_events(bench)}"
+
+    # Measured species trade in frame 5, the search declares the reorder in frame 6
+    await run.frame(ions(5), "species traded")
+    assert [entry[1] for entry in confirmed(bench)] == species
+    bench.search.declare(code, order, gain=0x1234, streak=2)
+    await run.frame(ions(6), "reorder declared")
+    word2 = bench.records[-1][2][0]
+    entries = confirmed(bench)
+    words = [motion_word(bench, site) for site in range(4)]
+    dut._log.info("reorder declared: word 2 %#x, entries %s, motion %s", word2, entries, words)
+    assert word2 >> 56 & 1 and word2 & 0x7FFFFFF == code, f"word 2 {word2:#x}"
+    assert entries == [(1, s, s) for s in traded], f"entries {entries}"
+    assert [word["avg"] for word in words] == [(10, 10), (200, 100), (150, 150), (20, 30)]
+    assert [word["alarm"] for word in words] == [0, 1, 0, 0], f"alarms {words}"
+    assert motion_events(bench) == [(3, 1, True)], f"events {motion_events(bench)}"
+
+    # The late track counts on: its fourth estimate is in frame 7
+    for n in range(7, 9):
+        await run.frame(ions(n), f"after the reorder {n}")
+    assert motion_events(bench) == [(3, 1, True), (7, 2, True)], f"events {motion_events(bench)}"
+
+    # The mover settles: 200, 150, 112 and 100, 75, 56 per axis, below 3/4 of 256 in frame 10
+    for n in range(9, 12):
+        await run.frame(ions(n, mover=(0, 0)), f"mover settles {n}")
+        dut._log.info("frame %d: mover %s", n, motion_word(bench, 1))
+    assert motion_word(bench, 1, record=-2)["avg"] == (112, 56)
+    events = motion_events(bench)
+    dut._log.info("events %s", events)
+    assert events == [(3, 1, True), (7, 2, True), (10, 1, False)], f"events {events}"
+
+
+@cocotb.test()
+async def test_declared_reorder_linear(dut):
+    """A declared swap of the mover and its neighbour leaves averages, counts and alarms in place."""
+    await declared_reorder(dut, 62, 0, swap_code(1, 1), (1, 2))
+
+
+@cocotb.test()
+async def test_declared_reorder_2d(dut):
+    """A declared 2D exchange of the mover and a still track leaves averages, counts and alarms."""
+    await declared_reorder(dut, 63, 1, swap_code(6, 1, 3), (1, 3))
+
+
+@cocotb.test()
+async def test_warm_up(dut):
+    """k = 3: the shift grows 0, 1, 2, 2, 3, ... with the count and the alarm waits for 8 estimates.
+
+    The expected averages are worked out by hand from step 2 of Micromotion averages."""
+    bench = Bench(dut, 64)
+    await bench.start()
+    live = Live(rounds=1, enable=0x1, rate=3, limit=100)
+    run = Run(bench, live, 2)
+    first_vx = [64, 0, 0, 0, 0, 0, 0, 0, 0]
+    second_vx = [-64, 0, 0, 0, 0, 0, 0, 0, 0]
+
+    # M after each estimate and its avg = M >>> 7
+    first_mean = [8192, 4096, 3072, 2304, 2016, 1764, 1543, 1350, 1181]
+    first_avg = [64, 32, 24, 18, 15, 13, 12, 10, 9]
+    second_mean = [-8192, -4096, -3072, -2304, -2016, -1764, -1544, -1351, -1183]
+    second_avg = [-64, -32, -24, -18, -16, -14, -13, -11, -10]
+    assert [mean >> 7 for mean in first_mean + second_mean] == first_avg + second_avg
+
+    failures = []
+    model_failure = None
+    for n in range(9):
+        try:
+            await run.frame(crystal([(first_vx[n], 100), (second_vx[n], 0)]), f"warm-up {n}")
+        except AssertionError as error:
+            model_failure = model_failure or error
+        got = [motion_word(bench, site)["avg"] for site in range(2)]
+        alarms = [motion_word(bench, site)["alarm"] for site in range(2)]
+        want = [(first_avg[n], 100), (second_avg[n], 0)]
+        dut._log.info("estimate %d: averages %s, expected %s, alarms %s", n + 1, got, want, alarms)
+        if got != want:
+            failures.append(f"estimate {n + 1}: averages {got}, expected {want}")
+
+    # The first track's sum is at least 100 throughout, so it rises at its eighth estimate
+    events = motion_events(bench)
+    dut._log.info("motion events %s", events)
+    if events != [(7, 0, True)]:
+        failures.append(f"events {events}, expected [(7, 0, True)]")
+    assert not failures, "; ".join(failures)
+    if model_failure is not None:
+        raise model_failure
 
 
 @cocotb.test()

@@ -302,3 +302,58 @@ class TrackModel:
         for n in range(frame.ion_count):
             words.append(motion_word(merged[n], live) if n < len(merged) else 0)
         return words, lost, motion_events
+
+
+@dataclass
+class Answer:
+    word2: int = 0
+    word3: int = 0
+    conf: list = field(default_factory=list)  # per site after the merge
+    species: list = field(default_factory=list)
+
+
+class SearchStub:
+    """The permutation search as the bench stands in for it.
+
+    Entries follow the sites by their origin, every unconfirmed present site
+    acquires its ion's species in the frame, and a reorder is declared only when
+    a test asks for one with declare(). Word 2 and 3 fields that only the search
+    computes (gains, runner-up) are whatever the test gives."""
+
+    def __init__(self):
+        self.entries = []  # (confirmed, species) per site
+        self.pending = None
+
+    def declare(self, code, order, gain=1, streak=1):
+        """Declare a reorder in the next frame: site i takes the entry of site order[i]."""
+        self.pending = (code, list(order), gain, streak)
+
+    def frame(self, job, tracks):
+        """Answer of one tracked frame, from the model's job and its tracks after the merge."""
+        if job.cleared:
+            self.entries = []
+        previous = self.entries
+        self.entries = [(False, 0) if site.fresh else previous[site.origin] for site in job.sites]
+        word2 = 0
+        if self.pending is not None:
+            code, order, gain, streak = self.pending
+            self.pending = None
+            assert sorted(order) == list(range(len(self.entries))), f"order {order}"
+            self.entries = [self.entries[k] for k in order]
+            word2 = code | (1 << 27) | (streak << 28) | ((gain & 0xFFFFFF) << 32) | (1 << 56)
+        acquired = False
+        for n, track in enumerate(tracks):
+            if not self.entries[n][0] and track.kind != "coast":
+                self.entries[n] = (True, track.species)
+                acquired = True
+        if acquired:
+            word2 |= 1 << 57
+        confirmed = sum(conf for conf, _ in self.entries)
+        return Answer(word2=word2, word3=confirmed << 56,
+                      conf=[conf for conf, _ in self.entries],
+                      species=[species if conf else 0 for conf, species in self.entries])
+
+
+def swap_code(kind, a, b=0):
+    """Hypothesis code of a swap (kind 1, b unused) or a 2D exchange (kind 6)."""
+    return (kind << 24) | (a << 18) | (b << 12)

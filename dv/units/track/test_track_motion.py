@@ -354,7 +354,10 @@ async def test_refused(dut):
     live = Live(rounds=1, enable=0xF, rate=3, limit=0x800)
     run = Run(bench, live, 5)
     base = [(64, 32)] * 5
-    await run.frame(crystal(base), "seed")
+
+    # Seed four estimates, so that the next one is taken at the full rate with or without warm-up
+    for n in range(4):
+        await run.frame(crystal(base), f"seed {n}")
     refused = [(900, 900, EST_ESTIMATED | EST_CLIPPED),
                (900, 900, EST_ESTIMATED | EST_SINGULAR | EST_CONVERGED),
                (900, 900, EST_ESTIMATED | EST_SATURATED),

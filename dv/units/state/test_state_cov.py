@@ -121,19 +121,10 @@ class FrameDriver:
         bench.job_queue.append({"frame_num": num, "mode": mode, "ion_count": ion_count,
                                 "win_x0": x0, "win_y0": y0, "sites": len(sites), "cleared": 0})
         bench.site_queue.extend(vars(site) for site in sites)
-        words = 4 + 2 * ion_count
-        for w in range(words):
-            data = rng.getrandbits(64)
-            entry = (w - 4) // 2
-            if w >= 4 and w % 2 == 0:
-                data &= ~state_model.RECORD_STATE_MASK
-            expect = data
-            if w >= 4 and w % 2 == 0 and entry < len(sites):
-                expect |= fields[entry]
-            word = {"frame_num": num, "data": data, "header": int(w < 4),
-                    "last": int(w == words - 1)}
-            bench.rec_queue.append(word)
-            self.expected_records.append(dict(word, data=expect))
+        sent, expect = bench.source.record(num, mode, ion_count, len(sites), 0,
+                                           lambda n, data: data | fields[n])
+        bench.rec_queue.extend(sent)
+        self.expected_records.extend(expect)
         self.dut._log.info("frame %d sent with %d tracks held and a job of %d sites", num,
                            len(state.tracks), len(sites))
         return state

@@ -170,6 +170,102 @@ def merge_fields(data, fields):
     return data | flags << 50
 
 
+# Record format of the interface chapter
+HEADER_WORDS = 4
+ENTRY_WORDS = 2
+STATE_BITS = 0x3FFF << 18 | 0xF << 50
+ENTRY_EMPTY = 1 << 46
+MOTION_ALARM = 61
+MOTION_FIELDS = (1 << 62) - 1
+WORD_MASK = (1 << 64) - 1
+
+
+def record_length(ion_count):
+    return HEADER_WORDS + (ENTRY_WORDS + 1) * ion_count
+
+
+def header_words(draws, frame_num, mode, ion_count, held, cleared):
+    """Header fields at their places, drawn from one random word each."""
+    word0 = (frame_num & 0xFFFFFFFF) | ion_count << 32 | held << 40 | \
+        (draws[0] >> 48 & 0xFF) % 65 << 48 | mode << 56
+    matched = (draws[1] >> 8 & 0xFF) % (held + 1)
+    word1 = draws[1] & 0xE | cleared << 4 | matched << 8 | draws[1] & 0xFFFFFF << 16
+    word2 = draws[2] & ((1 << 58) - 1)
+    confirmed = (draws[3] >> 56 & 0x7F) % (held + 1)
+    word3 = draws[3] & (0x7FFFFFF | 0xFFFFFF << 32) | confirmed << 56
+    return [word0, word1, word2, word3]
+
+
+def entry_words(draws, n, held, raw):
+    """Both words of entry n with the state bits 0, as the track table writes them."""
+    first, second = draws
+    if raw:
+        return [first & ~STATE_BITS, second]
+    if n >= held:
+        return [0, ENTRY_EMPTY | n << 32]
+    first &= 0x3FFFF | 0x3FFFF << 32
+    second = second & (0xFFFFFFFF | 0x3 << 38 | 0xFF << 40 | 0xFF << 48 | 0x3 << 56) & \
+        ~ENTRY_EMPTY | n << 32
+    return [first, second]
+
+
+def motion_word(rng, n, held, raw):
+    """Motion word of entry n: any bit pattern in a raw record, else the fields of the format."""
+    if raw:
+        pick = rng.random()
+        if pick < 0.05:
+            return WORD_MASK
+        if pick < 0.1:
+            return 1 << rng.randrange(64)
+        if pick < 0.15:
+            return WORD_MASK ^ 1 << rng.randrange(64)
+        return rng.getrandbits(64)
+    if n >= held:
+        return 0
+    return rng.getrandbits(64) & MOTION_FIELDS
+
+
+class RecordSource:
+    """Record words as the track table sends them, with the words the unit must give back."""
+
+    def __init__(self, seed):
+        self.rng = random.Random(seed * 7919 + 17)
+        self.motion_ones = 0
+        self.motion_zeros = 0
+        self.alarms = 0
+        self.motion_words = 0
+        self.raw_records = 0
+        self.records = 0
+
+    def record(self, frame_num, mode, ion_count, held, cleared, merged):
+        """Sent and expected words of one record, merged(n, data) giving entry n's state bits."""
+        # Make every other record raw, so that short tests reach every motion bit
+        rng = self.rng
+        raw = self.records % 2 == 0
+        self.records += 1
+        self.raw_records += raw
+        draws = [rng.getrandbits(64) for _ in range(HEADER_WORDS + ENTRY_WORDS * ion_count)]
+        data = header_words(draws, frame_num, mode, ion_count, held, cleared)
+        expect = list(data)
+        for n in range(ion_count):
+            words = entry_words(draws[HEADER_WORDS + ENTRY_WORDS * n:][:ENTRY_WORDS], n, held,
+                                raw)
+            data += words
+            expect += [merged(n, words[0]) if n < held else words[0]] + words[1:]
+        for n in range(ion_count):
+            word = motion_word(rng, n, held, raw)
+            self.motion_ones |= word
+            self.motion_zeros |= ~word & WORD_MASK
+            self.alarms += word >> MOTION_ALARM & 1
+            self.motion_words += 1
+            data.append(word)
+            expect.append(word)
+        total = record_length(ion_count)
+        sent = [{"frame_num": frame_num, "data": d, "header": int(w < HEADER_WORDS),
+                 "last": int(w == total - 1)} for w, d in enumerate(data)]
+        return sent, [dict(word, data=d) for word, d in zip(sent, expect)]
+
+
 # Stimulus
 def random_live(rng, enable=None):
     return {
@@ -251,6 +347,7 @@ class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
+        self.source = RecordSource(seed)
         self.cycle = 0
         self.banks = [{"busy": 0, "complete": 0, "aborted": 0, "rows": 0, "frame": None,
                        "released": 0} for _ in range(2)]
@@ -473,24 +570,16 @@ async def run_sequence(dut, seed, frames, enable=None, abort_prob=0.15, tracks_m
                                     "ion_count": ion_count, "win_x0": x0, "win_y0": y0,
                                     "sites": len(sites), "cleared": int(cleared)})
             bench.site_queue.extend(sites)
-            words = 4 + 2 * ion_count
-            for w in range(words):
-                data = rng.getrandbits(64)
-                entry = (w - 4) // 2
-                if w >= 4 and w % 2 == 0:
-                    data &= ~((0x3FFF << 18) | (0xF << 50))
-                expect = data
-                if w >= 4 and w % 2 == 0 and entry < len(sites):
-                    expect = merge_fields(data, fields[entry])
-                    result = fields[entry]
-                    if result is not None:
-                        seen["discriminated"] += 1
-                        for flag in ("bright", "clipped", "saturated"):
-                            seen[flag] += result[flag]
-                word = {"frame_num": frame["num"], "data": data, "header": int(w < 4),
-                        "last": int(w == words - 1)}
-                bench.rec_queue.append(word)
-                expected_records.append(dict(word, data=expect))
+            for result in fields:
+                if result is not None:
+                    seen["discriminated"] += 1
+                    for flag in ("bright", "clipped", "saturated"):
+                        seen[flag] += result[flag]
+            sent, expect = bench.source.record(
+                frame["num"], mode, ion_count, len(sites), int(cleared),
+                lambda n, data: merge_fields(data, fields[n]))
+            bench.rec_queue.extend(sent)
+            expected_records.extend(expect)
         # The detector and matcher have released the bank
         cocotb.start_soon(free_bank(bench, bank, frame["num"]))
         dut._log.info("frame %d sent (%s), %d reports and %d record words so far", frame["num"],
@@ -527,7 +616,10 @@ def check(dut, bench, expected_reports, expected_records):
         if have != (want[0], want[1], want[2]):
             errors += 1
             dut._log.error("report %s, expected %s", have, want)
-    assert len(bench.records) == len(expected_records)
+    motion_words, motion_errors = check_motion(dut, bench, expected_records)
+    if len(bench.records) != len(expected_records):
+        errors += 1
+        dut._log.error("%d record words, expected %d", len(bench.records), len(expected_records))
     for have, want in zip(bench.records, expected_records):
         if have != want:
             errors += 1
@@ -536,7 +628,59 @@ def check(dut, bench, expected_reports, expected_records):
                                have["data"] ^ want["data"])
     dut._log.info("%d reports and %d record words checked, %d mismatches", len(got),
                   len(bench.records), errors)
-    assert errors == 0
+    assert errors == 0 and motion_errors == 0
+
+
+def split_records(words):
+    records, current = [], []
+    for word in words:
+        current.append(word)
+        if word["last"]:
+            records.append(current)
+            current = []
+    if current:
+        records.append(current)
+    return records
+
+
+def check_motion(dut, bench, expected_records):
+    """Every record's length and its motion section, word by word in place."""
+    source = bench.source
+    full = WORD_MASK
+    assert source.motion_words > 0, "no motion word was sent"
+    assert source.motion_ones == full and source.motion_zeros == full, \
+        (f"motion bits never 1: {full & ~source.motion_ones:#x}, "
+         f"never 0: {full & ~source.motion_zeros:#x}")
+    assert source.alarms > 0, "no motion word with the alarm set was sent"
+    got, want = split_records(bench.records), split_records(expected_records)
+    checked, errors = 0, 0
+    if len(got) != len(want):
+        errors += 1
+        dut._log.error("%d records left the unit, expected %d", len(got), len(want))
+    for number, (have, record) in enumerate(zip(got, want)):
+        ions = (len(record) - HEADER_WORDS) // (ENTRY_WORDS + 1)
+        assert record_length(ions) == len(record), f"expected record {number} is malformed"
+        frame = record[0]["frame_num"]
+        if len(have) != len(record):
+            errors += 1
+            dut._log.error("record of frame %d has %d words, expected %d", frame, len(have),
+                           len(record))
+        for n in range(ions):
+            index = HEADER_WORDS + ENTRY_WORDS * ions + n
+            checked += 1
+            if index < len(have) and have[index] == record[index]:
+                continue
+            errors += 1
+            if errors < 20:
+                seen = "missing" if index >= len(have) else f"{have[index]['data']:#018x}"
+                dut._log.error("frame %d motion word %d (record word %d): %s, expected %#018x",
+                               frame, n, index, seen, record[index]["data"])
+    dut._log.info("%d records with %d motion words checked (%d raw, %d words with the alarm "
+                  "set), %d motion mismatches", len(want), checked, source.raw_records,
+                  source.alarms, errors)
+    assert checked == source.motion_words, \
+        f"{checked} motion words checked, {source.motion_words} sent"
+    return checked, errors
 
 
 @cocotb.test()
@@ -671,19 +815,10 @@ async def test_state_window(dut):
         bench.job_queue.append({"frame_num": frame["num"], "mode": mode, "ion_count": ion_count,
                                 "win_x0": x0, "win_y0": y0, "sites": len(sites), "cleared": 0})
         bench.site_queue.extend(sites)
-        words = 4 + 2 * ion_count
-        for w in range(words):
-            data = rng.getrandbits(64)
-            entry = (w - 4) // 2
-            if w >= 4 and w % 2 == 0:
-                data &= ~((0x3FFF << 18) | (0xF << 50))
-            expect = data
-            if w >= 4 and w % 2 == 0 and entry < len(sites):
-                expect = merge_fields(data, fields[entry])
-            word = {"frame_num": frame["num"], "data": data, "header": int(w < 4),
-                    "last": int(w == words - 1)}
-            bench.rec_queue.append(word)
-            expected_records.append(dict(word, data=expect))
+        sent, expect = bench.source.record(frame["num"], mode, ion_count, len(sites), 0,
+                                           lambda n, data: merge_fields(data, fields[n]))
+        bench.rec_queue.extend(sent)
+        expected_records.extend(expect)
         await bench.wait(lambda: len(bench.records) == len(expected_records), 50000,
                          f"record of frame {frame['num']}")
         # Read every word of the held tracks and two past them between frames

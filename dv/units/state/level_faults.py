@@ -35,13 +35,16 @@ FAULTS = {
 }
 
 
-def make_copy(name):
-    path, edits, _ = FAULTS[name]
+def copy_tree(name):
     copy = os.path.join(ROOT, "build", "faults", name)
     if os.path.exists(copy):
         shutil.rmtree(copy)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns(
         ".git", "build", "__pycache__", ".pytest_cache", "sim_build"))
+    return copy
+
+
+def edit(copy, name, path, edits):
     target = os.path.join(copy, path)
     with open(target, encoding="utf-8") as handle:
         text = handle.read()
@@ -51,12 +54,23 @@ def make_copy(name):
         text = text.replace(old, new)
     with open(target, "w", encoding="utf-8") as handle:
         handle.write(text)
+
+
+def make_copy(name):
+    path, edits, _ = FAULTS[name]
+    copy = copy_tree(name)
+    edit(copy, name, path, edits)
     return copy
 
 
 def run(name, row, tests):
     copy = make_copy(name)
-    print(f"fault {name} ({FAULTS[name][2]}) applied in {os.path.relpath(copy, ROOT)}", flush=True)
+    return run_row(copy, name, FAULTS[name][2], row, tests)
+
+
+def run_row(copy, name, description, row, tests):
+    """Run ROW in the faulty copy and judge it; 0 when the row caught the fault."""
+    print(f"fault {name} ({description}) applied in {os.path.relpath(copy, ROOT)}", flush=True)
     env = {k: v for k, v in os.environ.items() if k != "PXT_BUILD"}
     if tests:
         env["COCOTB_TEST_FILTER"] = tests

@@ -131,7 +131,7 @@ class FrameDriver:
 
     async def finish(self):
         bench = self.bench
-        await bench.wait(lambda: len(bench.records) == len(self.expected_records) and
+        await bench.wait(lambda: bench.records_ended == bench.source.records and
                          len(bench.reports) == len(self.expected_reports), 50000,
                          "the last record")
         for _ in range(50):

@@ -358,6 +358,7 @@ class Bench:
         self.take = None
         self.reports = []
         self.records = []
+        self.records_ended = 0
         self.errors = 0
         self.ready_prob = 0.7
         self.marker_cycle = {}
@@ -441,6 +442,7 @@ class Bench:
             out_ready = self.rng.random() < self.out_ready_prob
             if int(dut.state_result_rec_valid.value) and out_ready:
                 self.records.append(unpack(REC, int(dut.state_result_rec.value)))
+                self.records_ended += self.records[-1]["last"]
             dut.state_result_rec_ready.value = int(out_ready)
 
             # Frame store
@@ -585,7 +587,7 @@ async def run_sequence(dut, seed, frames, enable=None, abort_prob=0.15, tracks_m
         dut._log.info("frame %d sent (%s), %d reports and %d record words so far", frame["num"],
                       "aborted" if aborted else "complete", len(bench.reports),
                       len(bench.records))
-    await bench.wait(lambda: len(bench.records) == len(expected_records) and
+    await bench.wait(lambda: bench.records_ended == bench.source.records and
                      len(bench.reports) == len(expected_reports), 50000, "the last record")
     for _ in range(50):
         await FallingEdge(dut.clk)
@@ -628,7 +630,8 @@ def check(dut, bench, expected_reports, expected_records):
                                have["data"] ^ want["data"])
     dut._log.info("%d reports and %d record words checked, %d mismatches", len(got),
                   len(bench.records), errors)
-    assert errors == 0 and motion_errors == 0
+    assert errors == 0 and motion_errors == 0, \
+        f"{errors} record word and {motion_errors} motion word mismatches"
 
 
 def split_records(words):
@@ -819,7 +822,7 @@ async def test_state_window(dut):
                                            lambda n, data: merge_fields(data, fields[n]))
         bench.rec_queue.extend(sent)
         expected_records.extend(expect)
-        await bench.wait(lambda: len(bench.records) == len(expected_records), 50000,
+        await bench.wait(lambda: bench.records_ended == bench.source.records, 50000,
                          f"record of frame {frame['num']}")
         # Read every word of the held tracks and two past them between frames
         want = versions[-1]

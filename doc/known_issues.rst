@@ -41,13 +41,6 @@ or ``ID::testcase`` for one testcase.
        machine's memory limit (the netlist simulation holds about 11 GB). A
        second run, started on its own near the end of the work, had not
        finished when the work was handed in.
-   * - Routed fitter against the RTL
-     - The routed ``pxt_fitter`` of this release was not checked. Its check
-       needs the stages of ``make equiv-pxt_fitter`` as hints, which apply
-       only to a layout made from that run's netlist, and the layout was
-       made from ``make synth-pxt_fitter``. A run without hints was stopped
-       to free memory for the gate-level runs. The synthesized fitter of
-       this release is proved equal to its RTL (``make equiv-pxt_fitter``).
    * - Full coverage run
      - ``make coverage`` on this release was started on the final tree
        beside the CI run and the gate-level run and had not finished its
@@ -230,15 +223,11 @@ or ``ID::testcase`` for one testcase.
        2.0 with the reset values, calibrated still ions crossed the limit on
        5 of 8 seeds in a float64 scan, so ``top.motion_scenes`` uses 45,000
        photons for its still ions of width 2.03.
-   * - Motion across a declared reorder in the track bench
-     - The track unit bench replaces the permutation search with a stub, so
-       averages across a declared reorder are checked only at the top level
-       (``top.motion::reorder_beside_mover``).
-   * - Motion words through the state unit bench
-     - The state discriminator's unit benches still send records of
-       ``4 + 2N`` words with random headers, so the motion words passing
-       through ``pxt_state_rec`` unchanged are checked by the state
-       checker's record rule and the top-level rows, not by ``state.unit``.
+   * - Search in the track bench
+     - The track unit bench stands in for the permutation search. It
+       compares the job and site beats it receives with its model except
+       the margins and template scores, and it declares a reorder when the
+       test asks for one instead of scoring hypotheses.
    * - Reset in the width rounds at the top level
      - ``top.motion::reset_in_width_rounds`` places the reset at three
        quarters of the time from the frame's start beat to its first ion,

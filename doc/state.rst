@@ -442,5 +442,6 @@ and a track table in the testbench:
 * The record words of frame N pass from the third cycle after the job's last
   site beat, well inside the ``sites + 8`` cycles that the record path
   allows.
-* A level window read is answered 4 to 24 cycles after its request while
-  frames of up to 64 tracks run (``test_state_window``).
+* A level window read is answered 4 to 43 cycles after its request while
+  frames of up to 64 tracks run (``test_state_window``, 4 to 48 over
+  ``PXT_SEED`` 1 to 6).

@@ -98,8 +98,9 @@ compares with and every testcase. The rows are these:
        streams with backpressure, site beats to the search taken one cycle in
        five, the 32 by 32 latency, a coast limit per species, the velocity
        held at zero on coast, the window origin shift (not on a clear or an
-       abort), and the jobs and site beats to the state discriminator, taken
-       with rare ready and compared with the model's job
+       abort), the jobs and site beats to the state discriminator, taken
+       with rare ready and compared with the model's job, and the search
+       job and site beats compared with the model
    * - ``track.mutants``
      - One track driven past both ends of the position range in x and y
        through the window origin shift
@@ -108,9 +109,12 @@ compares with and every testcase. The rows are these:
    * - ``track.motion``
      - Micromotion averages, alarm rise and fall, motion events and the
        record's motion section against the bench model: losses and merges
-       beside a moving ion, species changes, k = 0 and k = 7, count
-       saturation, the estimator switched off and on, coasting, refused
-       estimates, mode and ion-count clears, and a random run in both modes
+       beside a moving ion, species changes, reorders declared by the
+       search's stand-in in linear and 2D mode with averages, counts and
+       alarms checked by hand, the warm-up of the average with values worked
+       out by hand, k = 0 and k = 7, count saturation, the estimator switched
+       off and on, coasting, refused estimates, mode and ion-count clears,
+       and a random run in both modes
    * - ``assign.dp``
      - The dynamic program against a reference recurrence and a brute-force
        search, corner sizes 0 to 64, forbidden entries, and the cycle bound
@@ -245,12 +249,15 @@ compares with and every testcase. The rows are these:
      - The whole discriminator against a direct reading of its chapter, with
        a frame store and a track table in the bench: random tracks,
        apertures, parameters, window moves and aborts over 40 frames, every
-       species enabled with up to 64 tracks, and every word of the level
-       window read after each frame and at random while frames run
+       species enabled with up to 64 tracks, every word of the level window
+       read after each frame and at random while frames run, and records of
+       ``4 + 2N + N`` words whose motion words, of any bit pattern, must
+       leave unchanged in place
    * - ``state.cov``
      - Aperture sums at and past the 20-bit count and record field limits,
        with saturated pixels, and jobs of 59 to 64 sites that send report
-       series of six and seven events, against the reference model
+       series of six and seven events, against the reference model, with
+       the same record and motion word checks as ``state.unit``
 
 Top-level tests
 ---------------
@@ -441,6 +448,13 @@ records and events of the faulty copies still equal the model's.
        ``HI`` from the other level, in place of the other level
      - Caught by ``upper_band_end``, whose window reads differ from the
        model from frame 1 on. ``lower_band_end`` passes.
+
+Four record faults are planted the same way by
+``dv/units/state/record_faults.py``: a wrapper around a renamed copy of
+``pxt_state`` drops, swaps or changes motion words at the record output.
+Each fails every testcase of ``state.unit`` and ``state.cov`` at
+``PXT_SEED`` 1 (``python3 dv/units/state/record_faults.py run FAULT ROW``),
+and the wrapper without a fault passes both.
 
 Every state row was run once at each ``PXT_SEED`` from 1 to 6 on the final
 RTL of the level window (``PXT_SEED=N make test-ID``). Each run is one row
@@ -720,7 +734,7 @@ is proved. The job and its log are in ``build/mutants/<id>-eqy/``.
      - 0
      - 0
 
-The table holds 47 rows: 45 killed and two waived as equivalent, each
+The table holds 49 rows: 47 killed and two waived as equivalent, each
 proved by eqy. The main-path row ``m08`` left
 the table when a bug fix rewrote its line. The fitter row ``m29`` inverted
 the condition of an elaboration-time width check, so its copy did not
@@ -769,6 +783,15 @@ gave before, and survived ``fit.motion``. The chapter now gives the unit
 bit for bit, and ``fit.rsqrt`` kills the row. Every row was run on the tree
 with the micromotion estimator with ``python3 dv/mutants/mutants.py run -j
 2`` in a few calls rather than one ``make mutants``.
+
+When the average got its warm-up, ``m48`` was followed to the line its
+statement moved to, and ``m49`` to the line that now steps the mean by the
+shift, whose text reads ``shift`` in place of ``rate``. Two rows were added
+by hand on the shift selection, with operators of the list. ``m52`` inverts
+the condition that picks the smaller of the count's bit length and the
+rate, and ``m53`` turns the bit length's ``i + 1`` into ``i - 1``.
+``track.motion`` kills all four (``python3 dv/mutants/mutants.py run -j 1
+m48 m49 m52 m53``).
 
 ``m26`` turns ``<`` into ``<=`` in a select that takes the smaller of two
 values, and when they are equal both arms give the same value (3,963

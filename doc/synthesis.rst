@@ -279,12 +279,12 @@ stronger check, because the router only adds buffers, resizes cells and
 builds the clock tree on the synthesized netlist. Of the five units laid
 out again on this release, the routed netlists of ``pxt_track``,
 ``pxt_result``, ``pxt_regs`` and ``pxt_state`` were proved equal to the
-RTL of this release. The routed fitter was not checked on this release:
-its check ended without an answer on its own in release 1.1 and was proved
-with the stages of ``make equiv-<unit>`` as hints, which apply only when
-the layout was made from the netlist of that run, and this release's
-layout was made from ``make synth-pxt_fitter``. Its synthesized netlist
-was proved equal to the RTL of this release instead (``make
+RTL of this release. The routed fitter was proved equal to the RTL of
+this release with the stages of ``make equiv-pxt_fitter`` as hints (``make
+equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1 EQ_WALL_S=5400``, 866 s on 8
+threads with a peak of 16.5 GB). The hints apply because that run wrote,
+byte for byte, the netlist of ``make synth-pxt_fitter`` that was laid out.
+Its synthesized netlist was proved equal as well (``make
 equiv-pxt_fitter``, 12 minutes, run with ``EQ_WALL_S=4000`` beside other
 jobs). The other seven units keep the checks of release 1.1, where every
 routed check ended with a proof, ``pxt_perm`` with hints. Where the
@@ -333,7 +333,7 @@ were taken as don't-care.
      - ``make equiv-pxt_matcher``, ``make equiv-routed-pxt_matcher``
    * - ``pxt_fitter``
      - equivalent, on the RTL of this release
-     - not checked on this release (release 1.1: equivalent with hints)
+     - equivalent (with hints), on the RTL of this release
      - ``make equiv-pxt_fitter``, ``make equiv-routed-pxt_fitter``
    * - ``pxt_perm``
      - equivalent
@@ -765,7 +765,7 @@ drive. Resizing and buffering in the same step brought the worst slack to
 The routed netlist is flat, so ``make equiv-routed-<top>`` checks a unit
 on a layout of its own, against a reference written from the sources that
 its synthesis read. No hints are given to the checker unless the table
-says so. The rows of ``pxt_state``, ``pxt_track``,
+says so. The rows of ``pxt_fitter``, ``pxt_state``, ``pxt_track``,
 ``pxt_result`` and ``pxt_regs`` were checked on the layouts and RTL of
 this release, the others on those of release 1.1.
 
@@ -798,8 +798,7 @@ this release, the others on those of release 1.1.
      - don't-care
      - ``make equiv-routed-pxt_matcher``
    * - ``pxt_fitter``
-     - release 1.1: equivalent, with hints. Not checked on the layout of
-       this release
+     - equivalent, with hints
      - don't-care
      - ``make equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1``
    * - ``pxt_state``

@@ -13,6 +13,36 @@ FRAMES = 3
 SPEC_RULES = [c for c in study.candidates() if c.is_spec]
 
 
+def test_track_average_warm_up():
+    # Check the first estimate: it sets the average exactly under both rules
+    for fixed in (False, True):
+        assert study.track_averages([(100, -37)], 3, 64, fixed) == [(100, -37, False)]
+
+    # Check the shifts 0, 1, 2, 2, 3, 3, 3, 3 on one estimate of 64 codes and then zeros:
+    # M = 8192, 4096, 3072, 2304, 2016, 1764, 1543, 1350 with M >>> 7 reported
+    averages = study.track_averages([(64, 0)] + [(0, 0)] * 7, 3, 64)
+    assert [x for x, _, _ in averages] == [64, 32, 24, 18, 15, 13, 12, 10]
+
+    # Check that the shift reaches 4 only at count 8: from M = 10804 the ninth
+    # estimate moves by floor(-10804 / 16) with k = 4 and by floor(-10804 / 8) with k = 3
+    codes = [(512, 0)] + [(0, 0)] * 8
+    assert [x for x, _, _ in study.track_averages(codes, 4, 64)] == [
+        512, 256, 192, 144, 126, 110, 96, 84, 79]
+    assert study.track_averages(codes, 3, 64)[-1][0] == 73
+
+    # Check the rounding toward minus infinity of the step: M = 256, 192, 176, 548, and
+    # then 548 + floor(-292 / 8) = 511
+    codes = [(2, 0), (1, 0), (1, 0), (13, 0), (2, 0)]
+    assert [x for x, _, _ in study.track_averages(codes, 3, 64)] == [2, 1, 1, 4, 3]
+
+    # Check the rounding toward minus infinity of the report: M = -384, then -192 on x
+    assert study.track_averages([(-3, 5), (0, 0)], 3, 64) == [(-3, 5, False), (-2, 2, False)]
+
+    # Check k = 0: every estimate replaces the average, and one estimate allows the alarm
+    assert study.track_averages([(10, 0), (50, 14), (-20, 0)], 0, 64) == [
+        (10, 0, False), (50, 14, True), (-20, 0, False)]
+
+
 def test_track_alarm_rule():
     # Check a constant estimate: the average holds it, and the alarm waits for 2^k estimates
     for k in (3, 4):
@@ -20,8 +50,8 @@ def test_track_alarm_rule():
         assert alarms.index(True) == (1 << k) - 1 and all(alarms[(1 << k) - 1:])
         assert not any(study.track_alarm([(30, 30)] * 20, k, 64))
 
-    # Skipped estimates keep the count, and the alarm falls below three quarters of L:
-    # the x average goes 64, 56, 49, 42 codes over the zero estimates
+    # Check that skipped estimates keep the count and that the alarm falls below three
+    # quarters of L: the x average goes 64, 56, 49, 42 codes over the zero estimates
     alarms = study.track_alarm([(64, 0)] * 8 + [None] * 3 + [(0, 0)] * 6, 3, 64)
     assert alarms == [False] * 7 + [True] * 6 + [False] * 4
 
@@ -60,9 +90,11 @@ def test_study_subset_detection():
     assert row["moving_up"] == row["moving"] and row["still_up"] == 0
 
 
-def test_warm_up_variant():
-    # Check that the variant halves on the second estimate where the rule moves by 1/8
-    assert study.track_alarm([(0, 0), (64, 0)], 3, 32) == [False, False]
+def test_fixed_shift_variant():
+    # Check that the rule halves on the second estimate where the old rule moves by 1/8:
+    # the rule holds 32 codes from the second estimate on, the old rule reaches 21
     codes = [(0, 0), (64, 0)] + [(32, 0)] * 6
-    assert study.track_alarm(codes, 3, 32) == [False] * 8
-    assert study.track_alarm(codes, 3, 32, warm_up=True) == [False] * 7 + [True]
+    assert study.track_alarm(codes, 3, 32) == [False] * 7 + [True]
+    assert study.track_alarm(codes, 3, 32, fixed_shift=True) == [False] * 8
+    assert [x for x, _, _ in study.track_averages(codes, 3, 32, fixed_shift=True)] == [
+        0, 8, 11, 13, 15, 17, 19, 21]

@@ -70,6 +70,13 @@ DETECT_HIT = 0.99
 DETECT_FALSE = 0.01
 
 
+# Reset values of MOTION_RATE and MOTION_LIMIT, measured beside the target's setting
+RESET_RULE = (3, 64)
+
+# Comparison variants of the alarm: the rule before the warm-up, and the reset values
+VARIANTS = ("fixed_shift", "reset")
+
+
 def detect_rule(sigma):
     """(k, L code) of the alarm: k = 3 and 0.125 px^2 up to width 1.5, k = 4 and 0.25 px^2 above."""
     return (3, 64) if sigma <= 1.5 else (4, 128)
@@ -255,12 +262,13 @@ def choose(table, eligible):
     return chosen
 
 
-def track_alarm(codes, k, limit, warm_up=False):
-    """Alarm after every frame of one track, by the track table's rule; codes is (frames, 2) or None.
+def track_averages(codes, k, limit, fixed_shift=False):
+    """(avg_x, avg_y, alarm) after every frame of one track; codes is (frames, 2) or None.
 
-    With warm_up, the shift grows with the count (0, 1, 2, 2, 3, ... up to
-    k), so that the first estimate does not weigh more than the others. It
-    is a variant for comparison, not the specification's rule.
+    This is the track table's rule: the shift grows with the count before
+    the estimate (0, 1, 2, 2, 3, ... up to k). With fixed_shift, the first
+    estimate sets the average and every later one moves it by 2^-k, the
+    rule before the warm-up, kept for comparison.
     """
     average = [0, 0]
     count = 0
@@ -268,19 +276,27 @@ def track_alarm(codes, k, limit, warm_up=False):
     out = []
     for frame in codes:
         if frame is not None:
-            shift = min(k, count.bit_length()) if warm_up else k
+            shift = k if fixed_shift else min(k, count.bit_length())
             for axis in range(2):
                 scaled = int(frame[axis]) * 128
-                average[axis] = (scaled if count == 0
-                                 else average[axis] + ((scaled - average[axis]) >> shift))
+                if fixed_shift and count == 0:
+                    average[axis] = scaled
+                else:
+                    average[axis] += (scaled - average[axis]) >> shift
             count = min(count + 1, 255)
-        total = (average[0] >> 7) + (average[1] >> 7)
+        reported = (average[0] >> 7, average[1] >> 7)
+        total = reported[0] + reported[1]
         if not alarm and count >= (1 << k) and total >= limit:
             alarm = True
         elif alarm and 4 * total < 3 * limit:
             alarm = False
-        out.append(alarm)
+        out.append((*reported, alarm))
     return out
+
+
+def track_alarm(codes, k, limit, fixed_shift=False):
+    """Alarm after every frame of one track."""
+    return [alarm for _, _, alarm in track_averages(codes, k, limit, fixed_shift)]
 
 
 def detection_sequence(job):
@@ -314,7 +330,8 @@ def detection_sequence(job):
         out[rounds] = {
             "sigma": sigma, "index": index, "kind": kind, "moving": moving.tolist(),
             "alarms": [track_alarm(c, k, limit) for c in tracks],
-            "warm_up": [track_alarm(c, k, limit, warm_up=True) for c in tracks],
+            "fixed_shift": [track_alarm(c, k, limit, fixed_shift=True) for c in tracks],
+            "reset": [track_alarm(c, *RESET_RULE) for c in tracks],
             "sums": [[(c[0] + c[1]) / 512.0 for c in track if c is not None] for track in tracks],
             "skipped": [sum(c is None for c in track) for track in tracks]}
     return out
@@ -338,41 +355,37 @@ def detection_baseline(job):
 
 
 def judge_detection(sequences):
-    """Alarm rates from frame 16 on, per width and geometry, and every miss."""
+    """Alarm rates from frame 16 on, per width and geometry, and every miss of the rule."""
     rows = {}
     misses = []
     for seq in sequences:
         row = rows.setdefault((seq["sigma"], seq["kind"]),
                               {"moving": 0, "moving_up": 0, "still": 0, "still_up": 0,
-                               "skipped": 0, "warm_moving_up": 0, "warm_still_up": 0,
-                               "moving_sums": [], "still_sums": []})
+                               "skipped": 0, "moving_sums": [], "still_sums": [],
+                               **{f"{v}_{n}_up": 0 for v in VARIANTS for n in ("moving", "still")}})
         for ion, (moving, alarms) in enumerate(zip(seq["moving"], seq["alarms"])):
             judged = alarms[DETECT_FROM:]
             up = sum(judged)
-            warm = sum(seq["warm_up"][ion][DETECT_FROM:])
+            name = "moving" if moving else "still"
             row["skipped"] += seq["skipped"][ion]
-            row["moving_sums" if moving else "still_sums"].extend(seq["sums"][ion])
-            if moving:
-                row["warm_moving_up"] += warm
-                row["moving"] += len(judged)
-                row["moving_up"] += up
-                if up < len(judged):
-                    misses.append(f"width {seq['sigma']}, sequence {seq['index']} ({seq['kind']}), "
-                                  f"moving ion {ion}: alarm down in {len(judged) - up} of "
-                                  f"{len(judged)} frames")
-            else:
-                row["warm_still_up"] += warm
-                row["still"] += len(judged)
-                row["still_up"] += up
-                if up:
-                    misses.append(f"width {seq['sigma']}, sequence {seq['index']} ({seq['kind']}), "
-                                  f"still ion {ion}: alarm up in {up} of {len(judged)} frames")
+            row[f"{name}_sums"].extend(seq["sums"][ion])
+            row[name] += len(judged)
+            row[f"{name}_up"] += up
+            for variant in VARIANTS:
+                row[f"{variant}_{name}_up"] += sum(seq[variant][ion][DETECT_FROM:])
+            if moving and up < len(judged):
+                misses.append(f"width {seq['sigma']}, sequence {seq['index']} ({seq['kind']}), "
+                              f"moving ion {ion}: alarm down in {len(judged) - up} of "
+                              f"{len(judged)} frames")
+            if not moving and up:
+                misses.append(f"width {seq['sigma']}, sequence {seq['index']} ({seq['kind']}), "
+                              f"still ion {ion}: alarm up in {up} of {len(judged)} frames")
     for row in rows.values():
-        row["hit"] = row["moving_up"] / row["moving"]
-        row["false"] = row["still_up"] / row["still"]
-        row["meets"] = row["hit"] >= DETECT_HIT and row["false"] <= DETECT_FALSE
-        row["warm_hit"] = row["warm_moving_up"] / row["moving"]
-        row["warm_false"] = row["warm_still_up"] / row["still"]
+        for prefix in ("",) + tuple(f"{v}_" for v in VARIANTS):
+            row[f"{prefix}hit"] = row[f"{prefix}moving_up"] / row["moving"]
+            row[f"{prefix}false"] = row[f"{prefix}still_up"] / row["still"]
+            row[f"{prefix}meets"] = (row[f"{prefix}hit"] >= DETECT_HIT
+                                     and row[f"{prefix}false"] <= DETECT_FALSE)
         for name in ("moving", "still"):
             sums = np.array(row.pop(f"{name}_sums"))
             row[f"{name}_mean"] = float(sums.mean())
@@ -485,7 +498,7 @@ def main():
         print(f"motion study: detection with W={rounds}")
         print(f"{'width':>6} {'geometry':<10} {'k':>2} {'L px^2':>7} {'moving up':>17} "
               f"{'still up':>15} {'skipped':>8} {'vx+vy moving':>14} {'vx+vy still':>14} "
-              f"{'warm-up variant':>16}")
+              f"{'fixed shift':>14} {'reset k=3, L=0.125':>20}")
         for (sigma, kind), row in sorted(rows.items()):
             k, limit = detect_rule(sigma)
             print(f"{sigma:>6} {kind:<10} {k:>2} {limit / 512:>7.3f} "
@@ -494,7 +507,8 @@ def main():
                   f"{100 * row['false']:4.1f}% {row['skipped']:>6} "
                   f"{row['moving_mean']:6.3f}+-{row['moving_std']:.3f} "
                   f"{row['still_mean']:6.3f}+-{row['still_std']:.3f} "
-                  f"{100 * row['warm_hit']:6.1f}% {100 * row['warm_false']:5.1f}%"
+                  f"{100 * row['fixed_shift_hit']:6.1f}% {100 * row['fixed_shift_false']:5.1f}% "
+                  f"{100 * row['reset_hit']:12.1f}% {100 * row['reset_false']:5.1f}%"
                   + ("" if row["meets"] else "  miss"))
         for miss in misses:
             print(f"motion study: miss: {miss}")

@@ -1003,12 +1003,13 @@ a background of 2 to 5. The positions move by 0.05 pixel RMS from frame to
 frame. Isolated rows, chains at 4 widths and chains at 3 widths take turns,
 12 sequences of each at widths 1.2, 1.35, 1.5, 1.6, 1.8 and 2.0.
 ``MOTION_BASE`` is the mean squared width of 256 still ions of the same
-geometry and width under the same light. The average and the alarm follow
-:doc:`tracking`, Micromotion averages, exactly, with ``k = 3`` and ``L =
-0.125`` px² up to width 1.5 and ``k = 4`` and ``L = 0.25`` px² above. The
-target is the alarm up in at least 99 % of the moving ions' frames from
-frame 16 on and in at most 1 % of the still ions' frames. Each row below
-judges 576 frames of moving ions and 576 of still ions.
+geometry and width under the same light. The average, its warm-up and the
+alarm follow :doc:`tracking`, Micromotion averages, exactly, with ``k = 3``
+and ``L = 0.125`` px² up to width 1.5 and ``k = 4`` and ``L = 0.25`` px²
+above. The target is the alarm up in at least 99 % of the moving ions'
+frames from frame 16 on and in at most 1 % of the still ions' frames. Each
+row below judges 576 frames of moving ions and 576 of still ions, and
+``make motion-study`` measured every figure of this subsection.
 
 .. list-table::
    :header-rows: 1
@@ -1038,7 +1039,7 @@ judges 576 frames of moving ions and 576 of still ions.
    * - 1.2
      - chain 3 w
      - 100.0 %
-     - 39.9 %
+     - 39.4 %
      - 0.429 ± 0.173
      - 0.088 ± 0.112
      - misses
@@ -1058,8 +1059,8 @@ judges 576 frames of moving ions and 576 of still ions.
      - meets
    * - 1.35
      - chain 3 w
-     - 98.3 %
-     - 19.1 %
+     - 99.7 %
+     - 19.3 %
      - 0.409 ± 0.189
      - 0.035 ± 0.153
      - misses
@@ -1080,7 +1081,7 @@ judges 576 frames of moving ions and 576 of still ions.
    * - 1.5
      - chain 3 w
      - 98.8 %
-     - 24.3 %
+     - 25.7 %
      - 0.402 ± 0.222
      - 0.061 ± 0.169
      - misses
@@ -1100,78 +1101,148 @@ judges 576 frames of moving ions and 576 of still ions.
      - meets
    * - 1.6
      - chain 3 w
-     - 72.2 %
-     - 4.9 %
+     - 77.6 %
+     - 6.1 %
      - 0.354 ± 0.255
      - 0.079 ± 0.203
      - misses
    * - 1.8
      - isolated
      - 100.0 %
-     - 1.7 %
+     - 0.0 %
      - 0.516 ± 0.348
      - -0.004 ± 0.287
-     - misses
+     - meets
    * - 1.8
      - chain 4 w
-     - 99.3 %
-     - 0.9 %
+     - 100.0 %
+     - 0.0 %
      - 0.507 ± 0.351
      - -0.012 ± 0.291
      - meets
    * - 1.8
      - chain 3 w
-     - 78.0 %
-     - 4.5 %
+     - 80.0 %
+     - 1.04 %
      - 0.370 ± 0.351
      - 0.025 ± 0.291
      - misses
-   * - 2
+   * - 2.0
      - isolated
-     - 98.1 %
-     - 13.4 %
+     - 100.0 %
+     - 4.0 %
      - 0.559 ± 0.482
      - 0.068 ± 0.439
      - misses
-   * - 2
+   * - 2.0
      - chain 4 w
-     - 95.8 %
-     - 8.9 %
+     - 98.3 %
+     - 1.04 %
      - 0.491 ± 0.501
      - -0.031 ± 0.439
      - misses
-   * - 2
+   * - 2.0
      - chain 3 w
-     - 81.9 %
-     - 3.5 %
+     - 84.4 %
+     - 7.8 %
      - 0.398 ± 0.495
      - 0.016 ± 0.443
      - misses
 
 The table is for two width rounds. The last two columns give the mean and
-the standard deviation of one frame's ``vx + vy``. With one round the alarm
-misses in the same rows except isolated ions at width 1.8, and also on
-chains at 4 widths from width 1.2 to 1.5 and at 1.8, where still ions beside
-moving ones have the alarm up in 3 % to 20 % of their frames. The study
-prints every ion that misses, with the number of frames in which its alarm
-was wrong.
+the standard deviation of one frame's ``vx + vy``, which do not depend on
+the rule of the average. Two rounds meet the target on isolated ions and on
+chains at 4 widths from width 1.2 to 1.8. With one round the alarm misses
+in the same rows and also on chains at 4 widths from width 1.2 to 1.5,
+where still ions beside moving ones have the alarm up in 8.5 % to 19.8 %
+of their frames. The study prints every ion that misses, with the number of
+frames in which its alarm was wrong.
 
-Three causes account for the misses. First, the track table starts the
-average with the first estimate at full weight, so at frame 16 with
-``k = 4`` that one estimate still weighs ``(15/16)^15``, about 0.38. The
-study also runs a variant of the average whose shift grows with the count
-(0, 1, 2, 2, 3, 3, 3, 3, 4 and on, up to ``k``), which is not the
-specification's rule. With two rounds it meets the target on isolated ions
-and chains at 4 widths up to width 1.8. Second, at width 2.0 a 9x9 window
-reaches only two widths from the ion, and one frame's ``vx + vy`` scatters
-by 0.44 to 0.50 px². The variant still misses there: isolated still ions
-have the alarm up in 4.0 % of their frames, and moving ions in chains at 4
-widths in 98.3 %. Third, on
-chains at 3 widths each window holds the core of its neighbours. A still
-ion beside a moving one then reads part of its neighbour's motion, and a
-moving ion reads 0.35 to 0.43 px², against 0.52 to 0.56 px² when it is
-isolated. No step clip, band or damping studied changes that, and the
-variant does not either.
+The study also runs the rule before the warm-up, in which the first
+estimate sets the average and every later one moves it by ``2^-k``, and the
+reset values ``k = 3`` and ``L = 0.125`` px² with the warm-up. Up to width
+1.5, where ``k = 3``, the two rules differ by at most 1.4 % of the frames
+of a row. Above it they compare as follows, with two rounds (moving up,
+still up).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 24 24 26
+
+   * - Width
+     - Geometry
+     - Rule, ``k = 4``, 0.25 px²
+     - First estimate at full weight
+     - Reset values, ``k = 3``, 0.125 px²
+   * - 1.6
+     - isolated
+     - 100.0 %, 0.0 %
+     - 100.0 %, 0.0 %
+     - 100.0 %, 3.1 %
+   * - 1.6
+     - chain 4 w
+     - 100.0 %, 0.0 %
+     - 100.0 %, 0.0 %
+     - 100.0 %, 1.2 %
+   * - 1.6
+     - chain 3 w
+     - 77.6 %, 6.1 %
+     - 72.2 %, 4.9 %
+     - 98.6 %, 43.6 %
+   * - 1.8
+     - isolated
+     - 100.0 %, 0.0 %
+     - 100.0 %, 1.7 %
+     - 100.0 %, 4.5 %
+   * - 1.8
+     - chain 4 w
+     - 100.0 %, 0.0 %
+     - 99.3 %, 0.9 %
+     - 100.0 %, 5.9 %
+   * - 1.8
+     - chain 3 w
+     - 80.0 %, 1.04 %
+     - 78.0 %, 4.5 %
+     - 95.1 %, 22.4 %
+   * - 2.0
+     - isolated
+     - 100.0 %, 4.0 %
+     - 98.1 %, 13.4 %
+     - 100.0 %, 41.0 %
+   * - 2.0
+     - chain 4 w
+     - 98.3 %, 1.04 %
+     - 95.8 %, 8.9 %
+     - 99.1 %, 11.3 %
+   * - 2.0
+     - chain 3 w
+     - 84.4 %, 7.8 %
+     - 81.9 %, 3.5 %
+     - 91.8 %, 25.7 %
+
+With the first estimate at full weight, that estimate still weighs about
+0.38 at frame 16 with ``k = 4``. The warm-up removes the miss of isolated
+ions at width 1.8 and brings isolated ions and chains at 4 widths at width
+2.0 closer to the target. On chains at 3 widths it changes the figures both
+ways. The reset values meet the target on no row above width 1.5, because
+still ions have the alarm up in 1.2 % to 43.6 % of their frames, so you
+must program ``MOTION_RATE`` and ``MOTION_LIMIT`` for such widths.
+
+Two causes account for the remaining misses. First, on chains at 3 widths
+each window holds the core of its neighbours. A still ion beside a moving
+one then reads part of its neighbour's motion (0.016 to 0.088 px² on
+average), and a moving ion reads 0.35 to 0.43 px², against 0.52 to 0.56 px²
+when it is isolated. Neither the step rules studied nor the rule of the
+average change that. Up to width 1.5 moving ions are up in 98.8 % to
+100.0 % of their frames but still ions in 19.3 % to 39.4 %, and from width
+1.6 on moving ions are up in only 77.6 % to 84.4 %, with still ions in
+1.04 % to 7.8 %. Second, at width 2.0 a 9x9 window reaches only two widths
+from the ion, and one frame's ``vx + vy`` scatters by 0.44 to 0.50 px².
+Still isolated ions then have the alarm up in 4.0 % of their frames with
+two rounds and 3.8 % with one, and they read 0.068 px² on average. On
+chains at 4 widths the miss is narrow: moving ions are up in 98.3 % and
+still ions in 1.04 % (6 of 576 frames) with two rounds, and in 99.1 % and
+3.5 % with one.
 
 Fixed-point estimates
 ~~~~~~~~~~~~~~~~~~~~~

@@ -191,23 +191,24 @@ or ``ID::testcase`` for one testcase.
        meet a frame's level update are checked only in
        ``state.unit::test_state_window``, which accepts either version of
        the table around the update.
-   * - Micromotion alarm at widths above 1.6 and on close chains
+   * - Micromotion alarm at width 2.0 and on close chains
      - With two width rounds, 5,000 photons and a background up to 5
        (``make motion-study``), the alarm target (moving ions up in at
        least 99 % of ion-frames from frame 16, still ions in at most 1 %)
-       is met on isolated ions at widths 1.2 to 1.6 and on chains at four
-       widths at widths 1.2 to 1.8. Isolated still ions are up in 1.7 % of
-       frames at width 1.8. At width 2.0 isolated ions give 98.1 % and
-       13.4 %, chains at four widths 95.8 % and 8.9 %. On chains at three
-       widths moving ions are up in 72 % to 100 % and still ions in 3.5 %
-       to 39.9 %, because each window holds the cores of its neighbours.
-       The first estimate starts the average at full weight and still
-       weighs about 0.38 at frame 16 with k = 4, and one frame's vx + vy
-       scatters by 0.44 to 0.50 px² at width 2.0, where a 9x9 window
-       reaches only two widths. An average whose shift grows with the
-       count (``min(k, bit_length(c))``) met the target up to width 1.8 in
-       the study. It changes the plan's rule that the first estimate starts
-       the average, so it was not built.
+       is met on isolated ions and on chains at four widths at widths 1.2
+       to 1.8. At width 2.0 isolated ions give 100.0 % and 4.0 %, and
+       chains at four widths 98.3 % and 1.04 %, because one frame's
+       ``vx + vy`` scatters by 0.44 to 0.50 px² where a 9x9 window reaches
+       only two widths. On chains at three widths moving ions are up in
+       77.6 % to 100.0 % and still ions in 1.04 % to 39.4 %, because each
+       window holds the cores of its neighbours. With one width round the
+       chains at four widths also miss at widths 1.2 to 1.5, with still
+       ions up in 8.5 % to 19.8 %. These are the figures of the second
+       rule tried for the alarm target: the warm-up of the average (see
+       :doc:`tracking`, Micromotion averages) replaced a first estimate at
+       full weight, which also missed on isolated ions at width 1.8 (still
+       ions up in 1.7 %) and gave 98.1 % and 13.4 % on isolated ions at
+       width 2.0. No third rule was tried.
    * - Micromotion RMS on chains at four widths
      - The RMS errors of vx and vy against the truth must be within 5 % of
        a float64 version's. With two width rounds the chains at four widths
@@ -219,10 +220,14 @@ or ``ID::testcase`` for one testcase.
    * - Reset values of the micromotion alarm
      - ``MOTION_RATE`` (k = 3) and ``MOTION_LIMIT`` (0.125 px²) reset to
        the setting of the detection target for widths 1.2 to 1.5. Above
-       1.5 the target uses k = 4 and 0.25 px², which you program. At width
-       2.0 with the reset values, calibrated still ions crossed the limit on
-       5 of 8 seeds in a float64 scan, so ``top.motion_scenes`` uses 45,000
-       photons for its still ions of width 2.03.
+       1.5 the target uses k = 4 and 0.25 px², which you program. With the
+       reset values, ``make motion-study`` measured still ions up in 1.2 %
+       to 43.6 % of their frames at widths 1.6 to 2.0 with two width
+       rounds, so no geometry meets the target there. At width 2.0 with the
+       reset values, calibrated still ions crossed the limit on 5 of 8
+       seeds in a float64 scan made before the warm-up of the average, so
+       ``top.motion_scenes`` uses 45,000 photons for its still ions of
+       width 2.03.
    * - Search in the track bench
      - The track unit bench stands in for the permutation search. It
        compares the job and site beats it receives with its model except

@@ -23,6 +23,7 @@ from env.regs import REGS
 from env.scene import SCENE_REGISTERS, SCENE_SETUP, species_psf_word
 from env.scoreboard import KIND_REORDER, compare_events_exact, describe_event
 from env.tb import RESET_QUIET_CYCLES, mode_word, seed_from_env
+from env.width_probe import WidthRoundProbe
 from review_util import check_before_reset, frames as frames_module, pxt_model as pm
 
 # One coast limit for every species
@@ -380,31 +381,56 @@ async def registers_changed_between_frames(dut):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def reset_in_width_rounds(dut):
-    """Reset while the fitter runs a frame's width rounds, MOTION_CTRL read in cycle 1, then the scene again"""
+    """Reset inside frame 5's width round 2, seen in the fitter, MOTION_CTRL read in cycle 1, then the scene again"""
     seed = seed_from_env(3109)
     ions, (images, _) = steady_scene(seed, count=3, width=64, height=16, frames=12, mover=1)
     extra = scene_registers(rounds=2, rate=1, limit=0.4)
     tb, host = await bring_up(dut, seed, 64, 16, 3, extra=extra, fit_iters=2)
+    probe = WidthRoundProbe(tb)
     for image in images[:5]:
         tb.camera.send(frame_beats(image))
     await drain(tb, host)
 
-    # Time the fit of frame 4, from its start beat to its first ion
+    # Time the width rounds of frame 4 against its ion stream
     fit = tb.ions.frames[4]
-    span = fit.first_ion_cycle - fit.start_cycle
-    tb.log.info("frame 4: first ion %d cycles after the start beat", span)
-    tb.camera.send(frame_beats(images[5]))
-    while tb.ions.current is None or tb.ions.current.frame_num != 5:
-        await tb.wait_cycles(1)
-    await tb.wait_cycles(max(3 * span // 4, 1))
-    tb.checker.expect(tb.ions.current is not None and not tb.ions.current.ions, tb.cycle,
-                      "frame 5 left the fitter before the reset")
+    after = tb.ions.frames[3].cycle
+    rounds = {width_round: [run for run in probe.runs_after(after, width_round) if run[2] < fit.first_ion_cycle]
+              for width_round in (1, 2)}
+    tb.log.info("frame 4: start beat in cycle %d, width round 1 %s, width round 2 %s, first ion in cycle %d",
+                fit.start_cycle, rounds[1], rounds[2], fit.first_ion_cycle)
+    assert rounds[2], (f"frame 4: u_fitter.width_q showed no width round 2 between frame 3's end beat "
+                       f"(cycle {after}) and frame 4's first ion (cycle {fit.first_ion_cycle})")
+    _, first, last = rounds[2][-1]
+    length = last - first + 1
+    into = random.Random(seed).randint(max(length // 4, 1), max(3 * length // 4, 1))
+    tb.log.info("frame 4: width round 2 ran %d cycles, so frame 5 is reset %d cycles into its own", length, into)
 
-    # Reset in the width rounds of frame 5
+    # Wait for that cycle of frame 5's width round 2
+    sent = tb.cycle
+    tb.camera.send(frame_beats(images[5]))
+    depth = None
+    while depth is None or depth < into:
+        await tb.wait_cycles(1)
+        depth = probe.running(2, tb.cycle)
+        assert tb.ions.take(5) is None and tb.cycle - sent < 20_000, (
+            f"frame 5 sent in cycle {sent}: u_fitter.width_q never ran width round 2 for {into} cycles "
+            f"(runs since: {probe.runs_after(sent, 1) + probe.runs_after(sent, 2)}, "
+            f"frame 5 {'complete' if tb.ions.take(5) else 'not complete'} in cycle {tb.cycle})")
+    tb.checker.expect(tb.ions.current is None and tb.ions.take(5) is None, tb.cycle,
+                      "frame 5 sent its start beat to the track table before the reset")
+
+    # Reset in width round 2 of frame 5, after checking it still runs
     host.stop()
-    await tb.assert_reset()
+    await Timer(0.5, unit="ns")
+    at_reset = probe.read()
+    await tb.assert_reset(offset_ns=0.5)
+    tb.log.info("cycle %d: reset %d cycles into width round %s of frame 5 (width round 2 started in cycle %d)",
+                tb.cycle, depth, at_reset, probe.runs[-1][1])
+    tb.checker.expect(at_reset == 2, tb.cycle, f"u_fitter.width_q {at_reset} when rst_n fell, width round 2 expected")
     tb.camera.flush()
     await tb.wait_cycles(3)
+    in_reset = probe.read()
+    tb.checker.expect(in_reset == 0, tb.cycle, f"u_fitter.width_q {in_reset} with rst_n low, expected 0")
     old_model = tb.renew_model()
     host.after_reset()
     check_before_reset(tb, host, old_model)

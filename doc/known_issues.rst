@@ -233,12 +233,16 @@ or ``ID::testcase`` for one testcase.
        compares the job and site beats it receives with its model except
        the margins and template scores, and it declares a reorder when the
        test asks for one instead of scoring hypotheses.
-   * - Reset in the width rounds at the top level
-     - ``top.motion::reset_in_width_rounds`` places the reset at three
-       quarters of the time from the frame's start beat to its first ion,
-       an estimate of when the width rounds run, not an observation. The
-       fitter bench resets inside a width round that it observes
-       (``fit.motion_review``).
+   * - Width rounds seen only inside the design
+     - No port or register shows the width rounds, so
+       ``top.motion::reset_in_width_rounds`` reads the fitter's round
+       counter (``u_fitter.width_q``) through the design hierarchy and
+       fails when it is not found. The reset is placed in width round 2
+       only. The fitter bench places its reset in width round 1 from its
+       own cycle count (``fit.motion_review``). Before the probe, the
+       top-level test estimated the time of the width rounds from the
+       frame's start beat, which the fitter sends after them, so its reset
+       fell after both rounds had ended.
    * - Clip flag of the first width round in the float model
      - The float64 model keeps the last width round's step only, so a
        round-1 step near the 2 px² clip is not excluded from the

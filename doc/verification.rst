@@ -359,9 +359,10 @@ lists every testcase.
        rounds within 1/64 px²: alarm rise and fall, a neighbour lost and
        merged in beside a moving ion, a reorder, a mode change, aborted
        frames, a full queue and backpressure, register changes between
-       frames and on a coasting track, a saturated mover, reset in the
-       width rounds with an APB read in the first cycle after it, and
-       random segments in both modes
+       frames and on a coasting track, a saturated mover, reset inside
+       the second width round of a frame as the fitter's round counter
+       shows it, with an APB read in the first cycle after it, and random
+       segments in both modes
    * - ``top.motion_scenes``
      - Still ions of width 2.03 programmed as 2.0, read with a baseline of
        0, of the programmed width and calibrated from the still ions as

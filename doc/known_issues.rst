@@ -28,7 +28,7 @@ or ``ID::testcase`` for one testcase.
        fitter and stopped in global placement after about 39 minutes, with
        the machine short of memory (placement held 7.5 GB beside other runs).
        It was not tried again on the 1,008,413-cell netlist of release 1.1
-       or the 1,070,781-cell netlist of this release. All 12 units are
+       or the 1,070,165-cell netlist of this release. All 12 units are
        routed one by one from the same
        configuration and constraints instead (see :doc:`synthesis`,
        Layout), which the requirements allow past 40,000 cells.

@@ -157,9 +157,9 @@ includes the macros.
      - Macros
      - Measured by
    * - ``pxt_top``
-     - 1,070,781
-     - 302,493
-     - -142
+     - 1,070,165
+     - 302,328
+     - -292
      - 0
      - -
      - marginal
@@ -193,10 +193,10 @@ includes the macros.
      - 37 ``fakeregfile_128x64``
      - ``make synth-pxt_detector``
    * - ``pxt_track``
-     - 180,999
-     - 26,969
-     - 171
-     - 220
+     - 181,832
+     - 27,034
+     - 181
+     - 150
      - 1,872
      - met
      - none
@@ -866,7 +866,7 @@ it comes.
 
 No routed netlist of ``pxt_top`` exists, so the run was made on the
 synthesized one (``make gate-sim GATE_NETLIST=synth``), the netlist of this
-release from ``make synth-pxt_top`` in the table above (1,070,781 cells),
+release from ``make synth-pxt_top`` in the table above (1,070,165 cells),
 with the reset and linear rows. The tests keep the width rounds off. The
 linear row took 3,068 s on one core of a machine that also ran a coverage
 run and CI. The 2D row was started beside other runs and ended by the

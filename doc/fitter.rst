@@ -1713,11 +1713,17 @@ frames of one and of two width rounds.
    * - ``make fit-study``
      - Not rerun since the width rounds, which do not change positions
    * - ``make synth-pxt_fitter``
-     - 376,165 cells, 75,876 um² of which 22,532 um² of macros (58, with 3
+     - 375,665 cells, 75,798 um² of which 22,532 um² of macros (58, with 3
        for the width tables and 3 more for the neighbour store), layout
        estimate +1 ps (met), ideal-clock slack -142 ps (marginal) from the
        partial products of a solver multiply unit into its product. Before
        the width rounds the fitter had 359,309 cells and 72,418 um²
    * - ``make equiv-pxt_fitter``
-     - Not rerun since the width rounds. Before them it gave equivalent
-       (exit 0), the 52 macros compared at their pins
+     - Equivalent (exit 0) on the RTL with the width rounds, the 58 macros
+       compared at their pins
+   * - ``make pnr-pxt_fitter``
+     - 439,626 cells routed with no DRC fault or unrouted net, setup
+       +12.1 ps at WC and hold +7.2 ps at BC
+   * - ``make equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1``
+     - Equivalent (exit 0), with the stages of ``make equiv-pxt_fitter``
+       as hints, in 866 s

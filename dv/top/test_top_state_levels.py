@@ -112,7 +112,7 @@ def classified_words(model, before, state):
     for n, track in enumerate(state.tracks):
         if n >= len(words) or not track.discriminated:
             continue
-        key = words[n][3]
+        key = words[n][KEY_WORD]
         words[n] = track_words(weights, key >> 1 & 1, key >> 2 & 3, track.dark, track.bright_level)
     return words
 
@@ -153,15 +153,16 @@ async def restart_at_end(tb, track, control):
 def judge_frame(tb, number, frame, reads):
     """Check the reads from one frame's start to the next against the versions of the table.
 
-    Returns the reads, the reads requested inside the update, the words that
-    changed, those read old from the frame's first pixel on and new later,
-    and those of them that classification changed read old after the last
-    pixel."""
+    Returns the reads, the reads requested inside the update, the reads that
+    returned new levels under the old numbering, the words that changed,
+    those read old from the frame's first pixel on and new later, and those
+    of them that classification changed read old after the last pixel."""
     tables = [frame[stage] for stage in STAGES]
     reached = {}
     first_old = set()
     met_frame, met_update = set(), set()
     inside = 0
+    between = 0
     errors = 0
     for start, end, n, word, value in reads:
         matched = [s for s, table in enumerate(tables) if table[n][word] == value]
@@ -186,6 +187,8 @@ def judge_frame(tb, number, frame, reads):
         reached[(n, word)] = min(later)
         if frame["last_beat"] < start < frame["record"]:
             inside += 1
+        if matched == [1]:
+            between += 1
 
         # Count changed words read old, then new
         if tables[0][n][word] == tables[2][n][word]:
@@ -201,7 +204,7 @@ def judge_frame(tb, number, frame, reads):
     changed = sum(tables[0][n][word] != tables[2][n][word]
                   for n in range(len(tables[0])) for word in range(REGS.TRACK_LEVEL_WORDS))
     met_update &= met_frame
-    return len(reads), inside, changed, len(met_frame), len(met_update)
+    return len(reads), inside, between, changed, len(met_frame), len(met_update)
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
@@ -254,24 +257,26 @@ async def reads_meet_updates(dut):
     tb.checker.expect(len(plan) == count, tb.cycle, f"{len(plan)} frames judged, {count} sent")
 
     # Judge the reads of each frame, from its send to the next one
-    totals = [0] * 5
+    totals = [0] * 6
     for number, frame in enumerate(plan):
         closed = plan[number + 1]["opened"] if number + 1 < len(plan) else tb.cycle + 1
         mine = [read for read in reads if frame["opened"] <= read[0] < closed]
         result = judge_frame(tb, number, frame, mine)
         totals = [total + part for total, part in zip(totals, result)]
         dut._log.info("frame %d: pixels from cycle %d to %d, first record word %d, %d reads, %d inside the "
-                      "update, %d words changed, %d read old in the frame and new later, %d of them old "
-                      "after the last pixel", number, frame["first_beat"], frame["last_beat"], frame["record"],
-                      *result)
+                      "update, %d between its steps, %d words changed, %d read old in the frame and new later, "
+                      "%d of them old after the last pixel", number, frame["first_beat"], frame["last_beat"],
+                      frame["record"], *result)
 
     # Require reads that met the updates, not only reads between frames
-    judged, inside, changed, met_frame, met_update = totals
-    dut._log.info("%d reads, %d inside updates, %d words changed, %d read old in their frame and new later, "
-                  "%d of them old after the last pixel", judged, inside, changed, met_frame, met_update)
+    judged, inside, between, changed, met_frame, met_update = totals
+    dut._log.info("%d reads, %d inside updates, %d between their steps, %d words changed, %d read old in their "
+                  "frame and new later, %d of them old after the last pixel", judged, inside, between, changed,
+                  met_frame, met_update)
     tb.checker.expect(judged == len(reads), tb.cycle, f"{len(reads) - judged} reads outside every frame")
     tb.checker.expect(met_frame == changed, tb.cycle,
                       f"{changed - met_frame} of {changed} changed words not read old in their frame and new later")
+    tb.checker.expect(between > 0, tb.cycle, "no read returned new levels under the old numbering")
     tb.checker.expect(met_update >= count * MET_PER_FRAME, tb.cycle,
                       f"{met_update} changed words read old after the last pixel and new later, "
                       f"{count * MET_PER_FRAME:.0f} needed")

@@ -186,11 +186,14 @@ or ``ID::testcase`` for one testcase.
        position 0.0161 pixel from the float64 model, on an ion with 25
        neighbours whose amplitude fell to 1 in round 1 (the case of the
        clamped amplitude above).
-   * - Level window reads that meet an update
-     - The top-level tests read the level window between frames. Reads that
-       meet a frame's level update are checked only in
-       ``state.unit::test_state_window``, which accepts either version of
-       the table around the update.
+   * - Level window reads that meet a renumbering
+     - ``top.state_levels::reads_meet_updates`` reads the level window back
+       to back while frames run and checks every read against the tables
+       before and after each frame's update, but its tracks keep their
+       sites. Reads that meet a renumbering of the tracks are checked only
+       in ``state.unit::test_state_window``, which accepts either version
+       of the table around the update. About one changed word a frame is
+       read between the frame's last pixel and the classification write.
    * - Micromotion alarm at width 2.0 and on close chains
      - With two width rounds, 5,000 photons and a background up to 5
        (``make motion-study``), the alarm target (moving ions up in at

@@ -413,7 +413,10 @@ lists every testcase.
      - Every word of the level window against the model after every frame:
        ions held on the upper band end at rate 5, a background step that
        drags the dark level along, and a band whose lower end lies above the
-       separation
+       separation; and the window read back to back while 24 frames run,
+       each read checked against the table before the frame's update, the
+       one after it, and the one between classification and the job (new
+       levels under the old numbering)
    * - ``top.state_series``
      - A chain of 24 ions whose reports are series of three events, under a
        held stream: series dropped on a partly full queue and on a full one,
@@ -511,6 +514,9 @@ still equal to the model. Both are listed in :doc:`known_issues`.
    * - ``top.state_series``
      - 1
      - Passed at every seed
+
+``top.state_levels::reads_meet_updates`` was added after these runs. It
+passed at seeds 1, 2 and 3; seeds 4 to 6 were not run.
 
 The neighbour-lane and width-round rows were run the same way at seeds 2
 to 6.

@@ -114,10 +114,21 @@ or ``ID::testcase`` for one testcase.
        frames a scene.
    * - Fitter timing before layout
      - ``make synth-pxt_fitter`` meets the layout estimate by 1 ps. Its
-       ideal-clock slack is -142 ps, on the operand select of the solver's
-       shared multiply unit (``pxt_fit_mac``) into its slice products.
-       Slicing the operand to 16 bits, or registering the selected operands
-       a cycle ahead, would mend it and was not done.
+       ideal-clock slack is -226 ps, from the solver's operand register
+       (``u_solve.at``) through the operand select and slice products of
+       the shared multiply unit (``pxt_fit_mac``). The routed fitter meets
+       the clock (see :doc:`synthesis`, Layout). Slicing the operand to 16
+       bits, or registering the selected operands a cycle ahead, would mend
+       the ideal-clock path and was not done.
+   * - Output read of the width rounds
+     - The fitter's output stage can read an ion about four cycles after
+       its last width-round update, before the width table holds it, so
+       ``pxt_fit_motion`` keeps the last update in a register beside the
+       table and takes that ion's squared widths from there. This is right
+       only while solver updates are at least five cycles apart and the
+       reciprocal square root keeps its five stages. No assertion checks an
+       output read against a pending table write, so a change of either
+       latency would be found only by the tests.
    * - Stray read beats at the calibration fetch
      - A read beat that arrives while an accepted burst still owes beats
        cannot be told from that burst's data, because every read uses ID 0.

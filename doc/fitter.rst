@@ -1715,8 +1715,9 @@ frames of one and of two width rounds.
    * - ``make synth-pxt_fitter``
      - 375,665 cells, 75,798 um² of which 22,532 um² of macros (58, with 3
        for the width tables and 3 more for the neighbour store), layout
-       estimate +1 ps (met), ideal-clock slack -142 ps (marginal) from the
-       partial products of a solver multiply unit into its product. Before
+       estimate +1 ps (met), ideal-clock slack -226 ps (marginal) from a
+       solver operand register through the slice products of a multiply
+       unit. Before
        the width rounds the fitter had 359,309 cells and 72,418 um²
    * - ``make equiv-pxt_fitter``
      - Equivalent (exit 0) on the RTL with the width rounds, the 58 macros

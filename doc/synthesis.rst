@@ -524,11 +524,11 @@ that these units do not read.
      - final
      - ``make pnr-pxt_state``
    * - ``pxt_track``
-     - 256,200
+     - 252,287
      - 0
-     - 248.8 x 248.8
-     - +501.3
-     - +19.2
+     - 249.1 x 249.1
+     - +718.1
+     - +17.0
      - 0
      - 0
      - final
@@ -627,9 +627,9 @@ that these units do not read.
      - 0.7 GB
      - ``make pnr-pxt_state``
    * - ``pxt_track``
-     - 56%
-     - 20.8
-     - 12:38
+     - 55%
+     - 24.1
+     - 15:05
      - 3.4 GB
      - ``make pnr-pxt_track``
    * - ``pxt_assign``

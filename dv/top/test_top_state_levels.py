@@ -1,4 +1,4 @@
-"""Levels read through the level window after every frame and while frames run, at both ends of the band"""
+"""Level window reads after every frame and while frames run, at both band ends and across renumberings"""
 
 import cocotb
 import numpy as np
@@ -8,7 +8,8 @@ from env.flow import bring_up, drain, finish
 from env.regs import REGS
 from env.scene import frames
 from env.state import NEVER_LOST, chain_positions, expected_levels, gate_registers, state_registers
-from state_track_util import check_window, clamp_counts, run_seed, window_words
+from state_track_util import (KIND_ION_LOST, check_window, clamp_counts, coast_word, events_of, run_seed,
+                              window_words)
 
 WIDTH, HEIGHT = 96, 24
 SIGMA = 1.2
@@ -20,12 +21,18 @@ SETTLE_CYCLES = 600
 KEY_WORD = 3
 
 
-def readout(x, y, count, seed, backgrounds, bright_probability, always_bright=(), tracking=3, jitter=0.05):
-    """Frames with a background per frame; ions in always_bright are bright throughout."""
+def readout(x, y, count, seed, backgrounds, bright_probability, always_bright=(), tracking=3, jitter=0.05,
+            pattern=None):
+    """Frames with a background per frame; ions in always_bright are bright throughout.
+
+    pattern, when given, takes the drawn states (frames x ions) and returns
+    the states to render, so that a scene can remove ions or cap dark runs."""
     rng = np.random.default_rng(seed)
     states = rng.random((count, x.size)) < bright_probability
     states[:tracking] = True
     states[:, list(always_bright)] = True
+    if pattern is not None:
+        states = pattern(states)
     images = []
     for number in range(count):
         truth = frames.Truth(x=x + rng.normal(0.0, jitter, x.size), y=y + rng.normal(0.0, jitter, y.size),
@@ -150,19 +157,31 @@ async def restart_at_end(tb, track, control):
     control["restart"] = track
 
 
+def moved_rows(before, job):
+    """Rows of the window that a job renumbers: sites made or taken from another row, and rows no longer held."""
+    held = sum(row[KEY_WORD] & 1 for row in before)
+    rows = range(max(held, len(job.sites)))
+    return {n for n in rows if n >= len(job.sites) or job.sites[n].fresh or job.sites[n].origin != n}
+
+
 def judge_frame(tb, number, frame, reads):
     """Check the reads from one frame's start to the next against the versions of the table.
 
-    Returns the reads, the reads requested inside the update, the reads that
-    returned new levels under the old numbering, the words that changed,
-    those read old from the frame's first pixel on and new later, and those
-    of them that classification changed read old after the last pixel."""
+    Returns counts of the reads, the reads requested inside the update, the
+    reads that returned new levels under the old numbering, the words that
+    changed, those read old from the frame's first pixel on and new later,
+    and those of them that classification changed read old after the last
+    pixel. On the rows that the frame's job renumbered it also counts the
+    words that the job changed, those read under the old numbering after the
+    last pixel and new later, and the reads of new levels under the old
+    numbering."""
     tables = [frame[stage] for stage in STAGES]
+    moved = frame["moved"]
     reached = {}
-    first_old = set()
-    met_frame, met_update = set(), set()
+    first_old, renumber_old = set(), set()
+    met_frame, met_update, met_renumber = set(), set(), set()
     inside = 0
-    between = 0
+    between = moved_between = 0
     errors = 0
     for start, end, n, word, value in reads:
         matched = [s for s, table in enumerate(tables) if table[n][word] == value]
@@ -190,6 +209,14 @@ def judge_frame(tb, number, frame, reads):
         if matched == [1]:
             between += 1
 
+        # Count words of renumbered rows read under the old numbering, then the new
+        if n in moved and tables[1][n][word] != tables[2][n][word]:
+            moved_between += matched == [1]
+            if 2 not in matched and start > frame["last_beat"]:
+                renumber_old.add((n, word))
+            if 2 in matched and (n, word) in renumber_old:
+                met_renumber.add((n, word))
+
         # Count changed words read old, then new
         if tables[0][n][word] == tables[2][n][word]:
             continue
@@ -201,29 +228,27 @@ def judge_frame(tb, number, frame, reads):
             met_frame.add((n, word))
     if errors > 6:
         tb.checker.error(tb.cycle, f"frame {number}: {errors} level window reads wrong in all")
-    changed = sum(tables[0][n][word] != tables[2][n][word]
-                  for n in range(len(tables[0])) for word in range(REGS.TRACK_LEVEL_WORDS))
+    words = [(n, word) for n in range(len(tables[0])) for word in range(REGS.TRACK_LEVEL_WORDS)]
+    changed = sum(tables[0][n][word] != tables[2][n][word] for n, word in words)
+    moved_changed = sum(n in moved and tables[1][n][word] != tables[2][n][word] for n, word in words)
     met_update &= met_frame
-    return len(reads), inside, between, changed, len(met_frame), len(met_update)
+    return {"reads": len(reads), "inside": inside, "between": between, "changed": changed,
+            "met_frame": len(met_frame), "met_update": len(met_update), "moved_changed": moved_changed,
+            "met_renumber": len(met_renumber), "moved_between": moved_between}
 
 
-@cocotb.test(timeout_time=60, timeout_unit="ms")
-async def reads_meet_updates(dut):
-    """Level window read back to back while frames run, each read the table before or after the frame's update"""
-    seed = run_seed(2603)
-    ions, count = 6, 24
+async def read_while_running(dut, seed, ions, images, registers, restarts, coast=NEVER_LOST):
+    """Read the level window back to back while the frames are sent one at a time, and judge every read.
+
+    The window is read up to one track past ions. restarts gives the track
+    at which the reads go on after each frame's last pixel. Returns the
+    bench, the host, the frames as judged and the totals over all frames."""
     tracks = ions + 1
-    backgrounds = [3.0] * count
-    x, y = chain_positions(ions, WIDTH, HEIGHT)
-    images, _ = readout(x, y, count, seed, backgrounds, 0.5)
-    dark, bright = expected_levels(PHOTONS, backgrounds[0], SIGMA, APERTURE)
-    registers = state_registers(aperture=APERTURE, rate=2, dark=dark, bright=bright, band=(LOW_END, 0xFFFF))
-    dut._log.info("levels %d and %d, %d tracks read in a loop", dark, bright, tracks)
-    extra = ((REGS.TRACK_COAST, NEVER_LOST),) + gate_registers(ions) + tuple(registers)
+    dut._log.info("%d tracks read in a loop", tracks)
+    extra = ((REGS.TRACK_COAST, coast),) + gate_registers(ions) + tuple(registers)
     tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, ions, extra=extra)
 
     # Start the reads, then send the frames one at a time
-    rng = np.random.default_rng(seed + 1)
     reads, control = [], {"stop": False, "restart": None}
     reader = cocotb.start_soon(sweep_window(tb, tracks, reads, control))
     tb.sync_model()
@@ -236,7 +261,7 @@ async def reads_meet_updates(dut):
         first_beat = len(tb.camera.taken)
         classified_before = len(history)
         tb.camera.send(frame_beats(image))
-        cocotb.start_soon(restart_at_end(tb, int(rng.integers(0, ions)), control))
+        cocotb.start_soon(restart_at_end(tb, restarts[number], control))
         await drain(tb, host, settle_cycles=SETTLE_CYCLES)
 
         # Keep the tables before and after the frame, and the one between its two steps
@@ -250,34 +275,125 @@ async def reads_meet_updates(dut):
         tb.checker.expect(bool(written), tb.cycle, f"frame {number}: no record word written")
         plan.append({"opened": opened, "first_beat": tb.camera.taken_cycles[first_beat], "last_beat": last_beat,
                      "record": written[0] if written else last_beat, "before": previous,
-                     "classified": classified_words(tb.model, previous, history[-1]), "after": after})
+                     "classified": classified_words(tb.model, previous, history[-1]), "after": after,
+                     "moved": moved_rows(previous, tb.model.frame_log[-1]["result"].job)})
         previous = after
     control["stop"] = True
     await reader
-    tb.checker.expect(len(plan) == count, tb.cycle, f"{len(plan)} frames judged, {count} sent")
+    tb.checker.expect(len(plan) == len(images), tb.cycle, f"{len(plan)} frames judged, {len(images)} sent")
 
     # Judge the reads of each frame, from its send to the next one
-    totals = [0] * 6
+    totals = {}
     for number, frame in enumerate(plan):
         closed = plan[number + 1]["opened"] if number + 1 < len(plan) else tb.cycle + 1
         mine = [read for read in reads if frame["opened"] <= read[0] < closed]
-        result = judge_frame(tb, number, frame, mine)
-        totals = [total + part for total, part in zip(totals, result)]
+        frame["result"] = result = judge_frame(tb, number, frame, mine)
+        totals = {name: totals.get(name, 0) + value for name, value in result.items()}
         dut._log.info("frame %d: pixels from cycle %d to %d, first record word %d, %d reads, %d inside the "
                       "update, %d between its steps, %d words changed, %d read old in the frame and new later, "
                       "%d of them old after the last pixel", number, frame["first_beat"], frame["last_beat"],
-                      frame["record"], *result)
+                      frame["record"], result["reads"], result["inside"], result["between"], result["changed"],
+                      result["met_frame"], result["met_update"])
+        if frame["moved"]:
+            dut._log.info("frame %d: rows %s renumbered, %d words changed by the job, %d read under the old "
+                          "numbering after the last pixel and new later, %d reads of new levels under the old "
+                          "numbering", number, sorted(frame["moved"]), result["moved_changed"],
+                          result["met_renumber"], result["moved_between"])
 
     # Require reads that met the updates, not only reads between frames
-    judged, inside, between, changed, met_frame, met_update = totals
     dut._log.info("%d reads, %d inside updates, %d between their steps, %d words changed, %d read old in their "
-                  "frame and new later, %d of them old after the last pixel", judged, inside, between, changed,
-                  met_frame, met_update)
-    tb.checker.expect(judged == len(reads), tb.cycle, f"{len(reads) - judged} reads outside every frame")
-    tb.checker.expect(met_frame == changed, tb.cycle,
-                      f"{changed - met_frame} of {changed} changed words not read old in their frame and new later")
-    tb.checker.expect(between > 0, tb.cycle, "no read returned new levels under the old numbering")
-    tb.checker.expect(met_update >= count * MET_PER_FRAME, tb.cycle,
-                      f"{met_update} changed words read old after the last pixel and new later, "
-                      f"{count * MET_PER_FRAME:.0f} needed")
+                  "frame and new later, %d of them old after the last pixel", totals["reads"], totals["inside"],
+                  totals["between"], totals["changed"], totals["met_frame"], totals["met_update"])
+    tb.checker.expect(totals["reads"] == len(reads), tb.cycle,
+                      f"{len(reads) - totals['reads']} reads outside every frame")
+    tb.checker.expect(totals["met_frame"] == totals["changed"], tb.cycle,
+                      f"{totals['changed'] - totals['met_frame']} of {totals['changed']} changed words not read old "
+                      f"in their frame and new later")
+    tb.checker.expect(totals["between"] > 0, tb.cycle, "no read returned new levels under the old numbering")
+    needed = len(images) * MET_PER_FRAME
+    tb.checker.expect(totals["met_update"] >= needed, tb.cycle,
+                      f"{totals['met_update']} changed words read old after the last pixel and new later, "
+                      f"{needed:.0f} needed")
+    return tb, host, plan, totals
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def reads_meet_updates(dut):
+    """Level window read back to back while frames run, each read the table before or after the frame's update"""
+    seed = run_seed(2603)
+    ions, count = 6, 24
+    backgrounds = [3.0] * count
+    x, y = chain_positions(ions, WIDTH, HEIGHT)
+    images, _ = readout(x, y, count, seed, backgrounds, 0.5)
+    dark, bright = expected_levels(PHOTONS, backgrounds[0], SIGMA, APERTURE)
+    registers = state_registers(aperture=APERTURE, rate=2, dark=dark, bright=bright, band=(LOW_END, 0xFFFF))
+    dut._log.info("levels %d and %d", dark, bright)
+    rng = np.random.default_rng(seed + 1)
+    restarts = [int(rng.integers(0, ions)) for _ in range(count)]
+    tb, host, _, _ = await read_while_running(dut, seed, ions, images, registers, restarts)
+    await finish(tb, host, events="exact")
+
+
+# Seven places for six ions: place, first frame away and first frame back
+SLOTS = 7
+ABSENT = ((4, 0, 12), (1, 6, 22), (5, 16, 28))
+COAST_LIMIT = 2
+
+# Frame and first renumbered row of every job that renumbers, and the losses
+RENUMBERED = {0: 0, 8: 1, 12: 3, 18: 4, 22: 1}
+LOSSES = [(8, 1), (18, 4)]
+
+
+def come_and_go(states):
+    """Cap every dark run at the coast limit, then take the ions of ABSENT away.
+
+    An ion is bright in the frames just before it leaves and in the frame
+    it comes back, so that it is lost and found in the planned frames."""
+    run = np.zeros(states.shape[1], dtype=int)
+    for number in range(len(states)):
+        states[number] |= run >= COAST_LIMIT
+        run = np.where(states[number], 0, run + 1)
+    for slot, first, last in ABSENT:
+        states[max(first - COAST_LIMIT, 0):first, slot] = True
+        states[last:last + 1, slot] = True
+        states[first:last, slot] = False
+    return states
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def reads_meet_renumbering(dut):
+    """Level window read back to back while ions are lost and new ones sorted in on other sites"""
+    seed = run_seed(2604)
+    ions, count = SLOTS - 1, 28
+    backgrounds = [3.0] * count
+    x, y = chain_positions(SLOTS, WIDTH, HEIGHT)
+    images, _ = readout(x, y, count, seed, backgrounds, 0.5, pattern=come_and_go)
+    dark, bright = expected_levels(PHOTONS, backgrounds[0], SIGMA, APERTURE)
+    registers = state_registers(aperture=APERTURE, rate=2, dark=dark, bright=bright, band=(LOW_END, 0xFFFF))
+    dut._log.info("levels %d and %d, slots away %s, coast limit %d", dark, bright, ABSENT, COAST_LIMIT)
+
+    # Go on at the first renumbered row after the last pixel of a renumbering frame
+    rng = np.random.default_rng(seed + 1)
+    restarts = [RENUMBERED.get(number, int(rng.integers(0, ions))) for number in range(count)]
+    tb, host, plan, totals = await read_while_running(dut, seed, ions, images, registers, restarts,
+                                                      coast=coast_word((COAST_LIMIT,) * 4))
+
+    # The scene must lose and make tracks in the planned frames
+    lost = [(event & 0xFFFFFFFF, (event >> 32) & 0x3F) for event in events_of(tb.model.events(), KIND_ION_LOST)]
+    tb.checker.expect(lost == LOSSES, tb.cycle, f"model ion-lost events {lost}, planned {LOSSES}")
+    renumbered = {number: min(frame["moved"]) for number, frame in enumerate(plan) if frame["moved"]}
+    tb.checker.expect(renumbered == RENUMBERED, tb.cycle,
+                      f"jobs renumbered from row {renumbered}, planned {RENUMBERED}")
+
+    # Every word that a renumbering changes must be read under the old numbering after the last pixel, then new
+    for number in sorted(renumbered):
+        result = plan[number]["result"]
+        tb.checker.expect(0 < result["met_renumber"] == result["moved_changed"], tb.cycle,
+                          f"frame {number}: {result['met_renumber']} of {result['moved_changed']} words that the "
+                          f"job renumbered read under the old numbering after the last pixel and new later")
+    dut._log.info("renumbered rows: %d words changed by their jobs, %d read under the old numbering after the last "
+                  "pixel and new later, %d reads of new levels under the old numbering", totals["moved_changed"],
+                  totals["met_renumber"], totals["moved_between"])
+    tb.checker.expect(totals["moved_between"] > 0, tb.cycle,
+                      "no read of a renumbered row returned new levels under the old numbering")
     await finish(tb, host, events="exact")

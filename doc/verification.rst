@@ -413,10 +413,13 @@ lists every testcase.
      - Every word of the level window against the model after every frame:
        ions held on the upper band end at rate 5, a background step that
        drags the dark level along, and a band whose lower end lies above the
-       separation; and the window read back to back while 24 frames run,
-       each read checked against the table before the frame's update, the
-       one after it, and the one between classification and the job (new
-       levels under the old numbering)
+       separation; and the window read back to back while frames run, each
+       read checked against the table before the frame's update, the one
+       after it, and the one between classification and the job (new levels
+       under the old numbering). This is done over 24 frames with the tracks
+       on their sites, and over 28 frames in which two ions are lost and two
+       new tracks are sorted in on other sites, where every word that a
+       renumbering changes must be read under both numberings
    * - ``top.state_series``
      - A chain of 24 ions whose reports are series of three events, under a
        held stream: series dropped on a partly full queue and on a full one,
@@ -515,8 +518,10 @@ still equal to the model. Both are listed in :doc:`known_issues`.
      - 1
      - Passed at every seed
 
-``top.state_levels::reads_meet_updates`` was added after these runs. It
-passed at seeds 1, 2 and 3; seeds 4 to 6 were not run.
+``top.state_levels::reads_meet_updates`` and
+``top.state_levels::reads_meet_renumbering`` were added after these runs.
+Each passed at seeds 1, 2 and 3, run on its own with cocotb's test filter.
+Seeds 4 to 6 were not run.
 
 The neighbour-lane and width-round rows were run the same way at seeds 2
 to 6.

@@ -198,13 +198,15 @@ or ``ID::testcase`` for one testcase.
        neighbours whose amplitude fell to 1 in round 1 (the case of the
        clamped amplitude above).
    * - Level window reads that meet a renumbering
-     - ``top.state_levels::reads_meet_updates`` reads the level window back
-       to back while frames run and checks every read against the tables
-       before and after each frame's update, but its tracks keep their
-       sites. Reads that meet a renumbering of the tracks are checked only
-       in ``state.unit::test_state_window``, which accepts either version
-       of the table around the update. About one changed word a frame is
-       read between the frame's last pixel and the classification write.
+     - ``top.state_levels::reads_meet_renumbering`` reads the level window
+       back to back while two ions are lost and two new tracks are sorted
+       in on other sites, in linear mode with six tracks, and requires every
+       word that a renumbering changes to be read under the old numbering
+       and then the new one. Reads that meet a declared reorder, a clearing
+       of the tracks or a renumbering of more than six tracks are checked
+       only in ``state.unit::test_state_window``. Each word is judged on its
+       own, so reads that mix the two numberings across the rows of one
+       frame are not caught at the top level.
    * - Micromotion alarm at width 2.0 and on close chains
      - With two width rounds, 5,000 photons and a background up to 5
        (``make motion-study``), the alarm target (moving ions up in at

@@ -379,10 +379,8 @@ async def registers_changed_between_frames(dut):
     await finish(tb, host, events="exact")
 
 
-@cocotb.test(timeout_time=60, timeout_unit="ms")
-async def reset_in_width_rounds(dut):
-    """Reset inside frame 5's width round 2, seen in the fitter, MOTION_CTRL read in cycle 1, then the scene again"""
-    seed = seed_from_env(3109)
+async def reset_in_width_round(dut, seed, width_round):
+    """Reset inside frame 5's width round width_round, MOTION_CTRL read in cycle 1, then the scene again."""
     ions, (images, _) = steady_scene(seed, count=3, width=64, height=16, frames=12, mover=1)
     extra = scene_registers(rounds=2, rate=1, limit=0.4)
     tb, host = await bring_up(dut, seed, 64, 16, 3, extra=extra, fit_iters=2)
@@ -394,39 +392,42 @@ async def reset_in_width_rounds(dut):
     # Time the width rounds of frame 4 against its ion stream
     fit = tb.ions.frames[4]
     after = tb.ions.frames[3].cycle
-    rounds = {width_round: [run for run in probe.runs_after(after, width_round) if run[2] < fit.first_ion_cycle]
-              for width_round in (1, 2)}
+    rounds = {number: [run for run in probe.runs_after(after, number) if run[2] < fit.first_ion_cycle]
+              for number in (1, 2)}
     tb.log.info("frame 4: start beat in cycle %d, width round 1 %s, width round 2 %s, first ion in cycle %d",
                 fit.start_cycle, rounds[1], rounds[2], fit.first_ion_cycle)
-    assert rounds[2], (f"frame 4: u_fitter.width_q showed no width round 2 between frame 3's end beat "
-                       f"(cycle {after}) and frame 4's first ion (cycle {fit.first_ion_cycle})")
-    _, first, last = rounds[2][-1]
+    assert rounds[width_round], (
+        f"frame 4: u_fitter.width_q showed no width round {width_round} between frame 3's end beat "
+        f"(cycle {after}) and frame 4's first ion (cycle {fit.first_ion_cycle})")
+    _, first, last = rounds[width_round][-1]
     length = last - first + 1
     into = random.Random(seed).randint(max(length // 4, 1), max(3 * length // 4, 1))
-    tb.log.info("frame 4: width round 2 ran %d cycles, so frame 5 is reset %d cycles into its own", length, into)
+    tb.log.info("frame 4: width round %d ran %d cycles, so frame 5 is reset %d cycles into its own",
+                width_round, length, into)
 
-    # Wait for that cycle of frame 5's width round 2
+    # Wait for that cycle of frame 5's round
     sent = tb.cycle
     tb.camera.send(frame_beats(images[5]))
     depth = None
     while depth is None or depth < into:
         await tb.wait_cycles(1)
-        depth = probe.running(2, tb.cycle)
+        depth = probe.running(width_round, tb.cycle)
         assert tb.ions.take(5) is None and tb.cycle - sent < 20_000, (
-            f"frame 5 sent in cycle {sent}: u_fitter.width_q never ran width round 2 for {into} cycles "
-            f"(runs since: {probe.runs_after(sent, 1) + probe.runs_after(sent, 2)}, "
+            f"frame 5 sent in cycle {sent}: u_fitter.width_q never ran width round {width_round} for {into} "
+            f"cycles (runs since: {probe.runs_after(sent, 1) + probe.runs_after(sent, 2)}, "
             f"frame 5 {'complete' if tb.ions.take(5) else 'not complete'} in cycle {tb.cycle})")
     tb.checker.expect(tb.ions.current is None and tb.ions.take(5) is None, tb.cycle,
                       "frame 5 sent its start beat to the track table before the reset")
 
-    # Reset in width round 2 of frame 5, after checking it still runs
+    # Reset in the round, after checking it still runs
     host.stop()
     await Timer(0.5, unit="ns")
     at_reset = probe.read()
     await tb.assert_reset(offset_ns=0.5)
-    tb.log.info("cycle %d: reset %d cycles into width round %s of frame 5 (width round 2 started in cycle %d)",
-                tb.cycle, depth, at_reset, probe.runs[-1][1])
-    tb.checker.expect(at_reset == 2, tb.cycle, f"u_fitter.width_q {at_reset} when rst_n fell, width round 2 expected")
+    tb.log.info("cycle %d: reset %d cycles into width round %s of frame 5 (width round %d started in cycle %d)",
+                tb.cycle, depth, at_reset, width_round, probe.runs[-1][1])
+    tb.checker.expect(at_reset == width_round, tb.cycle,
+                      f"u_fitter.width_q {at_reset} when rst_n fell, width round {width_round} expected")
     tb.camera.flush()
     await tb.wait_cycles(3)
     in_reset = probe.read()
@@ -463,6 +464,18 @@ async def reset_in_width_rounds(dut):
     expect_motion(tb, [(1, 1, 1)], "scene after reset")
     log_estimates(tb)
     await finish(tb, host)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def reset_in_width_round_1(dut):
+    """Reset inside frame 5's width round 1, seen in the fitter, MOTION_CTRL read in cycle 1, then the scene again"""
+    await reset_in_width_round(dut, seed_from_env(3109), 1)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def reset_in_width_round_2(dut):
+    """Reset inside frame 5's width round 2, seen in the fitter, MOTION_CTRL read in cycle 1, then the scene again"""
+    await reset_in_width_round(dut, seed_from_env(3109), 2)
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")

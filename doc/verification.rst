@@ -360,10 +360,11 @@ lists every testcase.
        merged in beside a moving ion, a reorder, a mode change, aborted
        frames, a full queue and backpressure, register changes between
        frames and on a coasting track, a saturated mover, reset inside
-       the second width round of a frame as the fitter's round counter
-       shows it, with an APB read in the first cycle after it, the warm-up
-       of the average on an ion that moves in its first frame only, and
-       random segments in both modes
+       the first width round of a frame and, in a second testcase, inside
+       the second, as the fitter's round counter shows it, each with an
+       APB read in the first cycle after it, the warm-up of the average on
+       an ion that moves in its first frame only, and random segments in
+       both modes
    * - ``top.motion_scenes``
      - Still ions of width 2.03 programmed as 2.0, read with a baseline of
        0, of the programmed width and calibrated from the still ions as

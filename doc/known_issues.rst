@@ -251,14 +251,13 @@ or ``ID::testcase`` for one testcase.
        test asks for one instead of scoring hypotheses.
    * - Width rounds seen only inside the design
      - No port or register shows the width rounds, so
-       ``top.motion::reset_in_width_rounds`` reads the fitter's round
-       counter (``u_fitter.width_q``) through the design hierarchy and
-       fails when it is not found. The reset is placed in width round 2
-       only. The fitter bench places its reset in width round 1 from its
-       own cycle count (``fit.motion_review``). Before the probe, the
-       top-level test estimated the time of the width rounds from the
-       frame's start beat, which the fitter sends after them, so its reset
-       fell after both rounds had ended.
+       ``top.motion::reset_in_width_round_1`` and
+       ``top.motion::reset_in_width_round_2`` read the fitter's round
+       counter (``u_fitter.width_q``) through the design hierarchy and fail
+       when it is not found. Each places its reset at one depth of its round
+       per seed, chosen from the length of that round in the frame before.
+       The fitter bench places its reset in width round 1 from its own
+       cycle count (``fit.motion_review``).
    * - Clip flag of the first width round in the float model
      - The float64 model keeps the last width round's step only, so a
        round-1 step near the 2 px² clip is not excluded from the

@@ -129,10 +129,11 @@ class MotionResult:
     """Micromotion estimate of one ion.
 
     ``vx``, ``vy`` are sx - b_s and sy - b_s in float64, ``vx_code`` and
-    ``vy_code`` the signed Q5.9 integers of the ion beat. ``step`` is the
-    last width round's damped, unclipped (dsx, dsy, dA, dB), ``moved`` its
-    sx + cx and sy + cy before the band, and ``history`` the parameters
-    (None when singular) and pivot ratio of every width round."""
+    ``vy_code`` the signed Q5.9 integers of the ion beat. ``steps`` holds
+    the damped, unclipped (dsx, dsy, dA, dB) of every width round (None
+    when singular) and ``step`` the last of them, ``moved`` the last
+    round's sx + cx and sy + cy before the band, and ``history`` the
+    parameters (None when singular) and pivot ratio of every width round."""
     estimated: bool = False
     converged: bool = False
     clipped: bool = False
@@ -147,6 +148,7 @@ class MotionResult:
     vx_code: int = 0
     vy_code: int = 0
     step: tuple = None
+    steps: list = field(default_factory=list)
     moved: tuple = None
     pivot_ratio: float = 0.0
     history: list = field(default_factory=list)
@@ -444,6 +446,7 @@ def width_fit(ions, cfg, neighbours, grids, data, valid, position_params, width_
     last = [None] * len(ions)
     clipped = [False] * len(ions)
     singular = [False] * len(ions)
+    steps = [[] for _ in ions]
     history = [[] for _ in ions]
 
     for round_index in range(width_rounds):
@@ -469,6 +472,7 @@ def width_fit(ions, cfg, neighbours, grids, data, valid, position_params, width_
             if step is None:
                 singular[i] = True
                 last[i] = (None, None, ratio)
+                steps[i].append(None)
                 history[i].append((None, ratio))
                 continue
 
@@ -491,6 +495,7 @@ def width_fit(ions, cfg, neighbours, grids, data, valid, position_params, width_
                     or not low <= moved[0] <= high or not low <= moved[1] <= high):
                 clipped[i] = True
             last[i] = (tuple(float(v) for v in step), moved, ratio)
+            steps[i].append(last[i][0])
             history[i].append((params[i].copy(), ratio))
 
     threshold = cfg.width_threshold
@@ -509,7 +514,8 @@ def width_fit(ions, cfg, neighbours, grids, data, valid, position_params, width_
             sx=float(sx), sy=float(sy), amplitude=float(amplitude), background=float(background),
             vx=float(sx - base), vy=float(sy - base),
             vx_code=to_q9(sx - base), vy_code=to_q9(sy - base),
-            step=step, moved=moved, pivot_ratio=float(ratio), history=history[i],
+            step=step, steps=steps[i], moved=moved, pivot_ratio=float(ratio),
+            history=history[i],
         ))
     return results
 

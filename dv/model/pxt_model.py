@@ -1036,9 +1036,10 @@ def compare_motion(context, number, ion, motion, deviations=None):
     """Differences between an ion's motion estimate and the float64 width rounds.
 
     Values must lie within MOTION_TOLERANCE px^2 and flags must agree,
-    except where the model's pivot ratio, step or widths lie within that
-    tolerance of the limit that decides them. deviations receives the
-    (vx, vy) offset in px^2 of every estimate compared."""
+    except where the model's pivot ratio, the step of any round or the
+    widths lie within that tolerance of the limit that decides them.
+    deviations receives the (vx, vy) offset in px^2 of every estimate
+    compared."""
     messages = []
     label = f"ion {number}"
     estimated = bool(ion.motion_flags & MOTION_ESTIMATED)
@@ -1072,16 +1073,20 @@ def compare_motion(context, number, ion, motion, deviations=None):
     if step is None:
         return messages
 
-    # Flags decided on the last round, unless the model lies at their limit
+    # Compare flags unless the model lies at their limit
     threshold = context.motion_converge / 4096
     converged = bool(ion.motion_flags & MOTION_CONVERGED)
     near = any(abs(abs(step[k]) - threshold) <= MOTION_TOLERANCE for k in (0, 1))
     if converged != motion.converged and not near:
         messages.append(f"{label}: motion converged {int(converged)}, model {int(motion.converged)} "
                         f"(step {step[0]:.4f}, {step[1]:.4f})")
+
+    # The clip is sticky, so a step near it in any round can decide the flag
     low, high = _band_edges(context, ion.species)
     widths = [value for params, _ in motion.history if params is not None for value in params[:2]]
-    near = (any(abs(abs(step[k]) - 2.0) <= MOTION_TOLERANCE for k in (0, 1))
+    steps = [step] + [taken for taken in motion.steps if taken is not None]
+    near = (any(abs(abs(taken[k]) - 2.0) <= MOTION_TOLERANCE
+                for taken in steps for k in (0, 1))
             or any(abs(value - edge) <= MOTION_TOLERANCE for value in list(motion.moved) + widths
                    for edge in (low, high)))
     clipped = bool(ion.motion_flags & MOTION_CLIPPED)

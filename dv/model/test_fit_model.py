@@ -2,12 +2,14 @@
 
 import os
 import sys
+from types import SimpleNamespace
 
 import numpy as np
 import pytest
 from scipy.optimize import least_squares
 
 import fit_model as fm
+import pxt_model as pm
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "units", "fit"))
 import fit_frames as ff  # noqa: E402
@@ -587,6 +589,74 @@ def test_width_clip_and_band():
     assert not est.clipped and not est.singular and not est.saturated
 
 
+def test_width_steps_of_every_round():
+    # Round 1 needs more than the clip, round 2 stays inside it
+    scene = moving_ion(40, 2.0, 5000, 2, 1.8, 0.0)
+    cfg = estimating(scene.cfg)
+    est = fm.fit_frame(scene.ions, scene.windows, cfg)[0].motion
+    plain = fm.fit_frame(scene.ions, scene.windows, scene.cfg)[0]
+    params = [(plain.x, plain.y)]
+    variance = cfg.sigma(0) ** 2
+    limit = fm.WIDTH_STEP_LIMIT
+
+    # Check each round against a finite-difference step from the widths it starts at
+    first = numeric_width_step(scene, cfg, params, 0, [],
+                               [(variance, variance, plain.amplitude, plain.background)])
+    widths = variance + np.clip(first[:2], -limit, limit)
+    after = (widths[0], widths[1], plain.amplitude + first[2], plain.background + first[3])
+    second = numeric_width_step(scene, cfg, params, 0, [], [after])
+    assert first[0] > limit + 0.1 and max(abs(second[0]), abs(second[1])) < limit - 0.1
+    assert len(est.steps) == 2 and est.steps[-1] == est.step
+    assert np.allclose(est.steps[0], first, rtol=1e-5, atol=1e-5), (est.steps[0], first)
+    assert np.allclose(est.steps[1], second, rtol=1e-5, atol=1e-5), (est.steps[1], second)
+    assert est.clipped
+
+    # The width rounds alone keep the same steps
+    again = fm.refit_widths(scene.ions, scene.windows, cfg, [plain])[0]
+    assert again.steps == est.steps
+
+
+def motion_case(steps, ion_clipped):
+    """Hand-made model estimate and ion record at PSF code 0x28, band [3.125, 8.75] px^2."""
+    variance = 6.25
+    history = []
+    sx = sy = variance
+    for step in steps:
+        sx, sy = sx + np.clip(step[0], -2.0, 2.0), sy + np.clip(step[1], -2.0, 2.0)
+        history.append((np.array([sx, sy, 300.0, 2.0]), 0.5))
+    clipped = any(max(abs(step[0]), abs(step[1])) > 2.0 for step in steps)
+    motion = fm.MotionResult(estimated=True, clipped=clipped, sx=sx, sy=sy, amplitude=300.0,
+                             background=2.0, vx=sx, vy=sy, vx_code=fm.to_q9(sx),
+                             vy_code=fm.to_q9(sy), step=steps[-1], steps=list(steps),
+                             moved=(sx, sy), pivot_ratio=0.5, history=history)
+    flags = pm.MOTION_ESTIMATED | (pm.MOTION_CLIPPED if ion_clipped else 0)
+    ion = pm.Ion(x=0, y=0, motion_vx=int(round(sx * 512)), motion_vy=int(round(sy * 512)),
+                 motion_flags=flags)
+    return motion, ion
+
+
+def test_compare_motion_clip_of_any_round():
+    context = SimpleNamespace(psf_widths=(0x28,) * 4, motion_converge=0x40)
+    tolerance = pm.MOTION_TOLERANCE
+    tail = (0.3, 0.1, 1.0, 0.1)
+
+    # A round-1 step within the tolerance of the clip may go either way
+    for first in (2.0 - tolerance / 2, 2.0 + tolerance / 2, -2.0 - tolerance / 2):
+        for ion_clipped in (False, True):
+            motion, ion = motion_case([(first, 0.2, 1.0, 0.1), tail], ion_clipped)
+            assert pm.compare_motion(context, 0, ion, motion) == [], (first, ion_clipped)
+
+    # A round-1 step well away from the clip decides the flag
+    for first in (1.5, 2.0 - 2 * tolerance, 2.0 + 2 * tolerance, 2.5):
+        clipped = first > 2.0
+        motion, ion = motion_case([(0.2, first, 1.0, 0.1), tail], clipped)
+        assert motion.clipped == clipped
+        assert pm.compare_motion(context, 0, ion, motion) == [], first
+        motion, ion = motion_case([(0.2, first, 1.0, 0.1), tail], not clipped)
+        assert pm.compare_motion(context, 0, ion, motion) == \
+            [f"ion 0: motion clipped {int(not clipped)}, model {int(clipped)}"], first
+
+
 def test_width_singular_and_saturated():
     scene = moving_ion(40, 1.5, 3000, 5, 1.0, 0.5)
     pix, valid = scene.windows[0]
@@ -596,6 +666,7 @@ def test_width_singular_and_saturated():
     result = fm.fit_frame(scene.ions, [(pix * keep, keep)], cfg)[0]
     est = result.motion
     assert result.singular and est.singular and not est.converged and not est.clipped
+    assert est.steps == [None, None]
     assert (est.sx, est.sy) == (cfg.sigma(0) ** 2, cfg.sigma(0) ** 2)
     assert est.saturated
 

@@ -258,10 +258,11 @@ or ``ID::testcase`` for one testcase.
        per seed, chosen from the length of that round in the frame before.
        The fitter bench places its reset in width round 1 from its own
        cycle count (``fit.motion_review``).
-   * - Clip flag of the first width round in the float model
-     - The float64 model keeps the last width round's step only, so a
-       round-1 step near the 2 px² clip is not excluded from the
-       top-level comparison of the clipped flag. The fitter bench compares
+   * - Motion flags after a singular last width round
+     - When the last width round of an ion is singular, the top-level
+       comparison checks ``vx``, ``vy`` and the singular and saturated
+       flags but not the converged and clipped flags, so a clip in an
+       earlier round is not compared at the top. The fitter bench compares
        every round's flags.
    * - Bank release seen only inside the design
      - No port or register shows when a bank is released, so

@@ -532,22 +532,29 @@ def random_segment(rng, seed, count, width, height, frames, species):
     return ions, render_scene(ions, frames, width, height, seed)
 
 
-def random_motion_registers(rng):
+def random_motion_registers(rng, warm_up=False):
     """Random ROUNDS, enables, rates, limits, baselines and width threshold for two species.
 
     Most values let alarms change within a segment. Now and then a baseline of 0 or 15.9 px^2
     gives large positive or negative estimates, a rate of 7 holds an alarm down for 128
-    estimates, and a limit of 0 or 63.9 px^2 keeps it up or down."""
+    estimates, and a limit of 0 or 63.9 px^2 keeps it up or down. With warm_up set both
+    species are on and take rates of 2 to 4 (7 now and then), where the shifts of the warm-up
+    differ from the rate, so that the averages of young tracks depend on the warm-up.
+
+    Returns the writes and the four rates."""
     def pick(common, rare):
         return rare[int(rng.integers(0, len(rare)))] if rng.random() < 0.1 else \
             common[int(rng.integers(0, len(common)))]
 
     bases = [pick([sigma ** 2 + 1 / 12], [0.0, 15.9, float(rng.uniform(0.0, 8.0))])
              for sigma in (1.2, 2.0, 1.6, 1.4)]
-    return motion_registers(rounds=int(rng.integers(1, 3)), enable=pick([0x3], [0x1, 0x2]),
-                            rate=tuple(pick([0, 1, 1, 2], [3, 7]) for _ in range(4)),
-                            limit=tuple(pick([0.2, 0.4, 0.4, 0.8], [0.0, 63.9]) for _ in range(4)),
-                            base=tuple(bases), converge=float(rng.choice([0.004, 0.0156, 0.25])))
+    enable = 0x3 if warm_up else pick([0x3], [0x1, 0x2])
+    rates = tuple(pick([2, 2, 3, 4], [7]) if warm_up and species < 2 else pick([0, 1, 1, 2], [3, 7])
+                  for species in range(4))
+    writes = motion_registers(rounds=int(rng.integers(1, 3)), enable=enable, rate=rates,
+                              limit=tuple(pick([0.2, 0.4, 0.4, 0.8], [0.0, 63.9]) for _ in range(4)),
+                              base=tuple(bases), converge=float(rng.choice([0.004, 0.0156, 0.25])))
+    return writes, rates
 
 
 SIZES = ((64, 16, 4), (96, 24, 6), (128, 32, 8))
@@ -557,23 +564,44 @@ def log_registers(tb, label, writes):
     tb.log.info("%s: %s", label, ", ".join(f"{addr:#x}={value:#x}" for addr, value in writes))
 
 
+def rules_differ(records, ions, species, rates, frames):
+    """Ions whose averages over the first frames differ between the warm-up and the first
+    estimate at full weight, worked from their reported frame estimates."""
+    spoiled = pm.MOTION_CLIPPED | pm.MOTION_SINGULAR | pm.MOTION_SATURATED
+    ordered = sorted(records, key=lambda record: record[1])[:frames]
+    differ = []
+    for number, ion in enumerate(ions):
+        entries = [entry_near(words, ion.x) for _, _, words in ordered]
+        if any(entry is None for entry in entries):
+            continue
+        estimates = [(round(entry.frame[0] * 512), round(entry.frame[1] * 512),
+                      bool(entry.present and entry.flags & pm.MOTION_ESTIMATED and not entry.flags & spoiled))
+                     for entry in entries]
+        rate = rates[species[number]]
+        if averages_by_rule(estimates, rate) != averages_by_rule(estimates, rate, warm_up=False):
+            differ.append(number)
+    return differ
+
+
 async def run_random(dut, seed, mode):
     rng = np.random.default_rng(seed)
     width, height, most = SIZES[int(rng.integers(0, len(SIZES)))]
     count = int(rng.integers(2, most + 1))
     species = tuple(int(s) for s in rng.integers(0, 2, count))
-    writes = random_motion_registers(rng)
+    writes, first_rates = random_motion_registers(rng, warm_up=True)
     extra = ((REGS.SH_PSF, species_psf_word(2)), (REGS.TRACK_COAST, 2 * EVERY_SPECIES)) + writes
     tb, host = await bring_up(dut, seed, width, height, count, mode=mode, species=2, fit_iters=2, extra=extra,
                               camera_gap=0.05, awready=0.7, wready=0.8, b_latency=(0, 8), result_ready=0.7)
     tb.log.info("%dx%d, mode %d, %d ions of species %s", width, height, mode, count, species)
+    first_ions = None
     for segment in range(4):
         if segment:
-            writes = random_motion_registers(rng)
+            writes, _ = random_motion_registers(rng, warm_up=rng.random() < 0.25)
             for addr, value in writes:
                 await tb.write(addr, value, expect_error=False)
         log_registers(tb, f"segment {segment}", writes)
         ions, (images, _) = random_segment(rng, seed * 10 + segment, count, width, height, 8, species)
+        first_ions = first_ions or ions
         await send_all(tb, images)
         await drain(tb, host)
     log_motion(tb, host.records, [ion.x for ion in ions])
@@ -581,6 +609,11 @@ async def run_random(dut, seed, mode):
     tb.log.info("model motion events (frame, site, rose): %s", events)
     tb.checker.expect(len([event for event in events if event[2]]) >= 2, tb.cycle,
                       f"the random scenes raised only {events}")
+
+    # Check that the first segment's averages depend on the warm-up
+    differ = rules_differ(host.records, first_ions, species, first_rates, 8)
+    tb.log.info("rates %s in segment 0, ions whose averages tell the rules apart: %s", first_rates[:2], differ)
+    tb.checker.expect(differ, tb.cycle, "no ion of segment 0 tells the warm-up from the first estimate at full weight")
     log_estimates(tb)
     await finish(tb, host)
 

@@ -266,37 +266,82 @@ async def test_warm_up(dut):
 
 @cocotb.test()
 async def test_rates(dut):
-    """k = 0 follows every estimate, k = 7 waits for 128 estimates and moves by 1/128."""
+    """k = 0 follows every estimate, k = 3, 5 and 7 warm up on varying estimates and k = 7 waits
+    for 128 estimates.
+
+    Every track opens with an estimate far from the rest, so the shifts of the warm-up decide
+    the alarms: only the k = 7 track rises, at its 128th estimate. With the first estimate at
+    full weight the k = 7 track would stay below its limit and the k = 3 and k = 5 tracks would
+    rise when their counts allow it."""
     bench = Bench(dut, 54)
     await bench.start()
-    live = Live(rounds=1, enable=0x3, rate=(0, 7, 3, 3), limit=(300, 300, 0x40, 0x40))
-    run = Run(bench, live, 2)
+    live = Live(rounds=1, enable=0xF, rate=(0, 7, 3, 5), limit=(300, 300, 400, 300))
+    run = Run(bench, live, 4)
     rng = random.Random(54)
     for n in range(140):
-        fast = (rng.randint(100, 250), rng.randint(100, 250))
-        await run.frame(crystal([fast, (200, 200)], species=[0, 1]), f"rates {n}")
+        fast = (rng.randint(60, 250), rng.randint(60, 250))
+        slow = (0, 0) if n == 0 else (rng.randint(160, 250), rng.randint(160, 250))
+        third = (600, 600) if n == 0 else (rng.randint(60, 120), rng.randint(60, 120))
+        fifth = (500, 400) if n < 2 else (rng.randint(40, 140), rng.randint(40, 140))
+        await run.frame(crystal([fast, slow, third, fifth], species=[0, 1, 2, 3]), f"rates {n}")
         if n == 126:
-            slow = motion_events(bench)
-            assert all(site == 0 for _, site, _ in slow), f"k = 7 alarm before 128 estimates {slow}"
-    late = [event for event in motion_events(bench) if event[1] == 1]
-    dut._log.info("k = 0 events %d, k = 7 events %s", len(motion_events(bench)) - len(late), late)
-    assert late == [(127, 1, True)], f"k = 7 events {late}"
-    assert len(motion_events(bench)) > 4, "k = 0 alarm did not follow the estimates"
+            early = [event for event in motion_events(bench) if event[1] == 1]
+            assert not early, f"k = 7 alarm before 128 estimates {early}"
+    events = motion_events(bench)
+    late = [event for event in events if event[1] != 0]
+    dut._log.info("k = 0 events %d, k = 3, 5 and 7 events %s, averages %s",
+                  len(events) - len(late), late, [motion_word(bench, site)["avg"] for site in range(4)])
+    assert late == [(127, 1, True)], f"k = 3, 5 and 7 events {late}"
+    assert len(events) - len(late) > 4, "k = 0 alarm did not follow the estimates"
 
 
 @cocotb.test()
 async def test_count_saturation(dut):
-    """After 300 estimates a step of the estimate moves the average by 2^-k, not to the estimate."""
+    """k = 7: after 256 varying estimates the count holds at 255, so a step of the estimate moves
+    the average by 2^-7 of the step and does not restart the warm-up at the estimate.
+
+    The expected averages are worked out in the test from step 2 of Micromotion averages. A count
+    that wrapped to 0 would take the step whole, and the first estimate at full weight would
+    still show in the average after 256 estimates."""
     bench = Bench(dut, 55)
     await bench.start()
-    live = Live(rounds=1, enable=0x1, rate=2, limit=0x1000)
+    live = Live(rounds=1, enable=0x1, rate=7, limit=0x1000)
     run = Run(bench, live, 1)
-    for n in range(300):
-        await run.frame(crystal([(40, -40)]), f"count {n}")
-    await run.frame(crystal([(1000, -1000)]), "step")
-    word = motion_word(bench, 0)
-    dut._log.info("after the step: %s", word)
-    assert word["avg"] == (40 + 240, -40 - 240), f"average {word['avg']}"
+    rng = random.Random(55)
+    estimates = [(rng.randint(-200, 200), rng.randint(-200, 200)) for _ in range(256)]
+    estimates += [(1000, -1000)] * 44
+
+    # Work the averages with the warm-up, with the old rule and with a wrapping count
+    def averages(rule):
+        means = [0, 0]
+        count = 0
+        out = []
+        for estimate in estimates:
+            if rule == "old":
+                shift = 7 if count else 0
+            else:
+                shift = min(7, count.bit_length())
+            means = [mean + ((value * 128 - mean) >> shift) for mean, value in zip(means, estimate)]
+            count = (count + 1) % 256 if rule == "wrap" else min(count + 1, 255)
+            out.append((means[0] >> 7, means[1] >> 7))
+        return out
+
+    want = averages("warm")
+    old = averages("old")
+    wrapped = averages("wrap")
+    dut._log.info("estimate 256: warm-up %s, old rule %s; step: warm-up %s, wrapping count %s",
+                  want[255], old[255], want[256], wrapped[256])
+    assert want[255] != old[255] and want[256] != wrapped[256], "the estimates do not tell the rules apart"
+
+    failures = []
+    for n, estimate in enumerate(estimates):
+        await run.frame(crystal([estimate]), f"count {n}" if n < 256 else f"step {n - 256}")
+        if n in (0, 1, 2, 63, 64, 255, 256, 257, 299):
+            got = motion_word(bench, 0)["avg"]
+            dut._log.info("estimate %d: average %s, expected %s", n + 1, got, want[n])
+            if got != want[n]:
+                failures.append(f"estimate {n + 1}: average {got}, expected {want[n]}")
+    assert not failures, "; ".join(failures)
 
 
 @cocotb.test()

@@ -112,9 +112,11 @@ compares with and every testcase. The rows are these:
        beside a moving ion, species changes, reorders declared by the
        search's stand-in in linear and 2D mode with averages, counts and
        alarms checked by hand, the warm-up of the average with values worked
-       out by hand, k = 0 and k = 7, count saturation, the estimator switched
-       off and on, coasting, refused estimates, mode and ion-count clears,
-       and a random run in both modes
+       out by hand, k = 0, 3, 5 and 7 on tracks whose first estimates lie far
+       from the rest, so that the warm-up decides their alarms, the count
+       held at 255 with averages worked from the specification in the test,
+       the estimator switched off and on, coasting, refused estimates, mode
+       and ion-count clears, and a random run in both modes
    * - ``assign.dp``
      - The dynamic program against a reference recurrence and a brute-force
        search, corner sizes 0 to 64, forbidden entries, and the cycle bound
@@ -363,7 +365,9 @@ lists every testcase.
        the second width round of a frame as the fitter's round counter
        shows it, with an APB read in the first cycle after it, the warm-up
        of the average on an ion that moves in its first frame only, and
-       random segments in both modes
+       random segments in both modes, whose first segment must hold an ion
+       whose averages differ between the warm-up and the first estimate at
+       full weight
    * - ``top.motion_scenes``
      - Still ions of width 2.03 programmed as 2.0, read with a baseline of
        0, of the programmed width and calibrated from the still ions as

@@ -810,6 +810,16 @@ rate, and ``m53`` turns the bit length's ``i + 1`` into ``i - 1``.
 ``track.motion`` kills all four (``python3 dv/mutants/mutants.py run -j 1
 m48 m49 m52 m53``).
 
+The rate and count saturation tests of ``track.motion`` were also run by
+hand, outside the table, on a copy of the tree whose track table and bench
+model both took the first estimate at full weight, and on one whose count
+wrapped at 256, so that only the values worked in the tests could see the
+change. ``test_warm_up``, ``test_rates`` and ``test_count_saturation`` fail
+with the first rule, and ``test_count_saturation`` fails with the second.
+With only the track table changed to the first rule, both random tests of
+``top.motion`` fail against the model. The table has no row for either
+fault.
+
 ``m26`` turns ``<`` into ``<=`` in a select that takes the smaller of two
 values, and when they are equal both arms give the same value (3,963
 partitions proved on the line as it now stands). ``m32`` narrows the cast of the constant 2^17 - 1 in a

@@ -84,15 +84,20 @@ def run_row(copy, name, description, row, tests):
     return 0 if judged.returncode else 1
 
 
-def main(argv):
-    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+def parse_command(argv, description, faults):
+    """The list or run command of a fault script."""
+    parser = argparse.ArgumentParser(description=description, formatter_class=argparse.RawDescriptionHelpFormatter)
     sub = parser.add_subparsers(dest="command", required=True)
     sub.add_parser("list")
     runner = sub.add_parser("run")
-    runner.add_argument("fault", choices=sorted(FAULTS))
+    runner.add_argument("fault", choices=sorted(faults))
     runner.add_argument("row")
     runner.add_argument("--tests", help="run only the testcases matching this pattern")
-    args = parser.parse_args(argv)
+    return parser.parse_args(argv)
+
+
+def main(argv):
+    args = parse_command(argv, __doc__, FAULTS)
     if args.command == "list":
         for name, (path, _, text) in FAULTS.items():
             print(f"{name}: {path}: {text}")

@@ -13,12 +13,11 @@ wrapper finds the motion section from the core's word count and the ion
 count in header word 0. The product's files are never changed.
 """
 
-import argparse
 import os
 import re
 import sys
 
-from level_faults import copy_tree, edit, run_row
+from level_faults import copy_tree, edit, parse_command, run_row
 
 UNIT = "rtl/state/pxt_state.sv"
 BINDS = ["dv/checkers/binds/pxt_state_binds.sv", "dv/checkers/binds/pxt_state_cov_binds.sv"]
@@ -184,15 +183,7 @@ def make_copy(name):
 
 
 def main(argv):
-    parser = argparse.ArgumentParser(description=__doc__,
-                                     formatter_class=argparse.RawDescriptionHelpFormatter)
-    sub = parser.add_subparsers(dest="command", required=True)
-    sub.add_parser("list")
-    runner = sub.add_parser("run")
-    runner.add_argument("fault", choices=sorted(FAULTS))
-    runner.add_argument("row")
-    runner.add_argument("--tests", help="run only the testcases matching this pattern")
-    args = parser.parse_args(argv)
+    args = parse_command(argv, __doc__, FAULTS)
     if args.command == "list":
         for name, (_, text) in FAULTS.items():
             print(f"{name}: {text}")

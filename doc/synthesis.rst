@@ -866,13 +866,11 @@ it comes.
 
 No routed netlist of ``pxt_top`` exists, so the run was made on the
 synthesized one (``make gate-sim GATE_NETLIST=synth``), the netlist of this
-release from ``make synth-pxt_top`` in the table above (1,070,165 cells),
-with the reset and linear rows. The tests keep the width rounds off. The
-linear row took 3,068 s on one core of a machine that also ran a coverage
-run and CI. The 2D row was started beside other runs and ended by the
-machine's memory limit, because the netlist simulation holds about 11 GB.
-A second run, started on its own near the end of the work, had not finished
-when the work was handed in.
+release from ``make synth-pxt_top`` in the table above (1,070,165 cells).
+The tests run two width rounds on every ion and check that the records
+carry motion estimates (six entries of the two records in each mode). The
+linear row took 3,154 s on one core, beside a coverage run. The 2D row
+holds about 11 GB, so it is run on its own after the others.
 
 .. list-table:: Gate-level run of the synthesized ``pxt_top``
    :header-rows: 1
@@ -884,11 +882,11 @@ when the work was handed in.
    * - Control outputs known after reset
      - passed, all 12 known on each of the 32 cycles
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.reset``
-   * - Linear mode, two 64x16 frames
+   * - Linear mode, two 64x16 frames with two width rounds
      - passed, both records equal to the model's and on the same cycles as
-       in the RTL run (2,862 and 3,937)
+       in the RTL run (3,294 and 4,370), six entries with a motion estimate
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.linear``
-   * - 2D mode, two 64x16 frames
+   * - 2D mode, two 64x16 frames with two width rounds
      - not finished on this release
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.2d``
 

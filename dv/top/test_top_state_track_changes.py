@@ -26,10 +26,12 @@ class StateReadProbe:
         dut = tb.dut
         self.signals = {name: find_signal(dut, name) for name in (
             "state_store_req_valid", "state_store_req_ready", "state_store_req",
-            "ingest_state_ctx_take", "ingest_state_ctx")}
+            "ingest_state_ctx_take", "ingest_state_ctx", "track_state_job_valid", "track_state_job_ready")}
         self.missing = [name for name, signal in self.signals.items() if signal is None]
         self.reads = []
         self.contexts = []
+        self.jobs = []
+        self.hold_at_jobs = set()
 
     async def run(self):
         s = self.signals
@@ -38,6 +40,12 @@ class StateReadProbe:
             if int(s["state_store_req_valid"].value) and int(s["state_store_req_ready"].value):
                 request = s["state_store_req"].value
                 self.reads.append((self.tb.cycle, int(request) >> (len(request) - 1) & 1))
+            if int(s["track_state_job_valid"].value) and int(s["track_state_job_ready"].value):
+                self.jobs.append(self.tb.cycle)
+                # Hold the record writes in the cycle of the job, before its record reaches the bus
+                if len(self.jobs) in self.hold_at_jobs:
+                    self.tb.memory.awready_probability = 0.0
+                    self.tb.log.info("cycle %d: record writes held from job %d on", self.tb.cycle, len(self.jobs))
             if int(s["ingest_state_ctx_take"].value):
                 context = s["ingest_state_ctx"].value
                 value, width = int(context), len(context)
@@ -149,10 +157,16 @@ def cut_beats(image, cause):
 
 @cocotb.test(timeout_time=120, timeout_unit="ms")
 async def aborted_frame_under_tracker_delays(dut):
-    """A frame aborted on its last line, after its aperture rows, with the frame before it tracked early or late"""
+    """A frame aborted on its last line, after its aperture rows, with the frame before it tracked early or late
+
+    The cases are timed from what the stream shows, so that every seed has both. A case with idle
+    cycles before it sends its last line only once the discriminator has read its aperture rows. A
+    held case stops the record writes in the cycle of the job of the third tracked frame before the
+    frame ahead of it, so the track table holds that frame's job, and releases them once the abort
+    was taken and its cycles have passed."""
     seed = run_seed(3202)
     width, height, ions = 64, 16, 4
-    # (idle cycles before the aborted frame, cycles that record writes are held around it)
+    # (idle cycles before the aborted frame, cycles from its cut until the record writes are released)
     delays = ((0, 0), (0, 8000), (600, 0), (0, 16000), (1500, 0))
     xs = np.array([10.0, 24.0, 38.0, 53.0])
     ys = np.full(ions, 8.0) + np.random.default_rng(seed).normal(0.0, 0.2, ions)
@@ -180,27 +194,53 @@ async def aborted_frame_under_tracker_delays(dut):
     if not probe.missing:
         cocotb.start_soon(probe.run())
 
-    # Send the plan: each aborted frame follows a clean frame after its delay. Holding the record
-    # writes holds the track table's jobs, so the discriminator learns the tracks late.
-    async def release_writes(cycles):
+    # Hold the record writes of a held case from the job of the third tracked frame before the one
+    # ahead of the abort. Those records then fill both staging buffers and stall the record of the
+    # frame two before the abort, and the track table keeps the job that the abort's frame waits for.
+    tracked = [number for number, kind in enumerate(plan) if kind == "clean"]
+    cuts = [number for number, kind in enumerate(plan) if kind != "clean"]
+    for number, (_, hold) in zip(cuts, delays):
+        if hold:
+            trigger = [frame for frame in tracked if frame < number - 1][-3]
+            probe.hold_at_jobs.add(tracked.index(trigger) + 1)
+
+    async def release_writes(cycles, abort_beats, limit=40_000):
         await tb.wait_cycles(cycles)
+        waited = 0
+        while len(tb.camera.taken) < abort_beats and waited < limit:
+            await tb.wait_cycles(32)
+            waited += 32
+        if len(tb.camera.taken) < abort_beats:
+            tb.log.warning("cycle %d: record writes released before the abort was taken", tb.cycle)
         tb.memory.awready_probability = 1.0
 
+    async def wait_reads(number, limit=20_000):
+        waited = 0
+        while not probe.missing and not probe.reads_before(number, tb.cycle) and waited < limit:
+            await tb.wait_cycles(32)
+            waited += 32
+
+    # Send the plan. A case with idle cycles keeps its last line until the discriminator has read
+    # the frame's apertures, and a held case is cut while the record writes are still held.
     aborted = []
     delay_of = {}
     for number, (kind, image) in enumerate(zip(plan, images)):
         if kind == "clean":
-            if number + 2 < count and plan[number + 2] != "clean" and delays[len(aborted)][1]:
-                await wait_camera(tb)
-                tb.memory.awready_probability = 0.0
             tb.camera.send(frame_beats(image))
             continue
         await wait_camera(tb)
         delay, hold = delays[len(aborted)]
         await tb.wait_cycles(delay)
-        tb.camera.send(cut_beats(image, kind))
+        beats = cut_beats(image, kind)
+        abort_beats = len(tb.camera.taken) + len(beats) + (kind == "line_count")
+        if delay:
+            tb.camera.send(beats[:(height - 1) * width])
+            await wait_camera(tb)
+            await wait_reads(number)
+            beats = beats[(height - 1) * width:]
+        tb.camera.send(beats)
         if hold:
-            cocotb.start_soon(release_writes(hold))
+            cocotb.start_soon(release_writes(hold, abort_beats))
         aborted.append((number, kind))
         delay_of[number] = (delay, hold)
     await drain(tb, host)

@@ -1,5 +1,6 @@
 """State report latency, 2D throughput and record latency with discrimination on, on 512x64 frames"""
 
+import copy
 import time
 
 import cocotb
@@ -33,6 +34,28 @@ def lattice_frames(columns, rows, count, seed, bottom):
                              photons=photons, sigma=sigmas, background=background)
         images.append(frames.render(truth, HEIGHT, WIDTH, rng))
     return images
+
+
+def tracked_lattice(tb, columns, count, seed, bottom, draws=16):
+    """Frames of a one-row lattice that the model tracks in full on its own fit, and the seed they came from.
+
+    The lattice is drawn from seed, then from seed + 1, seed + 2 and so on, and the first draw whose
+    frames a copy of the configured model holds columns tracks on is kept. A draw in which an ion
+    stays untracked cannot show the latency of a full report."""
+    for draw in range(draws):
+        images = lattice_frames(columns, 1, count, seed + draw, bottom)
+        model = copy.deepcopy(tb.model)
+        model.ion_source = None
+        beats = []
+        for image in images:
+            beats += frame_beats(image)
+        model.push_beats(beats)
+        model.flush()
+        held = [len(state.tracks) for state in model.discriminator.history]
+        tb.log.info("lattice from seed %d: the model holds %s tracks per frame", seed + draw, held)
+        if max(held, default=0) == columns:
+            return images, seed + draw
+    raise AssertionError(f"no lattice from seeds {seed} to {seed + draws - 1} is tracked in full by the model")
 
 
 async def bring_up_heavy(dut, seed, ions, mode=0, watchdog=800_000, poll_cycles=2000):
@@ -72,11 +95,16 @@ async def send_back_to_back(tb, images):
 
 @cocotb.test(timeout_time=600, timeout_unit="ms")
 async def report_latency_32_ions_linear(dut):
-    """32 ions on the last rows of back-to-back 512x64 frames: each state report within 1,000 cycles of the last pixel"""
+    """32 ions on the last rows of back-to-back 512x64 frames: each state report within 1,000 cycles of the last pixel
+
+    The lattice is the first draw that the model tracks in full (see tracked_lattice), so the run
+    still checks that the block holds all 32 tracks."""
     seed = run_seed(2501)
     started = time.time()
     tb, host = await bring_up_heavy(dut, seed, 32)
-    images = lattice_frames(32, 1, 4, seed, HEIGHT - 5.0)
+    tb.require_model()
+    images, drawn = tracked_lattice(tb, 32, 4, seed, HEIGHT - 5.0)
+    dut._log.info("lattice drawn from seed %d", drawn)
     first, count = await send_back_to_back(tb, images)
     await drain(tb, host, limit=200_000)
     latencies = report_latencies(tb, first, len(images))

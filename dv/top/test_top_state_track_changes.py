@@ -219,6 +219,8 @@ async def aborted_frame_under_tracker_delays(dut):
         while not probe.missing and not probe.reads_before(number, tb.cycle) and waited < limit:
             await tb.wait_cycles(32)
             waited += 32
+        if not probe.missing and not probe.reads_before(number, tb.cycle):
+            tb.log.warning("cycle %d: frame %d cut with no aperture read after %d cycles", tb.cycle, number, waited)
 
     # Send the plan. A case with idle cycles keeps its last line until the discriminator has read
     # the frame's apertures, and a held case is cut while the record writes are still held.
@@ -259,8 +261,10 @@ async def aborted_frame_under_tracker_delays(dut):
         reads = probe.reads_before(number, end_cycle) if not probe.missing else None
         early += bool(reads)
         late += reads == 0
-        dut._log.info("frame %d (%s after %d idle cycles, writes held %d cycles): %s aperture reads before its "
-                      "abort in cycle %d", number, kind, *delay_of[number], reads, end_cycle)
+        delay, hold = delay_of[number]
+        held = f"record writes released {hold} cycles after the cut at the earliest" if hold else "writes not held"
+        dut._log.info("frame %d (%s after %d idle cycles, %s): %s aperture reads before its abort in cycle %d",
+                      number, kind, delay, held, reads, end_cycle)
         tb.checker.expect(number not in reports, tb.cycle, f"state report for aborted frame {number}")
         tb.checker.expect(any(event & 0xFFFFFFFF == number for event in errors), tb.cycle,
                           f"no error event for aborted frame {number}")

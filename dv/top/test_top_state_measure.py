@@ -39,9 +39,9 @@ def lattice_frames(columns, rows, count, seed, bottom):
 def tracked_lattice(tb, columns, count, seed, bottom, draws=16):
     """Frames of a one-row lattice that the model tracks in full on its own fit, and the seed they came from.
 
-    The lattice is drawn from seed, then from seed + 1, seed + 2 and so on, and the first draw whose
-    frames a copy of the configured model holds columns tracks on is kept. A draw in which an ion
-    stays untracked cannot show the latency of a full report."""
+    The lattice is drawn from seed, then from seed + 1, seed + 2 and so on, and the first draw on
+    whose frames after the first a copy of the configured model holds columns tracks is kept. A
+    draw in which an ion stays untracked cannot show the latency of a full report."""
     for draw in range(draws):
         images = lattice_frames(columns, 1, count, seed + draw, bottom)
         model = copy.deepcopy(tb.model)
@@ -53,7 +53,7 @@ def tracked_lattice(tb, columns, count, seed, bottom, draws=16):
         model.flush()
         held = [len(state.tracks) for state in model.discriminator.history]
         tb.log.info("lattice from seed %d: the model holds %s tracks per frame", seed + draw, held)
-        if max(held, default=0) == columns:
+        if held[1:] and all(tracks == columns for tracks in held[1:]):
             return images, seed + draw
     raise AssertionError(f"no lattice from seeds {seed} to {seed + draws - 1} is tracked in full by the model")
 
@@ -118,7 +118,9 @@ async def report_latency_32_ions_linear(dut):
                       f"state report latencies {latencies}, limit {REPORT_LIMIT}")
     tb.sync_model()
     held = [len(state.tracks) for state in tb.model.discriminator.history]
-    tb.checker.expect(max(held) == 32, tb.cycle, f"the model held {held} tracks per frame, not 32")
+    dut._log.info("tracks held per frame: %s", held)
+    tb.checker.expect(len(held) == len(images) and all(tracks == 32 for tracks in held[1:]), tb.cycle,
+                      f"the model held {held} tracks per frame, not 32 from the second frame on")
     await finish(tb, host)
 
 

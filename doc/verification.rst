@@ -444,9 +444,12 @@ records and events of the faulty copies still equal the model's.
 
 Every state row was run once at each ``PXT_SEED`` from 1 to 6 on the final
 RTL of the level window (``PXT_SEED=N make test-ID``). Each run is one row
-with all its testcases. Two testcases failed, each at one seed and each on
-its own check that the drawn scene reaches the test's point, with the block
-still equal to the model. Both are listed in :doc:`known_issues`.
+with all its testcases. Two testcases failed then, each at one seed and each
+on its own check that the drawn scene reaches the test's point, with the
+block still equal to the model. Both scenes were changed afterwards, and
+``top.state_measure`` and ``top.state_track_changes`` were run again at every
+seed on the later RTL with the fitter's width rounds. Their rows give these
+later runs.
 
 .. list-table:: State rows at seeds 1 to 6
    :header-rows: 1
@@ -475,20 +478,27 @@ still equal to the model. Both are listed in :doc:`known_issues`.
      - Passed at every seed
    * - ``top.state_measure``
      - 3
-     - Passed at seeds 1, 2, 4, 5 and 6. At seed 3
-       ``report_latency_32_ions_linear`` failed its own check that the
-       scene holds 32 tracks: the chain drawn at that seed left one ion
-       untracked (31 tracks), in the model as in the block, and the worst
-       report latency was 400 cycles. The other two testcases passed.
+     - Passed at every seed, with a worst state report latency of 413
+       cycles. ``report_latency_32_ions_linear`` keeps the first lattice
+       on which a copy of the model holds 32 tracks in every frame after
+       the first. The first draw was kept at seeds 1, 2, 4 and 6. At seed
+       3 the dimmest ion of the first draw (507 photons) was never
+       detected, in the model and in the block before the change, so the
+       second draw was kept. At seed 5 the first two draws held 31 tracks
+       in the second frame and the third was kept. Before the change, seed
+       5 passed on the first draw, because only one frame had to hold 32
+       tracks.
    * - ``top.state_track``
      - 3
      - Passed at every seed
    * - ``top.state_track_changes``
      - 2
-     - Passed at seeds 1 to 5. At seed 6 ``aborted_frame_under_tracker_delays``
-       failed its own check that the scene reaches its point: all five
-       aborted frames had their aperture rows read before the abort, and
-       none after it. ``origin_and_mode_changes`` passed.
+     - Passed at every seed. In ``aborted_frame_under_tracker_delays`` the
+       two frames cut while the record writes were held had no aperture
+       read before their abort, and the two sent after idle cycles had 20.
+       The frame cut without a delay had 17 to 20 reads before its abort,
+       and none at seed 4. Before the change, seed 6 had every aborted
+       frame read before its abort.
    * - ``top.state_levels``
      - 2
      - Passed at every seed

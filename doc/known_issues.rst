@@ -184,19 +184,13 @@ or ``ID::testcase`` for one testcase.
        the 60 sequences of ``make state-study`` judge it. The study runs on
        the reference model, not on the RTL, whose agreement with the model
        is checked bit for bit by the top-level tests.
-   * - Seeds of two state scenes
-     - Every state and neighbour-lane row was run at ``PXT_SEED`` 2 to 6
-       (see :doc:`verification`, Top-level tests). Two scenes fail their own checks
-       at one seed each, while the block still equals the model. At seed 6
-       ``top.state_track_changes::aborted_frame_under_tracker_delays`` has
-       the aperture rows of all five aborted frames read before the abort,
-       so it shows no frame read after it. At seed 3
-       ``top.state_measure::report_latency_32_ions_linear`` draws a chain
-       that leaves one of 32 ions untracked, in the model as in the block.
-       At seed 2 ``fit.motion::test_estimate_lane_counts`` finds one
-       position 0.0161 pixel from the float64 model, on an ion with 25
-       neighbours whose amplitude fell to 1 in round 1 (the case of the
-       clamped amplitude above).
+   * - Lane count position at seed 2
+     - Every neighbour-lane row was run at ``PXT_SEED`` 2 to 6 (see
+       :doc:`verification`, Top-level tests). At seed 2
+       ``fit.motion::test_estimate_lane_counts`` finds one position 0.0161
+       pixel from the float64 model, on an ion with 25 neighbours whose
+       amplitude fell to 1 in round 1 (the case of the clamped amplitude
+       above).
    * - Level window reads that meet a renumbering
      - ``top.state_levels::reads_meet_renumbering`` reads the level window
        back to back while two ions are lost and two new tracks are sorted

@@ -474,8 +474,9 @@ with all its testcases. Two testcases failed then, each at one seed and each
 on its own check that the drawn scene reaches the test's point, with the
 block still equal to the model. Both scenes were changed afterwards, and
 ``top.state_measure`` and ``top.state_track_changes`` were run again at every
-seed on the later RTL with the fitter's width rounds. Their rows give these
-later runs.
+seed on the RTL with the fitter's width rounds, before the warm-up of the
+micromotion average changed the track table. Their rows give these later
+runs. At the default seed both also run in ``make test`` on the final RTL.
 
 .. list-table:: State rows at seeds 1 to 6
    :header-rows: 1

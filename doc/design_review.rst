@@ -8,12 +8,12 @@ design against the requirements, and cases 18 to 21 by a review of the built
 fitter against a float64 run of its algorithm. Cases 23 to 29 are
 weaknesses that the known issues listed before and faults that a later
 line-by-line review of the solver and the proofs found. Cases 30 to 35
-come from a review of two later changes of the plan: every qualifying
+come from a review of two later changes of the design: every qualifying
 neighbour subtracted in parallel lanes, and the state discriminator. Cases
-36 to 41 come from the review of the micromotion estimator's plan. The
-table keeps each failing case, its
-severity, the fix and the test or run that covers it, named by its row in the
-tests lists and its testcase.
+36 to 40 come from the review of the micromotion estimator's design, and
+case 41 from its timing estimate. The table keeps each failing case, its
+severity, the fix and the test or run that covers it, named by its row in
+the tests lists and its testcase.
 
 .. list-table::
    :header-rows: 1
@@ -173,8 +173,9 @@ tests lists and its testcase.
        six neighbours puts the fitter at about 8,900 cycles and the record
        near the 20,000-cycle limit.
      - medium
-     - Measured on the densest chain that the detector resolves (one to four
-       neighbours an ion): 13,487 cycles. The six-neighbour case is not
+     - Measured on the densest chain that the detector resolves (5 widths,
+       two neighbours an ion): 10,114 cycles with four position and two
+       width rounds (``make test-top.measure``). The six-neighbour case is not
        reached at the top level (:doc:`known_issues`).
      - ``top.measure::latency_32_ions_dense``, ``fit.review::test_cycle_formula``
    * - 21
@@ -356,7 +357,7 @@ tests lists and its testcase.
        list.
      - ``make motion-study`` at both settings
    * - 40
-     - The plan asked for per-ion vx, vy and flags bit exact with a model
+     - The design first asked for per-ion vx, vy and flags bit exact with a model
        whose fitter is float64 only, so averages, alarms and events could
        not be checked bit for bit near any limit.
      - medium

@@ -422,8 +422,8 @@ The fit runs in fixed point. The formats below are those of the hardware.
        leaves a relative error below ``4e-5`` before the rounding.
    * - Ratio ``r = 2^k / s`` of an axis
      - unsigned Q2.16
-     - In [1.9, 3.8], the square of the Newton-Raphson result times 2, 4
-       or 8
+     - In [1.9, 3.8] before rounding (at most 3.8 + 2^-13 after it), the
+       square of the Newton-Raphson result times 2, 4 or 8
    * - Width factor ``w = t r``
      - signed Q9.14
      - Takes the place of ``u`` in the own model's factors of a width round
@@ -1331,12 +1331,13 @@ after the queue hands the system over, so 92 to 96 cycles after it arrives.
 A width round uses the same pipeline and schedule. Its own-model factors
 carry ``w = t * r`` in place of ``u``, where ``t = (X - x)^2 / (2 s)`` is the
 exponential table's argument and ``r = 2^k / s`` is the ratio of the axis,
-with ``k`` chosen so that ``r`` lies in [1.9, 3.8]. The width column of
+with ``k`` chosen so that ``r`` lies in [1.9, 3.8] (its rounding can pass
+3.8 by a few units in the last place). The width column of
 ``J`` is then ``(A / 2^k) * G * w``, so the row pipeline sums ``G * w``
 where a position round sums ``G * u``, and the solver takes ``a = A`` and
 shifts each width step back by ``k`` more places. The range of ``r`` is the
-largest in which ``(G * w)^2``, at most ``(0.368 r)^2``, stays within the
-factor format. A smaller ``r`` leaves the factors of a window near the ion
+largest in which ``(G * w)^2``, at most ``(0.368 r)^2`` and so below 1.96,
+stays within the factor format. A smaller ``r`` leaves the factors of a window near the ion
 with too few bits, and a window whose width column is exactly a multiple
 of the amplitude column then misses the pivot test. The update then clips the two steps to ``C``
 and clamps the squared widths to the band of the ion's species instead of

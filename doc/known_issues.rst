@@ -29,9 +29,9 @@ or ``ID::testcase`` for one testcase.
        the machine short of memory (placement held 7.5 GB beside other runs).
        It was not tried again on the 1,008,413-cell netlist of release 1.1
        or the 1,070,165-cell netlist of this release. All 12 units are
-       routed one by one from the same
-       configuration and constraints instead (see :doc:`synthesis`,
-       Layout), which the requirements allow past 40,000 cells.
+       routed one by one from the same configuration and constraints
+       instead (see :doc:`synthesis`, Layout), which is allowed past 40,000
+       cells.
    * - Gate-level simulation of a routed ``pxt_top``
      - No routed ``pxt_top`` exists, so the synthesized netlist of this
        release was run instead (``make gate-sim GATE_NETLIST=synth`` with
@@ -66,8 +66,9 @@ or ``ID::testcase`` for one testcase.
        six neighbours. With the default registers and 2,000 to 5,000
        photons, all 32 ions are resolved only from about 5 widths (6
        pixels), where each ion has two neighbours, and
-       ``top.measure::latency_32_ions_dense`` measures that chain at 8,580
-       cycles. At 4 widths the detector resolves 20 to 26 ions, at 3 widths
+       ``top.measure::latency_32_ions_dense`` measures that chain at 10,114
+       cycles with four position and two width rounds (``make
+       test-top.measure``). At 4 widths the detector resolves 20 to 26 ions, at 3 widths
        10 to 12. The fitter's worst case of 63 neighbours an ion is measured
        on the fitter alone (``make test-fit.review``, 21,690 cycles for 64
        ions and four rounds).
@@ -262,4 +263,23 @@ or ``ID::testcase`` for one testcase.
      - No port or register shows when a bank is released, so
        ``top.measure`` reads the frame store's bank status through the
        design hierarchy for its bank margin.
-
+   * - Fitter estimate mask without a reset
+     - ``estimated_q`` in ``pxt_fitter.sv``, the mask of ions whose species
+       takes the width rounds, is written only when the engine starts a
+       frame and has no reset, so the reset of its population count takes
+       no effect and the count is unknown until the first fitted frame.
+       Nothing reads either before that frame, so no result is wrong. It
+       was found in a reading of the RTL after its layout and was left
+       alone, because a change would need the fitter laid out and proved
+       again.
+   * - Species pass counter of the width rounds
+     - The counter that loads each species' ratio and shift in
+       ``pxt_fit_motion.sv`` is three bits wide and compared with
+       ``MaxSpecies``. It is right for the four species of this design, but
+       with eight species the comparison constant would wrap to 0 and the
+       last species would keep a stale ratio. Its width should come from
+       ``MaxSpecies``. A few widths in ``pxt_fit_motion.sv``,
+       ``pxt_fit_rsqrt.sv`` and ``pxt_fit_out.sv`` are also written as bare
+       numbers, and some step comments there and in
+       ``pxt_track_motion.sv`` are not verb labels. These were left for the
+       same reason.

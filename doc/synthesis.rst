@@ -141,7 +141,9 @@ Results
 -------
 
 The spare time is that of a build for speed, from the ``clock`` line. Area
-includes the macros.
+includes the macros. Before the micromotion estimator, ``make synth`` on
+release 1.1 gave 1,008,413 cells for ``pxt_top``, 359,309 for
+``pxt_fitter`` and 138,367 for ``pxt_track``.
 
 .. list-table:: Slow corner (SS, RVT), 3.0 ns clock
    :header-rows: 1
@@ -511,7 +513,7 @@ that these units do not read.
      - +7.2
      - 0
      - 0
-     - final
+     - 1.2
      - ``make pnr-pxt_fitter``
    * - ``pxt_state``
      - 44,950
@@ -521,7 +523,7 @@ that these units do not read.
      - +17.5
      - 0
      - 0
-     - final
+     - 1.2
      - ``make pnr-pxt_state``
    * - ``pxt_track``
      - 252,287
@@ -531,7 +533,7 @@ that these units do not read.
      - +17.0
      - 0
      - 0
-     - final
+     - 1.2
      - ``make pnr-pxt_track``
    * - ``pxt_assign``
      - 163,078
@@ -561,7 +563,7 @@ that these units do not read.
      - +19.1
      - 0
      - 0
-     - final
+     - 1.2
      - ``make pnr-pxt_result``
    * - ``pxt_regs``
      - 16,156
@@ -571,7 +573,7 @@ that these units do not read.
      - +21.6
      - 0
      - 0
-     - final
+     - 1.2
      - ``make pnr-pxt_regs``
 
 .. list-table:: Utilization, power and run time of the unit layouts
@@ -833,8 +835,9 @@ the permutation unit's used up its 1,800 s with five compare points
 undecided. ``EQ_ROUTED_HINTS=1`` gives the checker the stages of
 ``make equiv-<unit>`` as hints. For both units that run wrote the same
 netlist, byte for byte, as the synthesis that fed the layout, and with its
-hints the check passed in about 10 minutes for the fitter and 5 for the
-permutation unit, on 4 threads.
+hints the check passed in 866 s on 8 threads for the fitter of this
+release and in about 5 minutes on 4 threads for the permutation unit of
+release 1.1.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

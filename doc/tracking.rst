@@ -307,7 +307,7 @@ so that the early estimates weigh about alike instead of the first one
 weighing most. From then on the average moves at the rate ``2^-k``, which
 it has done for ``2^(k-1)`` estimates when the count first allows the alarm
 (``c >= 2^k``). With ``k = 0`` every estimate replaces the average. The
-warm-up is this design's choice where the plan gives only the rate: with
+warm-up is a choice of this design, beside the rate: with
 the first estimate at full weight it would still weigh about 0.38 at frame
 16 with ``k = 4``, and ``make motion-study`` measured the alarm with both
 rules (see :doc:`fitter`, Micromotion study). A lost track, and every track of a

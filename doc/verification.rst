@@ -13,7 +13,9 @@ PSF integral, and pixel loops and brute-force level sweeps for the state
 discriminator. The synthetic frames
 (``dv/model/frames.py``) are made with NumPy at fixed named seeds: Gaussian
 PSF width 1.2 to 2.0 pixels, 500 to 5,000 photons per ion and Poisson
-background of 2 to 20 photons per pixel.
+background of 2 to 20 photons per pixel. The PSF is integrated over each
+pixel, and a moving ion is the average of 32 phases of a sinusoidal motion
+along its direction (see :doc:`fitter`, Micromotion study).
 
 Every test runs with the bound checker modules of ``dv/checkers`` compiled
 in. They carry the handshake rules of every valid/ready interface, the AXI4
@@ -306,8 +308,8 @@ lists every testcase.
      - Record latency on 128x32 frames, and back-to-back 512x64 frames with
        ``tready`` high throughout
    * - ``top.regs``
-     - Register access at the top level, the ``STATE_*`` registers, and
-       ``VERSION`` read as release 1.1
+     - Register access at the top level, the ``STATE_*`` registers, the
+       ``MOTION_*`` reset values, and ``VERSION`` read as release 1.2
    * - ``top.random``
      - Constrained-random regression over many frames with malformed frames,
        commits, and random backpressure on every port
@@ -761,6 +763,12 @@ is proved. The job and its log are in ``build/mutants/<id>-eqy/``.
      - 7
      - 0
      - 0
+   * - by hand on the warm-up's shift (1, 1)
+     - 2
+     - 0
+     - 2
+     - 0
+     - 0
 
 The table holds 49 rows: 47 killed and two waived as equivalent, each
 proved by eqy. The main-path row ``m08`` left
@@ -1080,7 +1088,7 @@ The environment is restricted by these assumptions:
   row number that never decreases within a frame, each of the three readers
   releases a bank once and only after it is complete, and no reader asks
   for a bank that it has released or releases in the same cycle.
-* Result writer: a record of at most 132 words, a fixed ``RING_SLOTS`` of 2
+* Result writer: a record of at most 196 words, a fixed ``RING_SLOTS`` of 2
   or more, and a write response only for a burst whose address was
   accepted. The last rule is looser than AXI, which also waits for the data.
 * Calibration fetch: a window of 16 to 512 by 8 to 128 pixels, and map
@@ -1701,7 +1709,7 @@ shows on Verilator alone. The gate-level runs and the layouts are described in
 :doc:`synthesis`.
 
 The studies are not part of CI either. ``make accuracy`` runs the fitter's
-accuracy test on 6,000 ions, ``make fit-study`` compares the fitter's round
+accuracy test on 6,055 ions, ``make fit-study`` compares the fitter's round
 schemes with a joint least-squares fit in float64, and ``make state-study``
 measures the discrimination targets of :doc:`state` on 60 synthetic readout
 sequences with the reference model alone, writing its results to

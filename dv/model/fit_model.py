@@ -131,9 +131,10 @@ class MotionResult:
     ``vx``, ``vy`` are sx - b_s and sy - b_s in float64, ``vx_code`` and
     ``vy_code`` the signed Q5.9 integers of the ion beat. ``steps`` holds
     the damped, unclipped (dsx, dsy, dA, dB) of every width round (None
-    when singular) and ``step`` the last of them, ``moved`` the last
-    round's sx + cx and sy + cy before the band, and ``history`` the
-    parameters (None when singular) and pivot ratio of every width round."""
+    when singular) and ``step`` the last of them. ``moves`` holds every
+    round's sx + cx and sy + cy before the band (None when singular) and
+    ``moved`` the last round's, and ``history`` the parameters (None when
+    singular) and pivot ratio of every width round."""
     estimated: bool = False
     converged: bool = False
     clipped: bool = False
@@ -149,6 +150,7 @@ class MotionResult:
     vy_code: int = 0
     step: tuple = None
     steps: list = field(default_factory=list)
+    moves: list = field(default_factory=list)
     moved: tuple = None
     pivot_ratio: float = 0.0
     history: list = field(default_factory=list)
@@ -447,6 +449,7 @@ def width_fit(ions, cfg, neighbours, grids, data, valid, position_params, width_
     clipped = [False] * len(ions)
     singular = [False] * len(ions)
     steps = [[] for _ in ions]
+    moves = [[] for _ in ions]
     history = [[] for _ in ions]
 
     for round_index in range(width_rounds):
@@ -473,6 +476,7 @@ def width_fit(ions, cfg, neighbours, grids, data, valid, position_params, width_
                 singular[i] = True
                 last[i] = (None, None, ratio)
                 steps[i].append(None)
+                moves[i].append(None)
                 history[i].append((None, ratio))
                 continue
 
@@ -496,6 +500,7 @@ def width_fit(ions, cfg, neighbours, grids, data, valid, position_params, width_
                 clipped[i] = True
             last[i] = (tuple(float(v) for v in step), moved, ratio)
             steps[i].append(last[i][0])
+            moves[i].append(moved)
             history[i].append((params[i].copy(), ratio))
 
     threshold = cfg.width_threshold
@@ -514,7 +519,7 @@ def width_fit(ions, cfg, neighbours, grids, data, valid, position_params, width_
             sx=float(sx), sy=float(sy), amplitude=float(amplitude), background=float(background),
             vx=float(sx - base), vy=float(sy - base),
             vx_code=to_q9(sx - base), vy_code=to_q9(sy - base),
-            step=step, steps=steps[i], moved=moved, pivot_ratio=float(ratio),
+            step=step, steps=steps[i], moves=moves[i], moved=moved, pivot_ratio=float(ratio),
             history=history[i],
         ))
     return results

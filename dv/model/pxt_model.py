@@ -1,5 +1,6 @@
 # Pyroxenite-ICT reference model
 
+from collections import Counter
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -1032,14 +1033,33 @@ def _band_edges(context, species):
     return sigma * sigma / 2.0, sigma * sigma + 2.5
 
 
-def compare_motion(context, number, ion, motion, deviations=None):
+def _clip_undecided(context, species, motion):
+    """True when no width round clears a clip limit by more than MOTION_TOLERANCE and one lies within it.
+
+    Singular rounds take no part, and a clear clip in any round decides the
+    sticky flag whatever the other rounds come near."""
+    import fit_model
+
+    low, high = _band_edges(context, species)
+    margins = []
+    for step, moved in zip(motion.steps, motion.moves):
+        if step is None:
+            continue
+        margins += [abs(step[k]) - fit_model.WIDTH_STEP_LIMIT for k in (0, 1)]
+        margins += [max(low - value, value - high) for value in moved]
+    return (max(margins, default=-1.0) <= MOTION_TOLERANCE
+            and any(abs(margin) <= MOTION_TOLERANCE for margin in margins))
+
+
+def compare_motion(context, number, ion, motion, deviations=None, cases=None):
     """Differences between an ion's motion estimate and the float64 width rounds.
 
     Values must lie within MOTION_TOLERANCE px^2 and flags must agree,
-    except where the model's pivot ratio, the step of any round or the
-    widths lie within that tolerance of the limit that decides them.
-    deviations receives the (vx, vy) offset in px^2 of every estimate
-    compared."""
+    except where the model's pivot ratio, a step or a width before the band
+    in a round that was not singular lies within that tolerance of the limit
+    that decides them. deviations receives the (vx, vy) offset in px^2 of
+    every estimate compared, and cases, a Counter, counts the estimates whose
+    last width round is singular and those of them with a clip before."""
     messages = []
     label = f"ion {number}"
     estimated = bool(ion.motion_flags & MOTION_ESTIMATED)
@@ -1069,34 +1089,31 @@ def compare_motion(context, number, ion, motion, deviations=None):
                             f"off by {abs(offsets[-1]):.4f}")
     if deviations is not None:
         deviations.append(tuple(offsets))
-    step = motion.step
-    if step is None:
-        return messages
 
-    # Compare flags unless the model lies at their limit
+    # Count the singular last rounds
+    step = motion.step
+    if step is None and cases is not None:
+        cases["singular last round"] += 1
+        cases["clip before a singular last round"] += int(motion.clipped)
+
+    # Compare converged, cleared by a singular last round and forgiven only at its threshold
     threshold = context.motion_converge / 4096
     converged = bool(ion.motion_flags & MOTION_CONVERGED)
-    near = any(abs(abs(step[k]) - threshold) <= MOTION_TOLERANCE for k in (0, 1))
+    near = step is not None and any(abs(abs(step[k]) - threshold) <= MOTION_TOLERANCE for k in (0, 1))
     if converged != motion.converged and not near:
+        where = "last round singular" if step is None else f"step {step[0]:.4f}, {step[1]:.4f}"
         messages.append(f"{label}: motion converged {int(converged)}, model {int(motion.converged)} "
-                        f"(step {step[0]:.4f}, {step[1]:.4f})")
+                        f"({where})")
 
-    # The clip is sticky, so a step near it in any round can decide the flag
-    low, high = _band_edges(context, ion.species)
-    widths = [value for params, _ in motion.history if params is not None for value in params[:2]]
-    steps = [step] + [taken for taken in motion.steps if taken is not None]
-    near = (any(abs(abs(taken[k]) - 2.0) <= MOTION_TOLERANCE
-                for taken in steps for k in (0, 1))
-            or any(abs(value - edge) <= MOTION_TOLERANCE for value in list(motion.moved) + widths
-                   for edge in (low, high)))
+    # Compare clipped over the rounds that were not singular, forgiven only at a limit no round clears
     clipped = bool(ion.motion_flags & MOTION_CLIPPED)
-    if clipped != motion.clipped and not near:
+    if clipped != motion.clipped and not _clip_undecided(context, ion.species, motion):
         messages.append(f"{label}: motion clipped {int(clipped)}, model {int(motion.clipped)}")
     return messages
 
 
 def compare_ions(context, codes, candidates, results, seen, seen_status, deviations=None,
-                 motion_deviations=None):
+                 motion_deviations=None, motion_cases=None):
     """Differences between the ions seen and the float64 models, as messages.
 
     A candidate whose score code lies within SCORE_TOLERANCE of the
@@ -1105,7 +1122,7 @@ def compare_ions(context, codes, candidates, results, seen, seen_status, deviati
     again with the ions the block accepted. The window centre of an ion is
     not seen, so an ion that misses with the model's own placement is fitted
     with each tied placement in turn, and the closest result counts. deviations, a list, receives the (x, y) offset
-    in pixels of every ion compared."""
+    in pixels of every ion compared, and motion_deviations and motion_cases go to compare_motion."""
     messages = check_score_fields(context, seen)
     species_count = _species_used(context)
     threshold = _signed(context.match_threshold, 16)
@@ -1190,7 +1207,7 @@ def compare_ions(context, codes, candidates, results, seen, seen_status, deviati
                                 f"model {want:.4f}, off by {abs(got / 256 - want):.4f} px")
         if ion.crowded != fit.crowded:
             messages.append(f"ion {number}: crowded {int(ion.crowded)}, model {int(fit.crowded)}")
-        messages += compare_motion(context, number, ion, fit.motion, motion_deviations)
+        messages += compare_motion(context, number, ion, fit.motion, motion_deviations, motion_cases)
 
         # Flags may differ only where the model's quantity lies at its limit
         ratio = fit.pivot_ratio
@@ -1530,6 +1547,7 @@ class PxtModel:
         self.ion_mismatches = []
         self.position_deviations = []
         self.motion_deviations = []
+        self.motion_cases = Counter()
 
         # Framing
         self.state = IDLE
@@ -1935,7 +1953,8 @@ class PxtModel:
         if observed is not None:
             ions, seen_status = ions_from_stream(observed)
             for message in compare_ions(context, codes, candidates, results, ions, seen_status,
-                                        self.position_deviations, self.motion_deviations):
+                                        self.position_deviations, self.motion_deviations,
+                                        self.motion_cases):
                 self.ion_mismatches.append((context.frame_num, message))
             ion_overflow = bool(seen_status.get("ion_overflow", ion_overflow))
         else:

@@ -2,6 +2,7 @@
 
 import os
 import sys
+from collections import Counter
 from types import SimpleNamespace
 
 import numpy as np
@@ -618,20 +619,36 @@ def test_width_steps_of_every_round():
     assert again.steps == est.steps
 
 
-def motion_case(steps, ion_clipped):
-    """Hand-made model estimate and ion record at PSF code 0x28, band [3.125, 8.75] px^2."""
+def motion_case(steps, ion_clipped, ion_converged=False):
+    """Hand-made model estimate and ion record at PSF code 0x28, band [3.125, 8.75] px^2.
+
+    A step of None is a singular round, which keeps the widths."""
     variance = 6.25
-    history = []
+    low, high = 3.125, 8.75
+    history, moves = [], []
     sx = sy = variance
+    clipped = False
     for step in steps:
-        sx, sy = sx + np.clip(step[0], -2.0, 2.0), sy + np.clip(step[1], -2.0, 2.0)
+        if step is None:
+            history.append((None, 0.5))
+            moves.append(None)
+            continue
+        moved = (sx + np.clip(step[0], -2.0, 2.0), sy + np.clip(step[1], -2.0, 2.0))
+        sx, sy = (float(np.clip(value, low, high)) for value in moved)
+        clipped |= (max(abs(step[0]), abs(step[1])) > 2.0
+                    or not all(low <= value <= high for value in moved))
         history.append((np.array([sx, sy, 300.0, 2.0]), 0.5))
-    clipped = any(max(abs(step[0]), abs(step[1])) > 2.0 for step in steps)
-    motion = fm.MotionResult(estimated=True, clipped=clipped, sx=sx, sy=sy, amplitude=300.0,
-                             background=2.0, vx=sx, vy=sy, vx_code=fm.to_q9(sx),
-                             vy_code=fm.to_q9(sy), step=steps[-1], steps=list(steps),
-                             moved=(sx, sy), pivot_ratio=0.5, history=history)
-    flags = pm.MOTION_ESTIMATED | (pm.MOTION_CLIPPED if ion_clipped else 0)
+        moves.append(moved)
+    last = steps[-1]
+    converged = last is not None and max(abs(last[0]), abs(last[1])) < 0x40 / 4096
+    motion = fm.MotionResult(estimated=True, converged=converged, clipped=clipped,
+                             singular=any(step is None for step in steps), sx=sx, sy=sy,
+                             amplitude=300.0, background=2.0, vx=sx, vy=sy, vx_code=fm.to_q9(sx),
+                             vy_code=fm.to_q9(sy), step=last, steps=list(steps), moves=moves,
+                             moved=moves[-1], pivot_ratio=0.5, history=history)
+    flags = (pm.MOTION_ESTIMATED | (pm.MOTION_CLIPPED if ion_clipped else 0)
+             | (pm.MOTION_CONVERGED if ion_converged else 0)
+             | (pm.MOTION_SINGULAR if motion.singular else 0))
     ion = pm.Ion(x=0, y=0, motion_vx=int(round(sx * 512)), motion_vy=int(round(sy * 512)),
                  motion_flags=flags)
     return motion, ion
@@ -658,6 +675,50 @@ def test_compare_motion_clip_of_any_round():
         assert pm.compare_motion(context, 0, ion, motion) == \
             [f"ion 0: motion clipped {int(not clipped)}, model {int(clipped)}"], first
 
+    # A clear clip decides the flag even where a width ends on the band edge
+    motion, ion = motion_case([(-5.0, 0.2, 1.0, 0.1), (-1.125, 0.1, 1.0, 0.1)], False)
+    assert motion.moves[1][0] == pytest.approx(3.125) and motion.clipped
+    assert pm.compare_motion(context, 0, ion, motion) == ["ion 0: motion clipped 0, model 1"]
+
+    # A width before the band within the tolerance of its edge may go either way
+    for edge_step in (2.5 - tolerance / 2, 2.5 + tolerance / 2):
+        for ion_clipped in (False, True):
+            motion, ion = motion_case([(1.0, 0.2, 1.0, 0.1), (edge_step - 1.0, 0.1, 1.0, 0.1)],
+                                      ion_clipped)
+            assert pm.compare_motion(context, 0, ion, motion) == [], (edge_step, ion_clipped)
+
+
+def test_compare_motion_singular_last_round():
+    context = SimpleNamespace(psf_widths=(0x28,) * 4, motion_converge=0x40)
+    tolerance = pm.MOTION_TOLERANCE
+    cases = Counter()
+
+    # A clip in round 1 stays reported after a singular round 2
+    for first, clipped in ((2.5, True), (1.5, False), (-2.0 - 2 * tolerance, True)):
+        motion, ion = motion_case([(first, 0.2, 1.0, 0.1), None], clipped)
+        assert motion.step is None and motion.clipped == clipped and not motion.converged
+        assert pm.compare_motion(context, 0, ion, motion, cases=cases) == [], first
+        motion, ion = motion_case([(first, 0.2, 1.0, 0.1), None], not clipped)
+        assert pm.compare_motion(context, 0, ion, motion) == \
+            [f"ion 0: motion clipped {int(not clipped)}, model {int(clipped)}"], first
+    assert cases == {"singular last round": 3, "clip before a singular last round": 2}
+
+    # A round-1 step within the tolerance of the clip may go either way
+    for first in (2.0 - tolerance / 2, -2.0 + tolerance / 2):
+        for ion_clipped in (False, True):
+            motion, ion = motion_case([(first, 0.2, 1.0, 0.1), None], ion_clipped)
+            assert pm.compare_motion(context, 0, ion, motion) == [], (first, ion_clipped)
+
+    # Converged is clear after a singular last round, however small the round-1 step
+    motion, ion = motion_case([(0.001, 0.001, 1.0, 0.1), None], False, ion_converged=True)
+    assert pm.compare_motion(context, 0, ion, motion) == \
+        ["ion 0: motion converged 1, model 0 (last round singular)"]
+
+    # Two singular rounds report neither flag
+    motion, ion = motion_case([None, None], True)
+    assert not motion.clipped
+    assert pm.compare_motion(context, 0, ion, motion) == ["ion 0: motion clipped 1, model 0"]
+
 
 def test_width_singular_and_saturated():
     scene = moving_ion(40, 1.5, 3000, 5, 1.0, 0.5)
@@ -668,7 +729,7 @@ def test_width_singular_and_saturated():
     result = fm.fit_frame(scene.ions, [(pix * keep, keep)], cfg)[0]
     est = result.motion
     assert result.singular and est.singular and not est.converged and not est.clipped
-    assert est.steps == [None, None]
+    assert est.steps == [None, None] and est.moves == [None, None]
     assert (est.sx, est.sy) == (cfg.sigma(0) ** 2, cfg.sigma(0) ** 2)
     assert est.saturated
 
@@ -684,6 +745,20 @@ def test_width_singular_and_saturated():
     valid[4, 6] = False
     est = fm.fit_frame(edge.ions, [(pix, valid)], estimating(edge.cfg))[0].motion
     assert est.saturated and not est.singular
+
+
+def test_width_clip_before_singular_round():
+    # A saturated ion of width 1.2 fitted as 2.0 shrinks past the clip, then sees too little light
+    scene = moving_ion(42, 1.2, 1e6, 2, 0.0, 0.0)
+    cfg = estimating(fm.FitConfig(**{**scene.cfg.__dict__, "psf_code": (0x20,) * 4}))
+    result = fm.fit_frame(scene.ions, scene.windows, cfg)[0]
+    est = result.motion
+    first = est.steps[0]
+    assert not result.singular and est.steps[1] is None and est.moves[1] is None
+    assert max(abs(first[0]), abs(first[1])) > fm.WIDTH_STEP_LIMIT + 1.0
+    assert est.moves[0] == pytest.approx((2.0, 2.0)) and (est.sx, est.sy) == (2.0, 2.0)
+    assert est.clipped and est.singular and est.saturated and not est.converged
+    assert est.step is None and est.moved is None
 
 
 def test_width_scheme_damping():

@@ -20,7 +20,7 @@ from env.motion import (
     render_scene,
 )
 from env.regs import REGS
-from env.scene import SCENE_REGISTERS, SCENE_SETUP, species_psf_word
+from env.scene import SCENE_REGISTERS, SCENE_SETUP, psf_word, species_psf_word
 from env.scoreboard import KIND_REORDER, compare_events_exact, describe_event
 from env.tb import RESET_QUIET_CYCLES, mode_word, seed_from_env
 from env.width_probe import WidthRoundProbe
@@ -130,8 +130,10 @@ def expect_motion_shape(tb, rule, plan, label):
 def log_estimates(tb):
     deviations = tb.model.motion_deviations
     worst = max((max(abs(dx), abs(dy)) for dx, dy in deviations), default=0.0)
+    cases = tb.model.motion_cases
     tb.log.info("%d motion estimates compared with the float64 width rounds, largest offset %.5f px^2 "
-                "(limit %.5f)", len(deviations), worst, pm.MOTION_TOLERANCE)
+                "(limit %.5f), %d with a singular last round, %d of them clipped before", len(deviations), worst,
+                pm.MOTION_TOLERANCE, cases["singular last round"], cases["clip before a singular last round"])
     tb.checker.expect(deviations, tb.cycle, "no motion estimate was compared with the float64 width rounds")
 
 
@@ -528,6 +530,44 @@ async def saturated_mover_never_averaged(dut):
                           tb.cycle, f"model frame {frame}: saturated mover {entry}")
     expect_motion(tb, [(0, 2, 1)], "saturated scene")
     log_estimates(tb)
+    await finish(tb, host)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def clip_before_singular_last_round(dut):
+    """A saturated ion of width 1.2 fitted as 2.0 clips in width round 1 and is singular in round 2
+
+    Its steps in round 1 pass the 2 px² clip by about 1.8 px². The widths
+    then shrink to 2 px², where the valid pixels around the flagged core hold
+    a shape energy of about 0.016, below the 1/16 of a singular window. Every
+    frame's estimate of that ion must carry the clip of round 1 with
+    converged clear, which the model's comparison of every ion checks."""
+    seed = seed_from_env(3115)
+    frame_count = 4
+    ions = chain_ions(4, 96, 24)
+    ions[1].photons = 1.0e6
+    images, _ = render_scene(ions, frame_count, 96, 24, seed)
+    extra = ((REGS.SH_PSF, psf_word((2.0, 1.5, 1.5, 1.5))), (REGS.TRACK_COAST, 3 * EVERY_SPECIES)) + \
+        motion_registers(rounds=2, rate=0, limit=0.4)
+    tb, host = await bring_up(dut, seed, 96, 24, 4, fit_iters=4, extra=extra)
+    await send_all(tb, images)
+    await drain(tb, host)
+    log_motion(tb, host.records, [ion.x for ion in ions])
+
+    # Check that the model met the case in every frame
+    tb.sync_model()
+    tb.model.flush(partial=True)
+    log_estimates(tb)
+    reached = tb.model.motion_cases["clip before a singular last round"]
+    tb.checker.expect(reached >= frame_count, tb.cycle,
+                      f"{reached} estimates clipped before a singular last round, the scene planned {frame_count}")
+    for _, frame, words in tb.model.records():
+        entry = entry_near(words, ions[1].x)
+        spoiled = pm.MOTION_CLIPPED | pm.MOTION_SINGULAR | pm.MOTION_SATURATED
+        tb.checker.expect(entry is not None and entry.flags & spoiled == spoiled
+                          and not entry.flags & pm.MOTION_CONVERGED, tb.cycle,
+                          f"model frame {frame}: bright ion {entry}")
+    expect_motion(tb, [], "singular scene")
     await finish(tb, host)
 
 

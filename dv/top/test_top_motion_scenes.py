@@ -396,6 +396,9 @@ def check_scene(tb, host, phases, ions, psf):
     check_frame_fields(tb, records, phases, ions)
     events = check_averages(tb, records, phases, ions)
     check_float64(tb, phases, frames.psf_code(psf))
+    cases = tb.model.motion_cases
+    tb.log.info("ion beats compared with the model: %d estimates with a singular last width round, %d of them "
+                "clipped before", cases["singular last round"], cases["clip before a singular last round"])
     return records, events
 
 

@@ -253,12 +253,6 @@ or ``ID::testcase`` for one testcase.
        per seed, chosen from the length of that round in the frame before.
        The fitter bench places its reset in width round 1 from its own
        cycle count (``fit.motion_review``).
-   * - Motion flags after a singular last width round
-     - When the last width round of an ion is singular, the top-level
-       comparison checks ``vx``, ``vy`` and the singular and saturated
-       flags but not the converged and clipped flags, so a clip in an
-       earlier round is not compared at the top. The fitter bench compares
-       every round's flags.
    * - Bank release seen only inside the design
      - No port or register shows when a bank is released, so
        ``top.measure`` reads the frame store's bank status through the

@@ -363,7 +363,8 @@ lists every testcase.
        rounds within 1/64 px²: alarm rise and fall, a neighbour lost and
        merged in beside a moving ion, a reorder, a mode change, aborted
        frames, a full queue and backpressure, register changes between
-       frames and on a coasting track, a saturated mover, reset inside
+       frames and on a coasting track, a saturated mover, a saturated ion
+       whose last width round is singular after a clip, reset inside
        the first width round of a frame and, in a second testcase, inside
        the second, as the fitter's round counter shows it, each with an
        APB read in the first cycle after it, the warm-up of the average on

@@ -572,6 +572,16 @@ to 6.
      - Passed at every seed, records at most 13,684 cycles after the last
        pixel, ``tready`` never low, 64 of 64 ions fitted
 
+On the final RTL the micromotion rows ``fit.motion`` (8 testcases),
+``fit.motion_review``, ``track.motion``, ``result.motion``, ``regs``,
+``top.motion`` (15 testcases, before ``clip_before_singular_last_round``)
+and ``top.motion_scenes`` were run again at ``PXT_SEED`` 2, 3 and 4. Each
+passed, except ``fit.motion::test_estimate_lane_counts`` at seed 2, which
+gave the same position as before. Only the two fitter rows draw new scenes
+from ``PXT_SEED``. The others keep their scenes and change only the
+checkers' random draws, so their runs at these seeds repeat the scenes of
+seed 1.
+
 Mutation testing
 ----------------
 

@@ -1,4 +1,6 @@
-"""Level window reads after every frame and while frames run, at both band ends and across renumberings"""
+"""Level window reads after every frame and while frames run, at both band ends and across track changes"""
+
+import copy
 
 import cocotb
 import numpy as np
@@ -6,10 +8,12 @@ import numpy as np
 from env.camera import frame_beats
 from env.flow import bring_up, drain, finish
 from env.regs import REGS
-from env.scene import frames
+from env.scene import frames, species_psf_word
 from env.state import NEVER_LOST, chain_positions, expected_levels, gate_registers, state_registers
-from state_track_util import (KIND_ION_LOST, check_window, clamp_counts, coast_word, events_of, run_seed,
-                              window_words)
+from env.tb import mode_word
+from state_model import site_key
+from state_track_util import (KIND_ION_LOST, KIND_REORDER, check_window, clamp_counts, coast_word, events_of,
+                              levels_for, run_seed, state_writes, window_words)
 
 WIDTH, HEIGHT = 96, 24
 SIGMA = 1.2
@@ -164,6 +168,18 @@ def moved_rows(before, job):
     return {n for n in rows if n >= len(job.sites) or job.sites[n].fresh or job.sites[n].origin != n}
 
 
+def restarted_rows(before, job):
+    """Rows that keep their site but restart from the programmed levels, because the level key changed."""
+    rows = set()
+    for n, site in enumerate(job.sites):
+        if site.fresh or site.origin >= len(before) or not before[site.origin][KEY_WORD] & 1:
+            continue
+        confirmed, species = site_key(site)
+        if before[site.origin][KEY_WORD] != 1 | int(confirmed) << 1 | species << 2:
+            rows.add(n)
+    return rows
+
+
 def judge_frame(tb, number, frame, reads):
     """Check the reads from one frame's start to the next against the versions of the table.
 
@@ -171,17 +187,20 @@ def judge_frame(tb, number, frame, reads):
     reads that returned new levels under the old numbering, the words that
     changed, those read old from the frame's first pixel on and new later,
     and those of them that classification changed read old after the last
-    pixel. On the rows that the frame's job renumbered it also counts the
-    words that the job changed, those read under the old numbering after the
-    last pixel and new later, and the reads of new levels under the old
-    numbering."""
+    pixel. For the words that the frame's job changed (rows renumbered,
+    restarted or no longer held) it also counts those read under the old
+    numbering after the last pixel and new later, and the reads of new
+    levels under the old numbering. Last, it counts the reads under the old
+    numbering that came after a read under the new one in the same frame,
+    which the per-word rules allow."""
     tables = [frame[stage] for stage in STAGES]
-    moved = frame["moved"]
     reached = {}
-    first_old, renumber_old = set(), set()
-    met_frame, met_update, met_renumber = set(), set(), set()
+    first_old, job_old = set(), set()
+    met_frame, met_update, met_job = set(), set(), set()
     inside = 0
-    between = moved_between = 0
+    between = job_between = 0
+    first_new = None
+    old_after_new = []
     errors = 0
     for start, end, n, word, value in reads:
         matched = [s for s, table in enumerate(tables) if table[n][word] == value]
@@ -209,13 +228,19 @@ def judge_frame(tb, number, frame, reads):
         if matched == [1]:
             between += 1
 
-        # Count words of renumbered rows read under the old numbering, then the new
-        if n in moved and tables[1][n][word] != tables[2][n][word]:
-            moved_between += matched == [1]
+        # Count words that the job changed read under the old numbering, then the new
+        if tables[1][n][word] != tables[2][n][word]:
+            job_between += matched == [1]
             if 2 not in matched and start > frame["last_beat"]:
-                renumber_old.add((n, word))
-            if 2 in matched and (n, word) in renumber_old:
-                met_renumber.add((n, word))
+                job_old.add((n, word))
+            if 2 in matched and (n, word) in job_old:
+                met_job.add((n, word))
+
+        # Note reads under the old numbering after one under the new
+        if matched == [2] and tables[1][n][word] != tables[2][n][word] and first_new is None:
+            first_new = (n, word, start)
+        elif 2 not in matched and first_new is not None:
+            old_after_new.append((n, word, start))
 
         # Count changed words read old, then new
         if tables[0][n][word] == tables[2][n][word]:
@@ -230,23 +255,58 @@ def judge_frame(tb, number, frame, reads):
         tb.checker.error(tb.cycle, f"frame {number}: {errors} level window reads wrong in all")
     words = [(n, word) for n in range(len(tables[0])) for word in range(REGS.TRACK_LEVEL_WORDS)]
     changed = sum(tables[0][n][word] != tables[2][n][word] for n, word in words)
-    moved_changed = sum(n in moved and tables[1][n][word] != tables[2][n][word] for n, word in words)
+    job_changed = sum(tables[1][n][word] != tables[2][n][word] for n, word in words)
     met_update &= met_frame
+    if old_after_new:
+        n, word, start = first_new
+        later = ", ".join(f"track {m} word {w} at {cycle}" for m, w, cycle in old_after_new[:4])
+        tb.log.info("frame %d: track %d word %d read under the new numbering at cycle %d, then %d reads under the "
+                    "old one (%s)", number, n, word, start, len(old_after_new), later)
     return {"reads": len(reads), "inside": inside, "between": between, "changed": changed,
-            "met_frame": len(met_frame), "met_update": len(met_update), "moved_changed": moved_changed,
-            "met_renumber": len(met_renumber), "moved_between": moved_between}
+            "met_frame": len(met_frame), "met_update": len(met_update), "job_changed": job_changed,
+            "met_job": len(met_job), "job_between": job_between, "old_after_new": len(old_after_new)}
 
 
-async def read_while_running(dut, seed, ions, images, registers, restarts, coast=NEVER_LOST):
+async def commit_between_frames(tb, writes):
+    """Write shadow registers and commit them while no frame is in progress."""
+    for addr, value in writes:
+        await tb.write(addr, value, expect_error=False)
+    await tb.write(REGS.CTRL, REGS.CTRL_ENABLE | REGS.CTRL_COMMIT, expect_error=False)
+    await tb.wait_status(REGS.STATUS_COMMIT_PENDING, 0)
+    tb.log.info("cycle %d: committed %s", tb.cycle, [(hex(addr), hex(value)) for addr, value in writes])
+
+
+def require_job_met(tb, plan, totals, numbers, label):
+    """Require every word that the jobs of the frames in numbers changed to be read under both numberings.
+
+    Each must be read under the old numbering after the frame's last pixel
+    and under the new one later, and some read of such a word must give new
+    levels under the old numbering."""
+    for number in sorted(numbers):
+        result = plan[number]["result"]
+        tb.checker.expect(0 < result["met_job"] == result["job_changed"], tb.cycle,
+                          f"frame {number}: {result['met_job']} of {result['job_changed']} words that the {label} "
+                          f"job changed read under the old numbering after the last pixel and new later")
+    tb.log.info("all jobs: %d words changed, %d read under the old numbering after the last pixel and new later, "
+                "%d reads of new levels under the old numbering", totals["job_changed"], totals["met_job"],
+                totals["job_between"])
+    tb.checker.expect(totals["job_between"] > 0, tb.cycle,
+                      "no read of a word that a job changed returned new levels under the old numbering")
+
+
+async def read_while_running(dut, seed, ions, images, registers, restarts, coast=NEVER_LOST, gates=True,
+                             species=1, commits=None):
     """Read the level window back to back while the frames are sent one at a time, and judge every read.
 
     The window is read up to one track past ions. restarts gives the track
-    at which the reads go on after each frame's last pixel. Returns the
+    at which the reads go on after each frame's last pixel, and commits the
+    shadow writes to commit before some frames, by frame. Returns the
     bench, the host, the frames as judged and the totals over all frames."""
     tracks = ions + 1
+    height, width = images[0].shape
     dut._log.info("%d tracks read in a loop", tracks)
-    extra = ((REGS.TRACK_COAST, coast),) + gate_registers(ions) + tuple(registers)
-    tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, ions, extra=extra)
+    extra = ((REGS.TRACK_COAST, coast),) + (gate_registers(ions) if gates else ()) + tuple(registers)
+    tb, host = await bring_up(dut, seed, width, height, ions, species=species, extra=extra)
 
     # Start the reads, then send the frames one at a time
     reads, control = [], {"stop": False, "restart": None}
@@ -257,6 +317,8 @@ async def read_while_running(dut, seed, ions, images, registers, restarts, coast
     previous = window_words(tb.model, tracks)
     plan = []
     for number, image in enumerate(images):
+        if commits and number in commits:
+            await commit_between_frames(tb, commits[number])
         opened = tb.cycle
         first_beat = len(tb.camera.taken)
         classified_before = len(history)
@@ -270,13 +332,15 @@ async def read_while_running(dut, seed, ions, images, registers, restarts, coast
         tb.checker.expect(len(history) == classified_before + 1, tb.cycle,
                           f"frame {number}: the model classified {len(history) - classified_before} frames, not one")
         after = window_words(tb.model, tracks)
+        job = tb.model.frame_log[-1]["result"].job
         last_beat = tb.camera.taken_cycles[-1]
         written = [cycle for cycle, _, _ in tb.memory.writes if cycle > last_beat]
         tb.checker.expect(bool(written), tb.cycle, f"frame {number}: no record word written")
         plan.append({"opened": opened, "first_beat": tb.camera.taken_cycles[first_beat], "last_beat": last_beat,
                      "record": written[0] if written else last_beat, "before": previous,
                      "classified": classified_words(tb.model, previous, history[-1]), "after": after,
-                     "moved": moved_rows(previous, tb.model.frame_log[-1]["result"].job)})
+                     "moved": moved_rows(previous, job), "restarted": restarted_rows(previous, job),
+                     "job": job})
         previous = after
     control["stop"] = True
     await reader
@@ -294,16 +358,19 @@ async def read_while_running(dut, seed, ions, images, registers, restarts, coast
                       "%d of them old after the last pixel", number, frame["first_beat"], frame["last_beat"],
                       frame["record"], result["reads"], result["inside"], result["between"], result["changed"],
                       result["met_frame"], result["met_update"])
-        if frame["moved"]:
-            dut._log.info("frame %d: rows %s renumbered, %d words changed by the job, %d read under the old "
-                          "numbering after the last pixel and new later, %d reads of new levels under the old "
-                          "numbering", number, sorted(frame["moved"]), result["moved_changed"],
-                          result["met_renumber"], result["moved_between"])
+        if result["job_changed"]:
+            dut._log.info("frame %d: rows %s renumbered, %s restarted%s, %d words changed by the job, %d read under "
+                          "the old numbering after the last pixel and new later, %d reads of new levels under the "
+                          "old numbering", number, sorted(frame["moved"]), sorted(frame["restarted"]),
+                          ", tracks cleared" if frame["job"].cleared else "", result["job_changed"], result["met_job"],
+                          result["job_between"])
 
     # Require reads that met the updates, not only reads between frames
     dut._log.info("%d reads, %d inside updates, %d between their steps, %d words changed, %d read old in their "
                   "frame and new later, %d of them old after the last pixel", totals["reads"], totals["inside"],
                   totals["between"], totals["changed"], totals["met_frame"], totals["met_update"])
+    dut._log.info("%d reads under the old numbering after one under the new in the same frame, in %d frames",
+                  totals["old_after_new"], sum(bool(frame["result"]["old_after_new"]) for frame in plan))
     tb.checker.expect(totals["reads"] == len(reads), tb.cycle,
                       f"{len(reads) - totals['reads']} reads outside every frame")
     tb.checker.expect(totals["met_frame"] == totals["changed"], tb.cycle,
@@ -386,14 +453,101 @@ async def reads_meet_renumbering(dut):
                       f"jobs renumbered from row {renumbered}, planned {RENUMBERED}")
 
     # Every word that a renumbering changes must be read under the old numbering after the last pixel, then new
-    for number in sorted(renumbered):
-        result = plan[number]["result"]
-        tb.checker.expect(0 < result["met_renumber"] == result["moved_changed"], tb.cycle,
-                          f"frame {number}: {result['met_renumber']} of {result['moved_changed']} words that the "
-                          f"job renumbered read under the old numbering after the last pixel and new later")
-    dut._log.info("renumbered rows: %d words changed by their jobs, %d read under the old numbering after the last "
-                  "pixel and new later, %d reads of new levels under the old numbering", totals["moved_changed"],
-                  totals["met_renumber"], totals["moved_between"])
-    tb.checker.expect(totals["moved_between"] > 0, tb.cycle,
-                      "no read of a renumbered row returned new levels under the old numbering")
+    require_job_met(tb, plan, totals, renumbered, "renumbered")
+    await finish(tb, host, events="exact")
+
+
+# Six ions of two species, of which those at positions 1 and 2 trade places
+SWAP_SPECIES = (0, 1, 0, 1, 0, 1)
+SWAP_PAIR, SWAP_FRAME, TRANSIT = 1, 4, 3
+SWAP_BRIGHT = 14
+DECLARED = range(SWAP_FRAME + TRANSIT, SWAP_FRAME + TRANSIT + 6)
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def reads_meet_reorder(dut):
+    """Level window read back to back while two ions of different species trade places and the reorder is declared"""
+    seed = run_seed(2605)
+    ions, count = len(SWAP_SPECIES), 24
+    height, width = 32, 128
+    _, truths = frames.swap_chain(species=SWAP_SPECIES, pair=SWAP_PAIR, swap_frame=SWAP_FRAME, transit=TRANSIT,
+                                  n_frames=count, height=height, width=width, seed=seed)
+
+    # Keep every ion bright through the swap and its declaration, then draw the states
+    rng = np.random.default_rng(seed + 1)
+    states = np.ones((count, ions), dtype=bool)
+    states[SWAP_BRIGHT:] = rng.random((count - SWAP_BRIGHT, ions)) < 0.5
+    images = []
+    for number, truth in enumerate(truths):
+        truth = copy.copy(truth)
+        truth.photons = np.where(states[number], truth.photons, 0.0)
+        images.append(frames.render(truth, height, width, rng))
+
+    # Programmed levels off the ions' counts, so that a restart changes every word of its row
+    background = truths[0].background
+    levels = [levels_for(4000.0, background, frames.SPECIES_SIGMA[k], side, (1.2, 0.85))
+              for k, side in ((0, 5), (1, 7))]
+    dark, bright = tuple(level[0] for level in levels), tuple(level[1] for level in levels)
+    registers = ((REGS.SH_PSF, species_psf_word(2)), (REGS.ACQUIRE, 0x00030400), (REGS.REORDER, 0x00020400))
+    registers += state_writes(0x3, (5, 7), dark, bright, rate=2, band=(LOW_END, 0xFFFF))
+    dut._log.info("levels %s and %s, ions %d and %d trade places from frame %d", dark, bright, SWAP_PAIR,
+                  SWAP_PAIR + 1, SWAP_FRAME)
+
+    # Go on at the first swapped row after the last pixel of every frame that may declare the reorder
+    restarts = [SWAP_PAIR if number in DECLARED else int(rng.integers(0, ions)) for number in range(count)]
+    tb, host, plan, totals = await read_while_running(dut, seed, ions, images, registers, restarts,
+                                                      coast=coast_word((255, 255, 0, 0)), gates=False, species=2)
+
+    # One reorder, in a planned frame, that restarts the swapped rows and renumbers none
+    declared = [event & 0xFFFFFFFF for event in events_of(tb.model.events(), KIND_REORDER)]
+    tb.checker.expect(len(declared) == 1 and declared[0] in DECLARED, tb.cycle,
+                      f"model reorders in frames {declared}, planned one in frames {DECLARED[0]} to {DECLARED[-1]}")
+    restarted = {number: sorted(frame["restarted"]) for number, frame in enumerate(plan) if frame["restarted"]}
+    moved = {number: sorted(frame["moved"]) for number, frame in enumerate(plan) if number and frame["moved"]}
+    dut._log.info("restarted rows by frame %s, renumbered rows by frame %s", restarted, moved)
+    for number in declared:
+        tb.checker.expect(restarted.get(number) == [SWAP_PAIR, SWAP_PAIR + 1] and number not in moved, tb.cycle,
+                          f"frame {number}: reorder restarts rows {restarted.get(number)} and renumbers "
+                          f"{moved.get(number)}, expected rows {SWAP_PAIR} and {SWAP_PAIR + 1} and none")
+    require_job_met(tb, plan, totals, declared, "reorder")
+    await finish(tb, host, events="exact")
+
+
+# Mode words committed before some frames; each change clears the tracks
+CLEARS = {10: mode_word(6, mode=1), 18: mode_word(6, mode=0)}
+
+
+def bright_at_clears(states):
+    """Light every ion in the frames that clear the tracks, so that each gets a new track there."""
+    states[list(CLEARS)] = True
+    return states
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def reads_meet_clearing(dut):
+    """Level window read back to back while MODE changes twice, each change clearing the tracks"""
+    seed = run_seed(2606)
+    ions, count = 6, 24
+    backgrounds = [3.0] * count
+    x, y = chain_positions(ions, WIDTH, HEIGHT)
+    images, _ = readout(x, y, count, seed, backgrounds, 0.5, pattern=bright_at_clears)
+    dark, bright = expected_levels(PHOTONS, backgrounds[0], SIGMA, APERTURE, error=(0.2, -0.15))
+    registers = state_registers(aperture=APERTURE, rate=2, dark=dark, bright=bright, band=(LOW_END, 0xFFFF))
+    dut._log.info("levels %d and %d, MODE %s", dark, bright, {n: hex(word) for n, word in CLEARS.items()})
+
+    # Go on at track 0 after the last pixel of every frame that clears the tracks
+    rng = np.random.default_rng(seed + 1)
+    restarts = [0 if number in CLEARS else int(rng.integers(0, ions)) for number in range(count)]
+    commits = {number: ((REGS.SH_MODE, word),) for number, word in CLEARS.items()}
+    tb, host, plan, totals = await read_while_running(dut, seed, ions, images, registers, restarts, commits=commits)
+
+    # Tracks cleared only by the mode changes, each job then holding a fresh site per ion
+    cleared = [number for number, frame in enumerate(plan) if frame["job"].cleared]
+    tb.checker.expect(cleared == [0] + list(CLEARS), tb.cycle,
+                      f"tracks cleared in frames {cleared}, planned 0 and {list(CLEARS)}")
+    for number in CLEARS:
+        fresh = [site.fresh for site in plan[number]["job"].sites]
+        tb.checker.expect(len(fresh) == ions and all(fresh), tb.cycle,
+                          f"frame {number}: the clearing job has {len(fresh)} sites, fresh {fresh}")
+    require_job_met(tb, plan, totals, CLEARS, "clearing")
     await finish(tb, host, events="exact")

@@ -483,7 +483,7 @@ async def reads_meet_reorder(dut):
         truth.photons = np.where(states[number], truth.photons, 0.0)
         images.append(frames.render(truth, height, width, rng))
 
-    # Programmed levels off the ions' counts, so that a restart changes every word of its row
+    # Program levels off the ions' counts, so that a restart changes every word of its row
     background = truths[0].background
     levels = [levels_for(4000.0, background, frames.SPECIES_SIGMA[k], side, (1.2, 0.85))
               for k, side in ((0, 5), (1, 7))]
@@ -498,7 +498,7 @@ async def reads_meet_reorder(dut):
     tb, host, plan, totals = await read_while_running(dut, seed, ions, images, registers, restarts,
                                                       coast=coast_word((255, 255, 0, 0)), gates=False, species=2)
 
-    # One reorder, in a planned frame, that restarts the swapped rows and renumbers none
+    # Require one reorder, in a planned frame, that restarts the swapped rows and renumbers none
     declared = [event & 0xFFFFFFFF for event in events_of(tb.model.events(), KIND_REORDER)]
     tb.checker.expect(len(declared) == 1 and declared[0] in DECLARED, tb.cycle,
                       f"model reorders in frames {declared}, planned one in frames {DECLARED[0]} to {DECLARED[-1]}")
@@ -513,7 +513,7 @@ async def reads_meet_reorder(dut):
     await finish(tb, host, events="exact")
 
 
-# Mode words committed before some frames; each change clears the tracks
+# Mode words committed before some frames, each change clearing the tracks
 CLEARS = {10: mode_word(6, mode=1), 18: mode_word(6, mode=0)}
 
 
@@ -541,7 +541,7 @@ async def reads_meet_clearing(dut):
     commits = {number: ((REGS.SH_MODE, word),) for number, word in CLEARS.items()}
     tb, host, plan, totals = await read_while_running(dut, seed, ions, images, registers, restarts, commits=commits)
 
-    # Tracks cleared only by the mode changes, each job then holding a fresh site per ion
+    # Require clears from the mode changes only, each job then holding a fresh site per ion
     cleared = [number for number, frame in enumerate(plan) if frame["job"].cleared]
     tb.checker.expect(cleared == [0] + list(CLEARS), tb.cycle,
                       f"tracks cleared in frames {cleared}, planned 0 and {list(CLEARS)}")

@@ -191,16 +191,22 @@ or ``ID::testcase`` for one testcase.
        pixel from the float64 model, on an ion with 25 neighbours whose
        amplitude fell to 1 in round 1 (the case of the clamped amplitude
        above).
-   * - Level window reads that meet a renumbering
-     - ``top.state_levels::reads_meet_renumbering`` reads the level window
-       back to back while two ions are lost and two new tracks are sorted
-       in on other sites, in linear mode with six tracks, and requires every
-       word that a renumbering changes to be read under the old numbering
-       and then the new one. Reads that meet a declared reorder, a clearing
-       of the tracks or a renumbering of more than six tracks are checked
-       only in ``state.unit::test_state_window``. Each word is judged on its
-       own, so reads that mix the two numberings across the rows of one
-       frame are not caught at the top level.
+   * - Level window reads that meet a job
+     - ``top.state_levels`` reads the level window back to back with six
+       tracks across renumberings, a declared reorder of one pair and two
+       ``MODE`` changes that clear the tracks, and requires every word that
+       such a job changes to be read under the old numbering and then the
+       new one. Reads that meet a renumbering of more than six tracks or a
+       reorder of more than one pair are checked only in
+       ``state.unit::test_state_window``, whose jobs change sites and keys
+       at random, and no test reads the window back to back across a
+       clear by an ``ION_COUNT`` change. The specification lets a read
+       that meets an update return each word from before or after the
+       update of its track, so it does not promise that the rows of one
+       read pass change numbering at one point. Each word is therefore
+       judged on its own. The testcases log every read under the old
+       numbering that follows one under the new in the same frame, and
+       found none at ``PXT_SEED`` 1 to 3, but they do not fail on one.
    * - Micromotion alarm at width 2.0 and on close chains
      - With two width rounds, 5,000 photons and a background up to 5
        (``make motion-study``), the alarm target (moving ions up in at

@@ -421,9 +421,12 @@ lists every testcase.
        read checked against the table before the frame's update, the one
        after it, and the one between classification and the job (new levels
        under the old numbering). This is done over 24 frames with the tracks
-       on their sites, and over 28 frames in which two ions are lost and two
-       new tracks are sorted in on other sites, where every word that a
-       renumbering changes must be read under both numberings
+       on their sites, over 28 frames in which two ions are lost and two
+       new tracks are sorted in on other sites, over 24 frames with a
+       declared reorder of two ions of different species, and over 24
+       frames with two ``MODE`` changes that clear the tracks. Every word
+       that a renumbering, the reorder or a clear changes must be read
+       under both numberings
    * - ``top.state_series``
      - A chain of 24 ions whose reports are series of three events, under a
        held stream: series dropped on a partly full queue and on a full one,
@@ -568,6 +571,13 @@ to 6.
      - 1
      - Passed at every seed, records at most 13,684 cycles after the last
        pixel, ``tready`` never low, 64 of 64 ions fitted
+
+``top.state_levels::reads_meet_reorder`` and
+``top.state_levels::reads_meet_clearing`` were added after the runs above.
+The whole row, with its six testcases, passed at seeds 1, 2 and 3
+(``PXT_SEED=N make test-top.state_levels``), and seeds 4 to 6 were not run.
+Each of the two new testcases fails at seed 1 when the model's word 0 of
+the restarted or cleared row is changed by one in a copy of the check.
 
 Mutation testing
 ----------------

@@ -2,6 +2,7 @@
 
 module pxt_fitter_chk
   import pxt_pkg::*;
+  import pxt_fit_pkg::VarW;
 (
     input logic                              clk,
     // The reset clears the checker's flops and disables its properties
@@ -69,7 +70,21 @@ module pxt_fitter_chk
     input logic                              width_wr_en,
     input logic                              width_wr_parity,
     input logic                              width_rd_en,
-    input logic                              out_rd_en
+    input logic                              out_rd_en,
+    input logic          [      IonIdxW-1:0] out_rd_ion,
+    input logic          [      MaxIons-1:0] estimated,
+    input logic          [      IonIdxW-1:0] upd_ion,
+    input logic          [         VarW-1:0] upd_square_x,
+    input logic          [         VarW-1:0] upd_square_y,
+    input logic                              species_pass,
+    input logic                              width_table_wr_en,
+    input logic          [      IonIdxW-1:0] width_table_wr_ion,
+    input logic                              out_bypass,
+    input logic          [         VarW-1:0] out_square_x,
+    input logic          [         VarW-1:0] out_square_y,
+    // Output queue, pushed against its count
+    input logic                              out_push,
+    input logic                              out_push_ready
 );
 
   logic             beat_accept;
@@ -310,6 +325,81 @@ module pxt_fitter_chk
       width_rd_en && !out_rd_en |->
       width_round > MotionRoundsW'(1) && width_writes_q[!width_round[0]] == estimated_count)
   else $error("pxt_fitter_chk: width table read before round %0d was written", width_round - 1);
+
+  // Keep the species pass apart from width updates
+  // The pass and a width-round update share the reciprocal square roots, and
+  // the pass wins, so an update that met it would never reach the width table.
+  a_species_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      species_pass |-> !(upd_valid && width_round != '0))
+  else $error("pxt_fitter_chk: width-round update of ion %0d met the species pass",
+           $sampled(upd_ion));
+
+  // Record each ion's last width-round update and its pending table write
+  logic [MaxIons-1:0]           width_updated_q;
+  logic [MaxIons-1:0]           width_pending_q;
+  logic [MaxIons-1:0][VarW-1:0] width_square_x_q;
+  logic [MaxIons-1:0][VarW-1:0] width_square_y_q;
+  logic                         out_check_q;
+  logic                         out_pending_q;
+  logic [IonIdxW-1:0]           out_ion_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      width_updated_q  <= '0;
+      width_pending_q  <= '0;
+      width_square_x_q <= '0;
+      width_square_y_q <= '0;
+      out_check_q      <= 1'b0;
+      out_pending_q    <= 1'b0;
+      out_ion_q        <= '0;
+    end else begin
+      if (round_start && !width) begin
+        width_updated_q <= '0;
+      end
+      if (width_table_wr_en) begin
+        width_pending_q[width_table_wr_ion] <= 1'b0;
+      end
+      if (upd_valid && width_round != '0) begin
+        width_updated_q[upd_ion]  <= 1'b1;
+        width_pending_q[upd_ion]  <= 1'b1;
+        width_square_x_q[upd_ion] <= upd_square_x;
+        width_square_y_q[upd_ion] <= upd_square_y;
+      end
+      out_check_q   <= out_rd_en && estimated[out_rd_ion];
+      out_pending_q <= out_rd_en && estimated[out_rd_ion] && width_pending_q[out_rd_ion];
+      out_ion_q     <= out_rd_ion;
+    end
+  end
+
+  // Serve a read of a pending table write from the bypass register
+  // A read in the cycle of the write does not see the new entry, so the write
+  // counts as pending until the cycle after it.
+  a_out_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n) out_pending_q |-> out_bypass)
+  else $error("pxt_fitter_chk: output read of ion %0d before its width-table write",
+           $sampled(out_ion_q));
+
+  // Give the output the squared widths of each ion's last update
+  a_out_widths :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_check_q |-> width_updated_q[out_ion_q] &&
+      out_square_x == width_square_x_q[out_ion_q] && out_square_y == width_square_y_q[out_ion_q])
+  else
+    $error(
+        "pxt_fitter_chk: ion %0d output with squared widths %h %h, last update %h %h",
+        $sampled(out_ion_q),
+        $sampled(out_square_x),
+        $sampled(out_square_y),
+        $sampled(width_square_x_q[out_ion_q]),
+        $sampled(width_square_y_q[out_ion_q])
+    );
+
+  // Accept every push into the output queue
+  // Reads are issued against the queue count, and in_ready is left unused.
+  a_out_push :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_push_ready)
+  else $error("pxt_fitter_chk: output queue refused a beat");
 
   // Frame order through the window halves
   logic                      frame_in;

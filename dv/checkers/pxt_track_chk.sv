@@ -29,7 +29,16 @@ module pxt_track_chk
     input logic            track_result_event_valid,
     input pxt_event_t      track_result_event,
     input logic            track_count_ion_lost,
-    input logic [MaxSpecies-1:0] motion_on
+    input logic [MaxSpecies-1:0] motion_on,
+    input logic            lost_event_valid,
+    input logic            motion_event_valid,
+    // Site and record FIFOs, pushed against their counts
+    input logic            perm_site_push,
+    input logic            perm_site_push_ready,
+    input logic            state_site_push,
+    input logic            state_site_push_ready,
+    input logic            rec_push,
+    input logic            rec_push_ready
 );
 
   localparam int unsigned RisingBit = IonIdxW;
@@ -142,6 +151,27 @@ module pxt_track_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       track_count_ion_lost == (track_result_event_valid && track_result_event.kind == EvIonLost))
   else $error("pxt_track_chk %m: lost counter pulse without its event");
+
+  // Keep the ion-lost and motion events apart
+  // Both share the event output and the motion event wins its mux, so an
+  // ion-lost event beside one would be lost.
+  a_events_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(lost_event_valid && motion_event_valid))
+  else $error("pxt_track_chk %m: ion-lost and motion events in one cycle");
+
+  // Accept every push into the site and record FIFOs
+  // Their producers issue against the FIFO count and leave in_ready unused.
+  a_perm_site_push :
+  assert property (@(posedge clk) disable iff (!rst_n) perm_site_push |-> perm_site_push_ready)
+  else $error("pxt_track_chk %m: search site FIFO refused a beat");
+
+  a_state_site_push :
+  assert property (@(posedge clk) disable iff (!rst_n) state_site_push |-> state_site_push_ready)
+  else $error("pxt_track_chk %m: state site FIFO refused a beat");
+
+  a_rec_push :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> rec_push_ready)
+  else $error("pxt_track_chk %m: record FIFO refused a word");
 
   int unsigned                 words_seen;
   int unsigned                 words_due;

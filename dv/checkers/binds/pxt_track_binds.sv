@@ -27,5 +27,13 @@ bind pxt_track pxt_track_chk u_pxt_track_chk (
     .track_result_event_valid(track_result_event_valid),
     .track_result_event      (track_result_event),
     .track_count_ion_lost    (track_count_ion_lost),
-    .motion_on               (live_q.motion.on)
+    .motion_on               (live_q.motion.on),
+    .lost_event_valid        (lost_event_valid),
+    .motion_event_valid      (motion_event_valid),
+    .perm_site_push          (u_search.u_fifo.in_valid),
+    .perm_site_push_ready    (u_search.u_fifo.in_ready),
+    .state_site_push         (u_state_job.u_fifo.in_valid),
+    .state_site_push_ready   (u_state_job.u_fifo.in_ready),
+    .rec_push                (u_record.u_fifo.in_valid),
+    .rec_push_ready          (u_record.u_fifo.in_ready)
 );

@@ -1349,7 +1349,8 @@ cycles, and the next round reads its first parameters 9 cycles after the
 last update of the round before, so no round reads a width that is not
 yet written. The fitter's checker asserts that order. The output can read
 an ion 4 cycles after the last update, so the squared widths of that
-update are also kept in a register, from which the output takes them.
+update are also kept in a register, from which the output takes them. The
+checker asserts that too.
 
 Reciprocal square root
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1656,8 +1657,12 @@ the row pipeline and the column-factor unit hold. For the width rounds it
 checks that they write no position and change no position flag, that an
 ion is estimated exactly when its frame has width rounds and its species
 the estimator, that the motion fields of an ion not estimated are zero,
-and that width round 2 reads the width table only after every ion of
-round 1 is written into it. The spacing and queue checks above hold in the
+that width round 2 reads the width table only after every ion of
+round 1 is written into it, that the species pass never meets a width-round
+update, and that the output takes the squared widths of each ion's last
+update, from the register beside the table while its table write is still
+pending. It also checks that the output queue, whose reads are issued
+against its count, never refuses a beat. The spacing and queue checks above hold in the
 width rounds as well. The cover points of ``pxt_fitter_cov`` include
 every motion flag on an ion beat, a squared width clamped to its band, and
 frames of one and of two width rounds.

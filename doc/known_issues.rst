@@ -124,11 +124,13 @@ or ``ID::testcase`` for one testcase.
      - The fitter's output stage can read an ion about four cycles after
        its last width-round update, before the width table holds it, so
        ``pxt_fit_motion`` keeps the last update in a register beside the
-       table and takes that ion's squared widths from there. This is right
-       only while solver updates are at least five cycles apart and the
-       reciprocal square root keeps its five stages. No assertion checks an
-       output read against a pending table write, so a change of either
-       latency would be found only by the tests.
+       table and takes that ion's squared widths from there. The register
+       holds one update, which is enough only while solver updates are at
+       least five cycles apart and the reciprocal square root keeps its five
+       stages. ``pxt_fitter_chk`` asserts that such a read takes the register
+       and that every estimate uses the ion's last update (``a_out_bypass``,
+       ``a_out_widths``), so a change of either latency fails every test that
+       runs the width rounds. No proof covers it.
    * - Stray read beats at the calibration fetch
      - A read beat that arrives while an accepted burst still owes beats
        cannot be told from that burst's data, because every read uses ID 0.

@@ -1143,9 +1143,62 @@ The following is not proved, and only simulation checks it:
   matcher tests (``a_slot_write``, ``a_slots_held``).
 * The fit computation of the fitter: neighbour mask, column factors, row
   pipeline and solver, which the proof cuts.
+* The credit of the FIFOs that are pushed against their own count and leave
+  ``in_ready`` unused. These are the output queue of the fitter and the
+  search site, state site and record FIFOs of the track table.
+  ``pxt_fitter_chk`` and ``pxt_track_chk`` assert that none of them is
+  offered a push that it refuses (``a_out_push``, ``a_perm_site_push``,
+  ``a_state_site_push``, ``a_rec_push``).
+* The schedule that keeps the ion-lost and motion events of the track table
+  apart. Both share its event output, and ``pxt_track_chk`` asserts that
+  they never come in one cycle (``a_events_apart``).
+* The width table of the fitter. ``pxt_fitter_chk`` asserts that the species
+  pass never meets a width-round update (``a_species_pass``), and that an
+  output read of an ion whose table write is still pending takes the
+  register that keeps the last update, so that every estimate uses the
+  ion's last update (``a_out_bypass``, ``a_out_widths``).
 * A read beat that arrives while an accepted burst still owes beats. The
   fetch cannot tell it from that burst's data, because every read uses ID 0.
   Beats that no accepted burst owes are proved never taken.
+
+The seven assertions of the credit FIFOs, the event output and the width
+table were each seen to fail on a copy of the tree, outside the repository,
+with one fault in its RTL and the row cut to the testcases given here:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Fault
+     - Row and testcases
+     - Assertion that failed
+   * - Issuer ``Latency`` of 1 in ``pxt_track_search`` and
+       ``pxt_track_state_job``
+     - ``track.table``, ``test_site_backpressure`` and
+       ``test_state_job_stalls``
+     - ``a_perm_site_push``, ``a_state_site_push``
+   * - Record credit without its second stage
+     - ``track.table``, ``test_chain_motion`` and ``test_random_frames``
+     - ``a_rec_push``
+   * - Motion event valid ORed with the ion-lost one
+     - ``track.motion``, ``test_lost_and_merged``, ``test_reorder`` and
+       ``test_random_motion``
+     - ``a_events_apart``
+   * - Species pass that never ends
+     - ``fit.motion``, ``test_estimate_amplitudes``
+     - ``a_species_pass``
+   * - Bypass register that names the ion of the update before the last
+     - ``fit.motion`` and ``fit.motion_review``, all testcases
+     - ``a_out_widths``, and ``a_out_bypass`` in
+       ``test_estimate_first_ion_only``
+   * - Output queue one place shorter than its credit
+     - ``fit.unit``, ``test_random_frames``
+     - ``a_out_push``
+
+Of the testcases of ``fit.motion`` and ``fit.motion_review``, only
+``fit.motion::test_estimate_first_ion_only`` read an ion before its
+width-table write in that run, so it is the one that exercises
+``a_out_bypass``.
 
 Coverage
 --------

@@ -130,8 +130,11 @@ or ``ID::testcase`` for one testcase.
        least five cycles apart and the reciprocal square root keeps its five
        stages. ``pxt_fitter_chk`` asserts that such a read takes the register
        and that every estimate uses the ion's last update (``a_out_bypass``,
-       ``a_out_widths``), so a change of either latency fails every test that
-       runs the width rounds. No proof covers it.
+       ``a_out_widths``), so a change of either latency fails the tests that
+       run the width rounds. No proof covers it, and of the fitter bench's
+       motion testcases only ``fit.motion::test_estimate_first_ion_only``
+       was seen to read an ion before its table write. No cover point counts
+       such reads.
    * - Stray read beats at the calibration fetch
      - A read beat that arrives while an accepted burst still owes beats
        cannot be told from that burst's data, because every read uses ID 0.

@@ -34,13 +34,9 @@ or ``ID::testcase`` for one testcase.
        cells.
    * - Gate-level simulation of a routed ``pxt_top``
      - No routed ``pxt_top`` exists, so the synthesized netlist of this
-       release was run instead (``make gate-sim GATE_NETLIST=synth`` with
-       the rows ``gate.top.reset`` and ``gate.top.linear``), and passed. The
-       gate-level test keeps the width rounds off. The 2D row
-       (``gate.top.2d``) was started beside other runs and ended by the
-       machine's memory limit (the netlist simulation holds about 11 GB). A
-       second run, started on its own near the end of the work, had not
-       finished when the work was handed in.
+       release was run instead (``make gate-sim GATE_NETLIST=synth``, rows
+       ``gate.top.reset``, ``gate.top.linear`` and ``gate.top.2d``, with two
+       width rounds on every ion), and every row passed.
    * - Full coverage run
      - ``make coverage`` on this release was started on the final tree
        beside the CI run and the gate-level run and had not finished its

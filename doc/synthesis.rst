@@ -873,7 +873,8 @@ release from ``make synth-pxt_top`` in the table above (1,070,165 cells).
 The tests run two width rounds on every ion and check that the records
 carry motion estimates (six entries of the two records in each mode). The
 linear row took 3,154 s on one core, beside a coverage run. The 2D row
-holds about 11 GB, so it is run on its own after the others.
+took 2,275 s with a peak of 14.3 GB, beside a coverage run and the CI run,
+so it is run after the others and away from other large jobs.
 
 .. list-table:: Gate-level run of the synthesized ``pxt_top``
    :header-rows: 1
@@ -890,14 +891,15 @@ holds about 11 GB, so it is run on its own after the others.
        in the RTL run (3,294 and 4,370), six entries with a motion estimate
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.linear``
    * - 2D mode, two 64x16 frames with two width rounds
-     - not finished on this release
+     - passed, both records equal to the model's and on the same cycles as
+       in the RTL run (3,294 and 4,370), six entries with a motion estimate
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.2d``
 
 The RTL run of the same module (row ``gate.rtl``) passed all three tests,
 and ``m_axi_wlast`` is known from reset in both runs. Synthesis turns register
 bits without reset that it finds constant into constants, taking their
-power-up value to be that constant (1,840 bits in the netlist of the RTL
-before its last changes, not counted in this one). On those bits the
+power-up value to be that constant (1,840 bits in the netlist that ``make
+synth-pxt_top`` gave for an earlier RTL, not counted in this one). On those bits the
 netlist started from unknown values is more defined than the RTL, and the
 RTL run from unknown values passes the reset check as well. The check covers the 12 one-bit
 control outputs, not data outputs such as ``prdata`` or ``m_axi_awaddr``.

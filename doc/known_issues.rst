@@ -37,19 +37,6 @@ or ``ID::testcase`` for one testcase.
        release was run instead (``make gate-sim GATE_NETLIST=synth``, rows
        ``gate.top.reset``, ``gate.top.linear`` and ``gate.top.2d``, with two
        width rounds on every ion), and every row passed.
-   * - Full coverage run
-     - ``make coverage`` on this release was started on the final tree
-       beside the CI run and the gate-level run and had not finished its
-       91 rows when the work was handed in, so this release has no complete
-       coverage figures. The last complete run, on release 1.1, failed only
-       on ``c_close_pair_swap``, which ``top.order::swap_through_close_pass``
-       was then written to reach. The track table's rows were run for
-       coverage on their own (``python3 dv/scripts/coverage.py track.motion
-       track.table``: ``rtl/track`` 99.1 % of lines, 96.8 % of branches, all
-       11 track cover points hit), and so were the result, register and
-       state rows, which hit ``c_motion_merged``, ``c_record_196_words``,
-       ``c_window_wait`` and ``c_window_during_update``. The fitter's new
-       cover points were not counted by any coverage run.
 
 .. list-table:: Missed targets and weaknesses
    :header-rows: 1

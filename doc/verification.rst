@@ -1454,10 +1454,10 @@ The last column names rows that hit each point. The complete run of
 ``make coverage`` below hit all 22 reachable points of this table, and its
 ``summary.txt`` lists every row and instance that hit each one.
 
-The neighbour lanes and the state discriminator added the points below.
-The last column names the rows written to reach each one. No complete
-``make coverage`` run of the present tree is recorded in this guide, so
-none of them has yet been seen hit there.
+The neighbour lanes, the state discriminator and the micromotion estimator
+added the points below. The last column names the rows written to reach
+each one. The complete run below hit every one of them, and for the
+micromotion points the column gives the rows that hit them there.
 
 .. list-table:: Cover points added with the neighbour lanes and the state discriminator
    :header-rows: 1
@@ -1542,15 +1542,17 @@ none of them has yet been seen hit there.
        ``c_motion_clipped``, ``c_motion_singular``, ``c_motion_saturated``
      - ``pxt_fitter_cov``
      - An ion beat with each motion flag set
-     - not yet counted by a coverage run
+     - ``fit.motion``, ``top.motion``, and for all but the singular and
+       saturated flags ``fit.accuracy_ci`` and ``top.measure``
    * - ``c_band_clip``
      - ``pxt_fitter_cov``
      - A squared width clamped to the band
-     - not yet counted by a coverage run
+     - ``fit.motion``, ``fit.accuracy_ci``, ``top.measure``, ``top.motion``
    * - ``c_one_width_round``, ``c_two_width_rounds``
      - ``pxt_fitter_cov``
      - A frame fitted with one width round, and one with two
-     - not yet counted by a coverage run
+     - ``fit.motion``, ``fit.motion_review``, ``fit.accuracy_ci``,
+       ``top.motion``
    * - ``c_alarm_rise``, ``c_alarm_fall``, ``c_alarm_lost``
      - ``pxt_track_cov``
      - A motion alarm that rises, one that falls, and a track lost with its
@@ -1570,14 +1572,10 @@ none of them has yet been seen hit there.
      - A record of 64 ions with its motion section, 196 words
      - ``result.motion``
 
-A coverage run of ``state.unit`` alone (``python3 dv/scripts/coverage.py
-state.unit``) hit ``c_window_wait`` 508 times and ``c_window_during_update``
-23 times.
-
-In the last complete run the zig-zag point was hit by ``top.clean`` and
-``top.clean_random``, and the swap point by no row. The swap point is hit
-by ``top.order::swap_through_close_pass``, added after that run and run for
-coverage on its own row. In the records of ``swap_in_linear_chain`` the x positions
+In the complete run ``c_window_wait`` and ``c_window_during_update`` were
+hit by ``state.unit`` and ``top.state_levels``, the zig-zag point by
+``top.clean`` and ``top.clean_random``, and the swap point once, by
+``top.order::swap_through_close_pass``. In the records of ``swap_in_linear_chain`` the x positions
 of any two tracks stay at least 25.7 pixels apart in every frame, and in
 ``zigzag_transition_close_pair`` at least 20 pixels, although the scenes of
 ``dv/model/frames.py`` move the two ions past each other in x (swap) or to
@@ -1615,12 +1613,14 @@ are scored, as ``match.fifos`` shows. No result is lost, because a load
 starts only while fewer than four windows are held, so at most four results
 wait (``a_result_fifo_room``).
 
-The figures below come from ``make coverage`` on the tree with the neighbour
-lanes and the state discriminator (all 80 rows of that tree, every testcase
-passed; the later row ``top.measure_dense`` was not part of it). The cover
-point ``c_close_pair_swap`` was not hit in that run, which predates
-``top.order::swap_through_close_pass``. That test hits it (``python3
-dv/scripts/coverage.py top.order``).
+The figures below come from ``make coverage`` on the RTL of this release,
+with all 91 rows of the tree and every testcase passing (434). The tree
+was that before ``top.motion::clip_before_singular_last_round``,
+``top.state_levels::reads_meet_reorder`` and
+``top.state_levels::reads_meet_clearing`` were added and before the bound
+assertions of the credit-pushed FIFOs, the track table's event port and the
+width-table bypass. Those add tests and checks but change no RTL. The run
+found 67 cover points: 65 hit and the 2 unreachable ones below.
 
 .. list-table:: Coverage of the RTL, measured by ``make coverage``
    :header-rows: 1
@@ -1652,15 +1652,15 @@ dv/scripts/coverage.py top.order``).
      - 293
      - 99.3%
    * - ``rtl/fit``
-     - 1,191
-     - 99.3%
-     - 540
+     - 1,464
+     - 98.4%
+     - 647
      - 97.4%
    * - ``rtl/track``
-     - 805
-     - 99.1%
-     - 285
-     - 97.2%
+     - 914
+     - 99.3%
+     - 312
+     - 98.1%
    * - ``rtl/assign``
      - 453
      - 99.6%
@@ -1672,19 +1672,19 @@ dv/scripts/coverage.py top.order``).
      - 264
      - 98.1%
    * - ``rtl/state``
-     - 491
+     - 539
      - 99.6%
-     - 174
-     - 99.4%
+     - 194
+     - 99.5%
    * - ``rtl/result``
-     - 253
+     - 262
      - 100.0%
-     - 104
-     - 99.0%
+     - 109
+     - 99.1%
    * - ``rtl/regs``
-     - 389
+     - 442
      - 100.0%
-     - 185
+     - 216
      - 100.0%
    * - ``rtl/common``
      - 249
@@ -1697,26 +1697,19 @@ dv/scripts/coverage.py top.order``).
      - 0
      - n/a
    * - Total
-     - 6,926
-     - 99.7%
-     - 2,807
-     - 98.8%
+     - 7,418
+     - 99.5%
+     - 2,997
+     - 98.9%
 
 Both totals and every unit folder are above the threshold. The figures
 merge the unit tests with the top-level tests, and every unit of the block
-runs in the top-level rows. All 69 rows ran and none timed out: 323
-testcases passed, and ``fit.rounds`` failed as listed in
-:doc:`known_issues`. The run took 41 minutes with ``JOBS=8`` on eight cores
-that also ran ``.ci/run``, the ``pxt_top`` build 17 minutes of it and the
-slowest row, ``top.order``, most of the rest. It ran on the final RTL,
-checkers and tests but for two later changes to the testbenches, which
-merged the two result testbenches into one and shared the held-reorder scene
-of the search tests. Both change no RTL and their rows were run again in
-``make test``.
+runs in the top-level rows. All 91 rows ran and none timed out. The run
+took 86 minutes with ``JOBS=3`` on eight cores that also ran ``.ci/run``
+and the gate-level simulation, the ``pxt_top`` build 13 minutes of it.
 
-``summary.txt`` lists every uncovered line and arm. The larger gaps of that
-run are these, less the neighbour search's start while busy, whose line the
-neighbour lanes removed:
+``summary.txt`` lists every uncovered line and arm. The larger gaps are
+these:
 
 .. list-table::
    :header-rows: 1
@@ -1724,22 +1717,31 @@ neighbour lanes removed:
 
    * - Place
      - What no row reaches
-   * - Saturation in ``pxt_fit_exp``, ``pxt_fit_mul``, ``pxt_fit_rows`` and
-       ``pxt_fit_scale``
-     - An argument, product, residual sum or scaled value past its
+   * - Saturation in ``pxt_fit_exp``, ``pxt_fit_rows`` and
+       ``pxt_fit_scale``, and of ``vx`` and ``vy`` above +16 px² in
+       ``pxt_fit_motion``
+     - An argument, residual sum, scaled value or motion value past its
        fixed-point range
+   * - The seed table of ``pxt_fit_rsqrt``
+     - Its function runs only at elaboration, so no simulation counts it
+   * - The floor of the PSF width code in ``pxt_fit_motion`` and
+       ``pxt_fit_nbr``
+     - A species width programmed below the smallest code
+   * - ``pxt_track_shift.sv``, a job with no sites
+     - The shift unit ending a job as soon as it starts, because every
+       job that the track table sends it holds a site
    * - ``pxt_track_cost.sv``, ``build_full_q``
      - A finished cost row waiting in the build buffer for the output
        register, which the track bench cannot cause because it cannot hold
        the assigner's ready low
-   * - ``pxt_result_events.sv`` line 179
+   * - ``pxt_result_events.sv``, the merge of a held reorder
      - A held reorder of the search that arrives already merged while the
        queue is full, because the result bench never drives the search's
        events and the top-level rows do not fill the queue then
    * - The ``default`` arm of the state machines of ``pxt_assign``,
        ``pxt_fitter``, ``pxt_perm``, ``pxt_perm_linear``,
-       ``pxt_track_merge`` and ``pxt_track_search``, and the streak counters
-       of ``pxt_perm`` at 15
+       ``pxt_state``, ``pxt_track_issue`` and ``pxt_track_merge``, and the
+       streak counters of ``pxt_perm`` at 15
      - Only an illegal state reaches them
 
 The figures leave out the following, each for its reason:
@@ -1774,7 +1776,7 @@ A row that cannot run on Verilator goes into ``CANNOT_RUN`` in
 Not run in CI
 -------------
 
-``make coverage`` is not part of CI, because its 41 minutes would take CI
+``make coverage`` is not part of CI, because its 86 minutes would take CI
 past an hour. It runs every row of the test lists, so where ``make test``
 passes it can fail only on a coverage figure, a cover point or a fault that
 shows on Verilator alone. The gate-level runs and the layouts are described in

@@ -1,5 +1,6 @@
 """Micromotion averages, alarms, events and record words"""
 
+import copy
 import random
 
 import cocotb
@@ -127,6 +128,37 @@ def expect_motion_shape(tb, rule, plan, label):
     return seen
 
 
+def preview(tb, segments):
+    """A copy of the configured model run on its own fit over segments of (writes, images)."""
+    model = copy.deepcopy(tb.model)
+    model.ion_source = None
+    for writes, images in segments:
+        for addr, value in writes:
+            model.write(addr, value)
+        beats = []
+        for image in images:
+            beats += frame_beats(image)
+        model.push_beats(beats)
+        model.flush()
+    return model
+
+
+def first_scene(tb, seed, draw, meets, label, draws=8):
+    """The first of draws 0, 1, 2 and so on whose preview in the model meets the scene's plan.
+
+    Draw 0 is the scene of seed itself, so a seed whose scene meets the plan
+    runs that scene unchanged. A scene can still miss the plan on the
+    block's own ions, and the checks after the run then fail it instead of
+    passing unseen."""
+    for number in range(draws):
+        scene = draw(number)
+        if meets(preview(tb, scene[-1]), scene[0]):
+            tb.log.info("%s: draw %d of seed %d meets its plan in the model", label, number, seed)
+            return scene
+        tb.log.info("%s: draw %d of seed %d misses its plan in the model, drawing again", label, number, seed)
+    raise AssertionError(f"no {label} of {draws} draws from seed {seed} meets its plan in the model")
+
+
 def log_estimates(tb):
     deviations = tb.model.motion_deviations
     worst = max((max(abs(dx), abs(dy)) for dx, dy in deviations), default=0.0)
@@ -211,10 +243,22 @@ async def lost_and_merged_beside_mover(dut):
 async def reorder_beside_mover(dut):
     """Two ions trade places beside a moving ion: the reorder leaves the averages with their tracks"""
     seed = seed_from_env(3103)
-    ions, (images, _) = reorder_scene(seed)
     extra = scene_registers(species=2, rounds=2, enable=0x3, rate=1, limit=0.35) + \
         ((REGS.ACQUIRE, ACQUIRE), (REGS.REORDER, REORDER))
     tb, host = await bring_up(dut, seed, 128, 32, 5, species=2, fit_iters=2, extra=extra)
+
+    # Draw a scene with a reorder and one rise of the mover only
+    def draw(number):
+        ions, (images, _) = reorder_scene(seed + number)
+        return ions, [((), images)]
+
+    def meets(model, ions):
+        reorders = [e for e in model.events() if e >> 60 == KIND_REORDER]
+        rise = first_alarm(alarm_frames(model.records(), ions[3].x))
+        return bool(reorders) and rise is not None and rise <= 3 and \
+            motion_events(model.events()) == [(rise, 3, 1)]
+
+    ions, [(_, images)] = first_scene(tb, seed, draw, meets, "reorder scene")
     await send_all(tb, images)
     await drain(tb, host)
     for event in tb.sink.events:
@@ -646,15 +690,29 @@ async def run_random(dut, seed, mode):
     tb, host = await bring_up(dut, seed, width, height, count, mode=mode, species=2, fit_iters=2, extra=extra,
                               camera_gap=0.05, awready=0.7, wready=0.8, b_latency=(0, 8), result_ready=0.7)
     tb.log.info("%dx%d, mode %d, %d ions of species %s", width, height, mode, count, species)
-    first_ions = None
-    for segment in range(4):
-        if segment:
-            writes, _ = random_motion_registers(rng, warm_up=rng.random() < 0.25)
-            for addr, value in writes:
-                await tb.write(addr, value, expect_error=False)
-        log_registers(tb, f"segment {segment}", writes)
-        ions, (images, _) = random_segment(rng, seed * 10 + segment, count, width, height, 8, species)
-        first_ions = first_ions or ions
+
+    # Draw the segments, again from another seed while the model misses the plan
+    def draw(number):
+        source = rng if number == 0 else np.random.default_rng((seed, number))
+        segments, first_ions = [], None
+        for segment in range(4):
+            segment_writes = random_motion_registers(source, warm_up=source.random() < 0.25)[0] \
+                if segment else ()
+            ions, (images, _) = random_segment(source, seed * 10 + segment + 100 * number, count, width, height, 8,
+                                               species)
+            first_ions = first_ions or ions
+            segments.append((segment_writes, images))
+        return (first_ions, ions), segments
+
+    def meets(model, drawn):
+        rises = [event for event in motion_events(model.events()) if event[2]]
+        return len(rises) >= 2 and bool(rules_differ(model.records(), drawn[0], species, first_rates, 8))
+
+    (first_ions, ions), segments = first_scene(tb, seed, draw, meets, "random segments")
+    for segment, (segment_writes, images) in enumerate(segments):
+        for addr, value in segment_writes:
+            await tb.write(addr, value, expect_error=False)
+        log_registers(tb, f"segment {segment}", segment_writes or writes)
         await send_all(tb, images)
         await drain(tb, host)
     log_motion(tb, host.records, [ion.x for ion in ions])

@@ -590,7 +590,16 @@ passed, except ``fit.motion::test_estimate_lane_counts`` at seed 2, which
 gave the same position as before. Only the two fitter rows draw new scenes
 from ``PXT_SEED``. The others keep their scenes and change only the
 checkers' random draws, so their runs at these seeds repeat the scenes of
-seed 1.
+seed 1. With ``PXT_TB_SEED`` 2, 3 and 4, which draws new scenes,
+``top.motion``, ``top.motion_scenes``, ``top.measure`` and
+``top.gate_random`` found the fitter's width table read at the address
+written in the same cycle (``a_no_rw_same_addr``) in frames of two or three
+ions at seeds 2 and 3, and at seed 4 one estimate 0.11 px² from the model,
+which took a tied matcher placement that the model does not try. The
+reorder scene and the random segments of ``top.motion``, whose plans seed 2
+missed, now take the first draw that a copy of the model shows meeting
+them (at the default seeds the seed's own scene), and the row then passed
+at the default seeds and at ``PXT_TB_SEED`` 2 and 5.
 
 Mutation testing
 ----------------

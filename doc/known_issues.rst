@@ -118,6 +118,20 @@ or ``ID::testcase`` for one testcase.
        motion testcases only ``fit.motion::test_estimate_first_ion_only``
        was seen to read an ion before its table write. No cover point counts
        such reads.
+   * - Width table read at the address being written
+     - When the fitter's output stage reads the ion whose last width-round
+       result is written to the width table in that cycle, it reads the
+       table at the address being written, whose data ``pxt_ram_1r1w``
+       leaves undefined. The register beside the table serves that read, so
+       no estimate is wrong, but the RAM checker forbids the access
+       (``a_no_rw_same_addr``) and fails the run. With ``PXT_TB_SEED`` 3 it
+       fails ``top.motion::random_motion_segments`` and
+       ``random_motion_segments_2d`` (two ions a frame, every frame), and
+       with ``PXT_TB_SEED`` 2 ``top.measure::throughput_compact_crystal_2d``
+       (one frame of two fitted ions). The scenes of ``make test`` do not
+       reach it. The read should be left off when the register serves it.
+       That was found after the fitter's layout and proofs and was not
+       changed, because it would need them again.
    * - Stray read beats at the calibration fetch
      - A read beat that arrives while an accepted burst still owes beats
        cannot be told from that burst's data, because every read uses ID 0.

@@ -1113,7 +1113,7 @@ def compare_motion(context, number, ion, motion, deviations=None, cases=None):
 
 
 def compare_ions(context, codes, candidates, results, seen, seen_status, deviations=None,
-                 motion_deviations=None, motion_cases=None):
+                 motion_deviations=None, motion_cases=None, notes=None):
     """Differences between the ions seen and the float64 models, as messages.
 
     A candidate whose score code lies within SCORE_TOLERANCE of the
@@ -1121,8 +1121,11 @@ def compare_ions(context, codes, candidates, results, seen, seen_status, deviati
     CHOICE_TOLERANCE of the float64 best may be chosen. The frame is fitted
     again with the ions the block accepted. The window centre of an ion is
     not seen, so an ion that misses with the model's own placement is fitted
-    with each tied placement in turn, and the closest result counts. deviations, a list, receives the (x, y) offset
-    in pixels of every ion compared, and motion_deviations and motion_cases go to compare_motion."""
+    with each tied placement in turn, and the closest result counts. An ion
+    whose motion estimate then misses takes the first tied placement that
+    matches it in both position and motion, if there is one. deviations, a list, receives the (x, y) offset
+    in pixels of every ion compared, and motion_deviations and motion_cases go to compare_motion.
+    notes, a list, receives a line for every ion judged on a tied placement for its motion."""
     messages = check_score_fields(context, seen)
     species_count = _species_used(context)
     threshold = _signed(context.match_threshold, 16)
@@ -1196,6 +1199,26 @@ def compare_ions(context, codes, candidates, results, seen, seen_status, deviati
             trial_fits = refit(trial)
             trials.append((miss(trial_fits[number], ion), choice, trial_fits))
         _, picks[number], fits = min(trials, key=lambda item: item[0])
+
+    # Try the tied placements of any ion whose motion estimate misses, since
+    # the window centre moves the width rounds far more than the position
+    for number, (index, _, ion, choices) in enumerate(chosen):
+        if len(choices) < 2 or not compare_motion(context, number, ion, fits[number].motion):
+            continue
+        for choice in choices:
+            if choice == picks[number]:
+                continue
+            trial = list(picks)
+            trial[number] = choice
+            trial_fits = refit(trial)
+            if (miss(trial_fits[number], ion) > POSITION_TOLERANCE
+                    or compare_motion(context, number, ion, trial_fits[number].motion)):
+                continue
+            if notes is not None:
+                notes.append(f"ion {number} (candidate {index}): motion judged on the tied placement "
+                             f"at offset {choice[1:]}, the model's own is at {picks[number][1:]}")
+            picks[number], fits = choice, trial_fits
+            break
     converge = context.converge_threshold / 256
     x_limit, y_limit = context.width - 1, context.height - 1
     for number, ((index, _, ion, _), fit) in enumerate(zip(chosen, fits)):
@@ -1545,6 +1568,7 @@ class PxtModel:
         # Host memory holding the calibration maps and the bad-pixel list
         self.cal_memory = None
         self.ion_mismatches = []
+        self.ion_notes = []
         self.position_deviations = []
         self.motion_deviations = []
         self.motion_cases = Counter()
@@ -1952,10 +1976,12 @@ class PxtModel:
         fitted, ion_overflow, results = fit_candidates(context, codes, candidates)
         if observed is not None:
             ions, seen_status = ions_from_stream(observed)
+            notes = []
             for message in compare_ions(context, codes, candidates, results, ions, seen_status,
                                         self.position_deviations, self.motion_deviations,
-                                        self.motion_cases):
+                                        self.motion_cases, notes):
                 self.ion_mismatches.append((context.frame_num, message))
+            self.ion_notes += [(context.frame_num, note) for note in notes]
             ion_overflow = bool(seen_status.get("ion_overflow", ion_overflow))
         else:
             ions = [fitted_ion.quantized() for fitted_ion in fitted]

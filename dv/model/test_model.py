@@ -1414,3 +1414,83 @@ def test_seen_motion_checked_against_the_width_rounds():
     assert any(text.startswith("1: ion 1: vx") for text in messages)
     assert any(text.startswith("2: ion 0: motion saturated") for text in messages)
     assert any(text.startswith("3: ion 2: motion estimated 0") for text in messages)
+
+
+def tied_frame():
+    """One moving ion half a pixel between rows 7 and 8, with a faint stripe on row 3.
+
+    The stripe lies in the window of the upper placement only, so the two
+    placements score within the tie tolerance but their width rounds differ."""
+    truth = frames.Truth(x=np.array([24.0]), y=np.array([7.475]), photons=np.array([4000.0]), sigma=1.2,
+                         background=10.0, motion=np.array([1.3]), direction=np.array([1.2]))
+    expected = frames.expected_photons(truth, 16, 48)
+    expected[3, 21:28] += 20.0
+    noise = np.random.default_rng(1).normal(0.0, 1.0, expected.shape) * np.sqrt(expected)
+    return np.rint(frames.CAMERA_OFFSET + expected + noise).astype(np.uint16)
+
+
+def tied_model(raw, seen=None):
+    model = fresh_model(width=48, height=16, ion_count=1)
+    base = int(round((1.2 ** 2 + 1 / 12) * 4096))
+    for addr, value in ((pm.SH_MODE, 0x03010100), (pm.MOTION_CTRL, 0x0102), (pm.MOTION_RATE, 0x1111),
+                        (pm.MOTION_BASE_BASE, base), (pm.MOTION_LIMIT_BASE, 0x0080),
+                        (pm.SH_PSF, 0x18181813), (pm.CTRL, pm.CTRL_ENABLE | pm.CTRL_COMMIT)):
+        assert not model.write(addr, value)
+    if seen is not None:
+        model.ion_source = seen.get
+    model.push_frame(raw)
+    return model
+
+
+def test_motion_judged_on_the_tied_placement():
+    raw = tied_frame()
+    own = tied_model(raw)
+    seen = stream_frames(own)
+    entry = own.frame_log[0]
+    context, codes, candidates = own.context, entry["codes"], entry["candidates"]
+    fitted, _, results = pm.fit_candidates(context, codes, candidates)
+    index = fitted[0].candidate
+    cand = results[index]
+
+    # Fit the other placement and check that the case is a tie of the kind wanted
+    choices = pm._choices(context, codes, candidates, results, index)
+    mine = (cand.best_species, *cand.species[cand.best_species].best.offset)
+    other = [choice for choice in choices if choice != mine]
+    assert len(choices) == 2 and len(other) == 1, choices
+    fit = pm._fit(context, [pm._chosen_ion(context, codes, cand, index, other[0])])[0]
+    mine_fit = fitted[0].fit
+    print("own", mine, f"{mine_fit.motion.vx:.4f} {mine_fit.motion.vy:.4f}",
+          "other", other[0], f"{fit.motion.vx:.4f} {fit.motion.vy:.4f}")
+    assert max(abs(fit.x - mine_fit.x), abs(fit.y - mine_fit.y)) <= pm.POSITION_TOLERANCE / 2
+    assert max(abs(fit.motion.vx - mine_fit.motion.vx), abs(fit.motion.vy - mine_fit.motion.vy)) \
+        > 2 * pm.MOTION_TOLERANCE
+
+    # The model's own ion passes without a note
+    same = tied_model(raw, seen)
+    assert not same.ion_mismatches and not same.ion_notes
+
+    # The other placement's ion passes with a note, and the record carries its estimate
+    ion = seen[0].ions[0]
+    ion.update(x=fit.x_q8, y=fit.y_q8)
+    ion["flags"].update(converged=int(fit.converged), clipped=int(fit.clipped), crowded=int(fit.crowded))
+    motion = fit.motion
+    ion["motion"].update(vx=motion.vx_code & 0x3FFF, vy=motion.vy_code & 0x3FFF,
+                         estimated=int(motion.estimated), converged=int(motion.converged),
+                         clipped=int(motion.clipped), singular=int(motion.singular),
+                         saturated=int(motion.saturated))
+    taken = tied_model(raw, seen)
+    print(taken.ion_mismatches, taken.ion_notes)
+    assert not taken.ion_mismatches
+    assert [frame for frame, _ in taken.ion_notes] == [0]
+    assert f"tied placement at offset {other[0][1:]}" in taken.ion_notes[0][1]
+    fields = motion_fields(taken.records()[0][2][-1])
+    assert fields[:4] == (motion.vx_code, motion.vy_code, motion.vx_code, motion.vy_code), fields
+
+    # An estimate that matches neither placement is reported against the model's own
+    step = 1 if motion.vx >= mine_fit.motion.vx else -1
+    ion["motion"]["vx"] = (motion.vx_code + step * 24) & 0x3FFF
+    wrong = tied_model(raw, seen)
+    print(wrong.ion_mismatches)
+    assert not wrong.ion_notes
+    assert [text for _, text in wrong.ion_mismatches if text.startswith("ion 0: vx")]
+    assert f"model {mine_fit.motion.vx:.4f}" in wrong.ion_mismatches[0][1]

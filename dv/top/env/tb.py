@@ -250,12 +250,15 @@ class PxtTb:
         return old
 
     def ion_checks(self):
-        """Log and report every difference the model found between its fit and the ion stream."""
+        """Report every difference the model found between its fit and the ion stream, and log its tie notes."""
         if self.model is None:
             return
         for frame_num, message in self.model.ion_mismatches:
             self.checker.error(self.cycle, f"frame {frame_num}: {message}")
         self.model.ion_mismatches.clear()
+        for frame_num, note in self.model.ion_notes:
+            self.log.info("frame %d: %s", frame_num, note)
+        self.model.ion_notes.clear()
 
     def require_model(self):
         assert self.model is not None, f"reference model not available: {self.model_problem}"

@@ -594,12 +594,21 @@ seed 1. With ``PXT_TB_SEED`` 2, 3 and 4, which draws new scenes,
 ``top.motion``, ``top.motion_scenes``, ``top.measure`` and
 ``top.gate_random`` found the fitter's width table read at the address
 written in the same cycle (``a_no_rw_same_addr``) in frames of two or three
-ions at seeds 2 and 3, and at seed 4 one estimate 0.11 px² from the model,
-which took a tied matcher placement that the model does not try. The
-reorder scene and the random segments of ``top.motion``, whose plans seed 2
-missed, now take the first draw that a copy of the model shows meeting
-them (at the default seeds the seed's own scene), and the row then passed
-at the default seeds and at ``PXT_TB_SEED`` 2 and 5.
+ions at seeds 2 and 3, and at seed 4 one estimate 0.11 px² from the model.
+For that ion the block had taken the other of two tied matcher placements,
+which the specification allows. Both placements gave the position seen,
+so the model compared the estimate with the width rounds of its own
+placement only. The model now compares an estimate that misses with
+each tied placement as well, and the ion passes when one placement gives
+both its position and its estimate (Reference model and frame generator,
+Ions seen on the ion stream). The reorder scene and the random segments of
+``top.motion``, whose plans seed 2 missed, now take the first draw that a
+copy of the model shows meeting them (at the default seeds the seed's own
+scene), and the row then passed at the default seeds and at
+``PXT_TB_SEED`` 2 and 5. With the model's change, ``make test-top.motion``
+passed all 16 testcases at the default seeds and at ``PXT_TB_SEED`` 4,
+where the log notes that ion as judged on the tied placement in both random
+segment testcases. Seeds 2, 3 and 5 were not run again after that change.
 
 Mutation testing
 ----------------

@@ -169,7 +169,10 @@ or ``ID::testcase`` for one testcase.
        context to be clean, so ``ingest.corners`` checks a failed row 0 on
        its own. The ``ENABLE`` and ``RING_TAIL`` meetings of
        :doc:`interface` are pinned in the unit benches, not through APB at
-       the top level.
+       the top level. The float64 check of ``top.motion_scenes`` refits
+       each frame with the model's own matcher placements, so a tied
+       placement taken by the block at another ``PXT_TB_SEED`` would fail
+       it, where the ion comparison tries the tied placements.
    * - Default state discriminator settings
      - The reset band of ``STATE_BAND`` (16 to 1,000 photoelectrons) misses
        the misclassification targets of :doc:`state` even with the reset

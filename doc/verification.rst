@@ -1637,7 +1637,9 @@ was that before ``top.motion::clip_before_singular_last_round``,
 ``top.state_levels::reads_meet_reorder`` and
 ``top.state_levels::reads_meet_clearing`` were added and before the bound
 assertions of the credit-pushed FIFOs, the track table's event port and the
-width-table bypass. Those add tests and checks but change no RTL. The run
+width-table bypass, the model's check of tied placements for motion
+estimates and the scene draws of ``top.motion``. Those change tests,
+checks and the model but no RTL. The run
 found 67 cover points: 65 hit and the 2 unreachable ones below.
 
 .. list-table:: Coverage of the RTL, measured by ``make coverage``

@@ -903,7 +903,7 @@ a time, work folders in ``build/formal``, and prints one line per proof with
 its result, its kind and its depth, then a closing ``N passed, N failed``
 line. A failed proof, a proof still open after 1,800 s and an undecided
 k-induction all count as failures, and so does an unreached cover. CI runs
-it as part of ``make check``. The last complete run, in the ``make check``
+it as part of ``make check``. A complete run, in the ``make check``
 of a clean clone of this release, passed all 34 proofs with 562 s of proof
 time, split over two processes on a machine that also ran a coverage run and
 a gate-level simulation. The Kuhn-Munkres proof at four ions took 208 s of
@@ -951,7 +951,7 @@ value of its own. A free pick that is read in more than one place must
 therefore be registered first, as the event queue properties do, or its
 reads disagree and the proof fails on a trace that cannot happen.
 
-.. list-table:: Proofs, with results of the last complete ``make formal`` run
+.. list-table:: Proofs, with results of that ``make formal`` run
    :header-rows: 1
    :widths: 22 26 18 34
 

@@ -77,7 +77,6 @@ module pxt_fitter_chk
     input logic          [         VarW-1:0] upd_square_x,
     input logic          [         VarW-1:0] upd_square_y,
     input logic                              species_pass,
-    input logic                              width_table_wr_en,
     input logic          [      IonIdxW-1:0] width_table_wr_ion,
     input logic                              out_bypass,
     input logic          [         VarW-1:0] out_square_x,
@@ -357,7 +356,7 @@ module pxt_fitter_chk
       if (round_start && !width) begin
         width_updated_q <= '0;
       end
-      if (width_table_wr_en) begin
+      if (width_wr_en) begin
         width_pending_q[width_table_wr_ion] <= 1'b0;
       end
       if (upd_valid && width_round != '0) begin

@@ -69,7 +69,6 @@ bind pxt_fitter pxt_fitter_chk u_pxt_fitter_chk (
     .upd_square_x      (VarW'(upd_param.x)),
     .upd_square_y      (VarW'(upd_param.y)),
     .species_pass      (u_motion.species_go),
-    .width_table_wr_en (u_motion.table_wr_en),
     .width_table_wr_ion(u_motion.table_wr_addr[IonIdxW-1:0]),
     .out_bypass        (u_motion.out_ion_q == u_motion.last_ion_q),
     .out_square_x      (u_motion.out_sx),

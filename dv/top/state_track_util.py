@@ -4,6 +4,7 @@ import os
 
 import numpy as np
 
+from env.flow import wait_camera
 from env.regs import REGS
 from env.scene import frames
 
@@ -147,6 +148,14 @@ def replay(model, mode, ion_count, width, height, origins=None, key=None, aborte
     return bits
 
 
+def track_words(weights, confirmed, species, dark, bright):
+    """Words 0 to 3 of one held track of the level window."""
+    weight = weights >> REGS.STATE_WEIGHT_SHIFT(species) & 0xFF
+    threshold = dark + ((weight * (bright - dark)) >> 8)
+    track = 1 | int(confirmed) << 1 | species << 2
+    return tuple(value & 0xFFFFFFFF for value in (dark, bright, threshold, track))
+
+
 def window_words(model, tracks):
     """Words 0 to 3 of tracks 0 to tracks - 1 of the level window, from the model's levels of its last job."""
     weights = model.live[REGS.STATE_WEIGHT]
@@ -157,11 +166,18 @@ def window_words(model, tracks):
             words.append((0, 0, 0, 0))
             continue
         (confirmed, species), dark, bright = table[n]
-        weight = weights >> REGS.STATE_WEIGHT_SHIFT(species) & 0xFF
-        threshold = dark + ((weight * (bright - dark)) >> 8)
-        track = 1 | int(confirmed) << 1 | species << 2
-        words.append(tuple(value & 0xFFFFFFFF for value in (dark, bright, threshold, track)))
+        words.append(track_words(weights, confirmed, species, dark, bright))
     return words
+
+
+async def commit_between_frames(tb, writes):
+    """Write shadow registers and commit them once the camera is idle, between frames."""
+    await wait_camera(tb)
+    for addr, value in writes:
+        await tb.write(addr, value, expect_error=False)
+    await tb.write(REGS.CTRL, REGS.CTRL_ENABLE | REGS.CTRL_COMMIT, expect_error=False)
+    await tb.wait_status(REGS.STATUS_COMMIT_PENDING, 0)
+    tb.log.info("cycle %d: committed %s", tb.cycle, [(hex(addr), hex(value)) for addr, value in writes])
 
 
 async def read_window(tb, tracks):

@@ -12,8 +12,9 @@ from env.scene import frames, species_psf_word
 from env.state import NEVER_LOST, chain_positions, expected_levels, gate_registers, state_registers
 from env.tb import mode_word
 from state_model import site_key
-from state_track_util import (KIND_ION_LOST, KIND_REORDER, check_window, clamp_counts, coast_word, events_of,
-                              levels_for, run_seed, state_writes, window_words)
+from state_track_util import (KIND_ION_LOST, KIND_REORDER, check_window, clamp_counts, coast_word,
+                              commit_between_frames, events_of, levels_for, run_seed, state_writes, track_words,
+                              window_words)
 
 WIDTH, HEIGHT = 96, 24
 SIGMA = 1.2
@@ -106,14 +107,6 @@ async def lower_band_end(dut):
 
 
 STAGES = ("before", "classified", "after")
-
-
-def track_words(weights, confirmed, species, dark, bright):
-    """Words 0 to 3 of one held track of the level window."""
-    weight = weights >> REGS.STATE_WEIGHT_SHIFT(species) & 0xFF
-    threshold = dark + ((weight * (bright - dark)) >> 8)
-    track = 1 | int(confirmed) << 1 | species << 2
-    return tuple(value & 0xFFFFFFFF for value in (dark, bright, threshold, track))
 
 
 def classified_words(model, before, state):
@@ -265,15 +258,6 @@ def judge_frame(tb, number, frame, reads):
     return {"reads": len(reads), "inside": inside, "between": between, "changed": changed,
             "met_frame": len(met_frame), "met_update": len(met_update), "job_changed": job_changed,
             "met_job": len(met_job), "job_between": job_between, "old_after_new": len(old_after_new)}
-
-
-async def commit_between_frames(tb, writes):
-    """Write shadow registers and commit them while no frame is in progress."""
-    for addr, value in writes:
-        await tb.write(addr, value, expect_error=False)
-    await tb.write(REGS.CTRL, REGS.CTRL_ENABLE | REGS.CTRL_COMMIT, expect_error=False)
-    await tb.wait_status(REGS.STATUS_COMMIT_PENDING, 0)
-    tb.log.info("cycle %d: committed %s", tb.cycle, [(hex(addr), hex(value)) for addr, value in writes])
 
 
 def require_job_met(tb, plan, totals, numbers, label):

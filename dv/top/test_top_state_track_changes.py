@@ -9,8 +9,8 @@ from env.flow import bring_up, drain, finish, wait_camera
 from env.regs import REGS
 from env.tb import find_signal, mode_word
 from pxt_model import convert
-from state_track_util import (KIND_STATE_REPORT, bright_bits, coast_word, entry, events_of, levels_for, replay,
-                              run_seed, scripted, state_writes)
+from state_track_util import (KIND_STATE_REPORT, bright_bits, coast_word, commit_between_frames, entry, events_of,
+                              levels_for, replay, run_seed, scripted, state_writes)
 
 STATUS_TRACKS_CLEARED = 1 << 4
 REPORT_LAST = 1 << 23
@@ -65,14 +65,6 @@ def window_frames(sensor_x, sensor_y, photons, origins, width, height, seed, bac
     xs = [np.asarray(sensor_x) - x0 for x0, _ in origins]
     ys = [np.asarray(sensor_y) - y0 for _, y0 in origins]
     return scripted(xs, ys, photons, [1.5] * len(sensor_x), width, height, seed, background=background)
-
-
-async def commit_between_frames(tb, writes):
-    await wait_camera(tb)
-    for addr, value in writes:
-        await tb.write(addr, value, expect_error=False)
-    await tb.write(REGS.CTRL, REGS.CTRL_ENABLE | REGS.CTRL_COMMIT, expect_error=False)
-    await tb.wait_status(REGS.STATUS_COMMIT_PENDING, 0)
 
 
 @cocotb.test(timeout_time=80, timeout_unit="ms")

@@ -266,10 +266,11 @@ testbench.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010002
+     - 0x00010003
      - [31:16] ``MAJOR``, [15:0] ``MINOR``, release of the register map
        (release 1.0 read 0x00010000; 0x00010001 adds the state
-       discriminator, 0x00010002 the micromotion estimator)
+       discriminator, 0x00010002 the micromotion estimator, 0x00010003
+       rotating-frame tracking)
    * - 0x008
      - ``CTRL``
      - RW
@@ -299,7 +300,8 @@ testbench.
      - ``SH_MODE``
      - RW
      - 0x01010100
-     - [0] ``MODE`` (0 linear chain, 1 2D crystal). [14:8] ``ION_COUNT``
+     - [1:0] ``MODE`` (0 linear chain, 1 2D crystal, 2 rotating 2D
+       crystal). [14:8] ``ION_COUNT``
        1 to 64. [18:16] ``SPECIES`` 1 to 4. [26:24] ``FIT_ITERS`` 1 to 4.
        Other values of these fields are refused.
    * - 0x044
@@ -326,11 +328,29 @@ testbench.
      - 0x00400080
      - [9:0] ``WIDTH`` 16 to 512. [23:16] ``HEIGHT`` 8 to 128. Other values are
        refused.
-   * - 0x060 to 0x070
+   * - 0x054
+     - ``SH_ROT_CENTER_X``
+     - RW
+     - 0
+     - [23:0] ``ROT_CENTER_X``, x of the rotation centre in sensor
+       coordinates, unsigned Q16.8 pixels (see :doc:`tracking`, Rotating
+       mode)
+   * - 0x058
+     - ``SH_ROT_CENTER_Y``
+     - RW
+     - 0
+     - [23:0] ``ROT_CENTER_Y``, y of the rotation centre, unsigned Q16.8
+   * - 0x05C
+     - ``SH_ROT_STEP``
+     - RW
+     - 0
+     - [23:0] ``ROT_STEP``, expected turn of the crystal per frame, signed
+       binary angle (2^24 a turn)
+   * - 0x060 to 0x07C
      - ``ACT_*``
      - RO
      - as shadow
-     - The active set, same layouts as 0x040 to 0x050
+     - The active set, same layouts as 0x040 to 0x05C
    * - 0x080
      - ``CAL_CTRL``
      - RW
@@ -453,7 +473,7 @@ testbench.
      - RW
      - 0
      - [15:0] number of list entries, 0 for no list
-   * - 0x100 to 0x148
+   * - 0x100 to 0x154
      - ``CNT_*``
      - RO
      - 0
@@ -530,6 +550,46 @@ testbench.
      - 0x0040
      - [14:0] alarm limit of species n, unsigned Q6.9 px² (see
        :doc:`tracking`, Micromotion averages)
+   * - 0x1F0
+     - ``ROT_GAIN``
+     - RW
+     - 0x20
+     - [7:0] ``BETA_R``, gain of the rate update in rotating mode,
+       unsigned Q0.8
+   * - 0x1F4
+     - ``ROT_MIN``
+     - RW
+     - 3
+     - [6:0] least number of matched tracks for an angle estimate, 1 to
+       64. Other values are refused.
+   * - 0x1F8
+     - ``ROT_LIMIT``
+     - RW
+     - 0x040000
+     - [22:0] greatest accepted ``|delta|``, binary angle (2^24 a turn)
+   * - 0x1FC
+     - ``ROT_RESIDUAL``
+     - RW
+     - 0x0100
+     - [15:0] greatest accepted residual per matched track, unsigned Q8.8
+       px²
+   * - 0x200
+     - ``ROT_COAST``
+     - RW
+     - 3
+     - [3:0] consecutive rejected frames that declare the rotation lost, 1
+       to 15. 0 is refused.
+   * - 0x204
+     - ``ROT_ANGLE``
+     - RO
+     - 0
+     - [23:0] ``theta`` after the last rotating-mode frame, binary angle
+   * - 0x208
+     - ``ROT_RATE``
+     - RO
+     - 0
+     - [23:0] ``omega`` after the last rotating-mode frame, signed binary
+       angle per frame, sign-extended to bits [31:24]
    * - 0x400 to 0x4FC
      - ``GATE[0..63]``
      - RW
@@ -554,8 +614,9 @@ testbench.
 Configuration and commit
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Mode, ion count, species count, template sizes, PSF widths, fit iterations
-and the frame window form the shadow set. You write the shadow registers
+Mode, ion count, species count, template sizes, PSF widths, fit iterations,
+the frame window, the rotation centre and the rotation step form the
+shadow set. You write the shadow registers
 freely and then write ``CTRL.COMMIT``. The commit stays pending until the next
 frame boundary, where the whole shadow set is copied into the active set in
 one cycle and ``COMMIT_PENDING`` clears. The template set flips at the same
@@ -575,11 +636,15 @@ cycle as a capture is not part of that capture and stays in the shadow set. A
 ``COMMIT`` write in the cycle of a capture leaves a new commit pending.
 
 A change of ``MODE`` or ``ION_COUNT`` clears the track table when the first
-frame with the new set reaches it.
+frame with the new set reaches it. In rotating mode a change of
+``ROT_STEP`` sets the rate and a change of the centre moves the lab
+positions, and neither clears the tracks (see :doc:`tracking`, Rotating
+mode).
 
 Live parameters (``CAL_*``, ``DET_*``, ``MATCH_THRESHOLD``, ``TRACK_*``,
 ``ASSIGN_SKIP``, ``ACQUIRE``, ``REORDER``, ``FIT_CONVERGE``, ``STATE_*``,
-``MOTION_*``, ``GATE``) take no
+``MOTION_*``, ``ROT_GAIN``, ``ROT_MIN``, ``ROT_LIMIT``, ``ROT_RESIDUAL``,
+``ROT_COAST``, ``GATE``) take no
 commit. Each unit samples the ones it uses when it starts a frame, so a write
 takes effect for a given frame at a unit-dependent point. The calibration
 fetch samples the map addresses, stride and list length when it starts to
@@ -760,6 +825,15 @@ Counters are 32 bits, read only, cleared by reset, and wrap.
      - ``CNT_STATE_DROPPED``
      - State report series dropped because the event queue had no room for
        the whole series or a pending register was occupied
+   * - 0x14C
+     - ``CNT_ROT_COASTED``
+     - Rotating-mode frames with too few matched tracks for an angle
+   * - 0x150
+     - ``CNT_ROT_REJECTED``
+     - Rotating-mode frames rejected by the lock rule
+   * - 0x154
+     - ``CNT_ROT_LOST``
+     - Rotations declared lost
 
 Template table
 ~~~~~~~~~~~~~~
@@ -838,11 +912,13 @@ Record format
 -------------
 
 A record is a 32-byte header followed by one 16-byte entry per programmed ion
-(``ION_COUNT`` of the frame, ``N`` below) and then a motion section of one
-8-byte word per programmed ion, written as little-endian 64-bit words from
+(``ION_COUNT`` of the frame, ``N`` below), a motion section of one
+8-byte word per programmed ion and two rotation words,
+written as little-endian 64-bit words from
 the start of its slot. Word ``k`` lies at slot address plus ``8k``. Entry
-``n`` is words ``4 + 2n`` and ``5 + 2n``, and its motion word is word
-``4 + 2N + n``. A record of 64 ions is 196 words (1,568 bytes), inside the
+``n`` is words ``4 + 2n`` and ``5 + 2n``, its motion word is word
+``4 + 2N + n``, and the rotation words are words ``4 + 3N`` and ``5 + 3N``.
+A record of 64 ions is 198 words (1,584 bytes), inside the
 2 KiB slot. Reserved bits are written as 0.
 
 .. list-table:: Header
@@ -865,8 +941,8 @@ the start of its slot. Word ``k`` lies at slot address plus ``8k``. Entry
      - 55:48
      - Ions received for the frame (at most 64)
    * - 0
-     - 56
-     - Mode, 1 for 2D
+     - 57:56
+     - ``MODE`` of the frame: 0 linear, 1 2D, 2 rotating
    * - 1
      - 7:0
      - Frame status: [0] aborted (always 0 in a record), [1] calibration
@@ -977,9 +1053,45 @@ for a site that was not discriminated in the frame.
      - Reserved
 
 The track table fills these words as :doc:`tracking` (Micromotion
-averages) describes. The word of an entry past the tracks held, and of a
+averages) describes. In rotating mode the x and y of an entry are the
+track's position turned by the frame's angle and placed in the window (see
+:doc:`tracking`, Rotating mode). The word of an entry past the tracks held, and of a
 track whose species has the estimator off in the frame, is 0. The frame
 fields and flags are 0 for a track without an ion in this frame.
+
+The two rotation words are 0 in linear and 2D mode. In rotating mode the
+track table fills them as :doc:`tracking` (Rotation words) describes.
+
+.. list-table:: Rotation words (words 4 + 3N and 5 + 3N)
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 23:0
+     - ``theta`` after the frame, binary angle (2^24 a turn)
+   * - 0
+     - 47:24
+     - ``omega`` after the frame, signed binary angle per frame
+   * - 0
+     - 55:48
+     - ``k``, frame-number distance from the last rotating-mode frame,
+       saturating at 255
+   * - 0
+     - 62:56
+     - Tracks used in the angle estimate
+   * - 1
+     - 23:0
+     - ``delta``, signed binary angle
+   * - 1
+     - 47:24
+     - Residual, unsigned Q16.8 px², saturating
+   * - 1
+     - 53:48
+     - Status: [48] accepted, [49] coasted, [50] rejected, [51] lost, [52]
+       acquired, [53] locked
 
 Events
 ------
@@ -994,7 +1106,7 @@ Every event is one 64-bit beat with ``tlast``.
      - Field
    * - 63:60
      - Kind: 0 frame done, 1 order acquired, 2 reorder, 3 ion lost, 4 error,
-       5 order report, 6 state report, 7 motion
+       5 order report, 6 state report, 7 motion, 8 rotation
    * - 59:56
      - Merged count: 0 for an event that went through the queue directly,
        otherwise the number of events that its pending register collected
@@ -1017,6 +1129,9 @@ Every event is one 64-bit beat with ``tlast``.
    * - Motion
      - [5:0] site (linear) or track (2D) whose alarm changed, its index in
        the frame's record. [6] 1 when the alarm rose, 0 when it fell
+   * - Rotation
+     - [0] the rotation locked (first accepted frame after a clear), [1]
+       the rotation was declared lost
    * - Error
      - [3:0] cause: 0 short line, 1 long line, 2 missing start, 3 start in
        mid-line, 4 line count, 5 record write error, 6 calibration error.
@@ -1094,9 +1209,9 @@ Where requests meet
        write one cycle earlier is seen by the pixel.
    * - Events raised by several units in one cycle
      - They enter the queue in this order: frame done or record write
-       error, ion lost or motion, the errors of the pixel stream and
-       calibration, order acquired or reorder. The track table raises at
-       most one ion-lost or motion event a cycle. When the queue has room for only some of
+       error, rotation, ion lost or motion, the errors of the pixel stream
+       and calibration, order acquired or reorder. The track table raises
+       at most one rotation, ion-lost or motion event a cycle. When the queue has room for only some of
        them, the earlier ones take it. An order report taken by the queue in
        that cycle goes behind the events of earlier cycles and ahead of
        these.
@@ -1123,6 +1238,13 @@ Where requests meet
        moment a record is written until the next frame's last line is
        taken, the table does not change (see :doc:`state`, Reading the
        levels).
+   * - ``ROT_GAIN``, ``ROT_MIN``, ``ROT_LIMIT``, ``ROT_RESIDUAL`` or
+       ``ROT_COAST`` write while frames are in flight
+     - The track table samples them at the frame's start beat, and which
+       frame first sees a write is not defined
+   * - ``ROT_ANGLE`` or ``ROT_RATE`` read while a frame is tracked
+     - Returns the value after the last frame whose lock decision was
+       made. The value after a frame is there before its first record word.
    * - ``IRQ_STATUS`` clear and the same event in one cycle
      - The bit stays set
    * - Counter read and increment in one cycle

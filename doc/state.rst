@@ -39,6 +39,15 @@ of the job's frame, because the track table will then clear its tracks on
 frame N. Track ``t`` of frame N (``t < T``) is site ``t`` of the job, which
 is entry ``t`` of the record of the job's frame.
 
+In rotating mode (frame N's ``MODE`` is 2) the job's predictions are made
+for one turn of the crystal, so they fit frame N only when the job is that
+of frame N - 1. When the job's frame number is not N - 1 (modulo 2^32),
+because a frame between them was aborted, no track of frame N is
+discriminated: no pixel is read, no level moves, the state fields of the
+record are 0 and the state report marks no track discriminated. The
+tracks, their levels and ``T`` are otherwise handled as for any frame. See
+:doc:`tracking`, Rotating mode.
+
 Aperture
 ~~~~~~~~
 

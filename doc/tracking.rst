@@ -6,7 +6,8 @@ builds a cost for every pairing of a track with an ion of the frame, has the
 assignment engine choose the pairing of least cost, updates the tracks and
 writes the frame's record. In linear mode the tracks are sites of a chain
 along x, and the assignment keeps the chain order. In 2D mode the assignment
-is an exact Kuhn-Munkres solve (see :doc:`assignment`). After each frame the
+is an exact Kuhn-Munkres solve (see :doc:`assignment`). Rotating mode is 2D
+mode in a frame that turns with the crystal (see `Rotating mode`_). After each frame the
 track table also hands its tracks and their predictions to the state
 discriminator (see :doc:`state`).
 
@@ -41,7 +42,8 @@ The assignment ports are described in `Assignment interface`_.
      - in
      - Live parameters, of which the track table uses ``TRACK_GAIN``,
        ``TRACK_COAST`` (one limit per species), ``ASSIGN_SKIP``,
-       ``MOTION_CTRL``, ``MOTION_RATE`` and ``MOTION_LIMIT``
+       ``MOTION_CTRL``, ``MOTION_RATE``, ``MOTION_LIMIT`` and the five
+       live ``ROT_*`` registers
    * - ``regs_track_gate``
      - in
      - The gate table, one 16-bit gate per site or track
@@ -67,10 +69,16 @@ The assignment ports are described in `Assignment interface`_.
      - One beat per held site (``pxt_state_site_t``)
    * - ``track_result_event_valid``, ``_event``
      - out
-     - Ion-lost and motion events, one-cycle valid, never stalled
+     - Rotation, ion-lost and motion events, one-cycle valid, never stalled
    * - ``track_count_ion_lost``, ``track_count_ion_overflow``
      - out
      - One-cycle counter increments
+   * - ``track_count_rot_coasted``, ``_rejected``, ``_lost``
+     - out
+     - One-cycle counter increments of rotating mode
+   * - ``track_regs_rot_angle``, ``track_regs_rot_rate``
+     - out
+     - ``theta`` and ``omega`` for ``ROT_ANGLE`` and ``ROT_RATE``
    * - ``track_perm_job_*``, ``track_perm_site_*``, ``perm_track_answer_*``
      - out/in
      - Search job, site beats and answer (see :doc:`permutation`). Left
@@ -116,6 +124,15 @@ Formats
    * - Total cost
      - unsigned 24 bits
      - Never overflows at 64 sites by 64 ions
+   * - Angle ``theta``, rate ``omega``, ``delta``
+     - binary angle, 24 bits
+     - 2^24 a turn, ``theta`` unsigned, the others signed
+   * - Sine, cosine
+     - signed Q1.18, 20 bits
+     - From the CORDIC unit
+   * - Rotation centre
+     - unsigned Q16.8, 24 bits
+     - Sensor coordinates
 
 ``sat20`` and ``sat16`` clamp a value to the signed 20-bit and 16-bit range.
 ``>>>`` is an arithmetic shift, which rounds toward minus infinity.
@@ -126,8 +143,9 @@ Frame steps
 The track table takes a frame's ions between the frame's start and end
 beats. It keeps the first 64 ions to arrive and sets the ion overflow status
 of a frame that had more. The live parameters (``TRACK_GAIN``,
-``TRACK_COAST``, ``ASSIGN_SKIP``, the gate table and the three motion
-registers) are sampled when the start beat arrives. A frame whose end beat carries the aborted status is
+``TRACK_COAST``, ``ASSIGN_SKIP``, the gate table, the three motion
+registers and ``ROT_GAIN``, ``ROT_MIN``, ``ROT_LIMIT``, ``ROT_RESIDUAL`` and
+``ROT_COAST``) are sampled when the start beat arrives. A frame whose end beat carries the aborted status is
 discarded with its ions. It changes no track, writes no record and does not
 count as a processed frame for step 1.
 
@@ -207,9 +225,10 @@ count as a processed frame for step 1.
 
 10. Record. The track table sends the state discriminator the frame's job
     and site beats (see `State discriminator interface`_), and then the
-    record. The record holds one entry per site ``0`` to ``ION_COUNT - 1``
-    and then one motion word per site ``0`` to ``ION_COUNT - 1``, so it is
-    ``4 + 3 * ION_COUNT`` words long (see :doc:`interface`, Record format). The reported position is the
+    record. The record holds one entry per site ``0`` to ``ION_COUNT - 1``,
+    then one motion word per site ``0`` to ``ION_COUNT - 1`` and two
+    rotation words, so it is ``6 + 3 * ION_COUNT`` words long (see
+    :doc:`interface`, Record format). The reported position is the
     updated track position clamped to ``0`` to ``WIDTH * 256 - 1`` in x and
     ``0`` to ``HEIGHT * 256 - 1`` in y. The state fields of entry word 0
     are written as 0, and the state discriminator fills them in.
@@ -332,6 +351,278 @@ estimator is on it carries ``avg`` per axis, the alarm, and, when the track
 has an ion in this frame, that ion's ``vx``, ``vy`` and motion flags as the
 fitter sent them (0 otherwise). The word is 0 for a track whose estimator
 is off and for an entry past the tracks held.
+
+Rotating mode
+-------------
+
+Rotating mode (``MODE`` 2) tracks a planar crystal in a Penning trap,
+which turns about the trap axis between frames at a rate that the
+rotating wall sets. It is 2D mode with every track kept in a frame that
+turns with the crystal. The track table estimates the crystal's angle in
+every frame and turns the predictions by it, so a crystal that turns by a
+large angle between frames gates and assigns as tightly as a still one,
+and a dark ion's coasting prediction turns with its neighbours.
+
+The camera is assumed to expose for a time short compared with the
+rotation, or to be strobed at the rotating wall's phase, so that each frame
+sees the ions at one angle. A smear along the orbit is not modelled. With
+the micromotion estimator on, it reads as motion along the orbit.
+
+Rotating-frame state
+~~~~~~~~~~~~~~~~~~~~
+
+You program the rotation centre ``c`` in sensor coordinates with 1/256
+pixel resolution (``ROT_CENTER_X``, ``ROT_CENTER_Y``, unsigned Q16.8, in
+the shadow set). Every track keeps its position and velocity in the
+rotating frame, relative to ``c``, in the track formats above. A move of
+the frame window therefore moves no track, and step 1 shifts nothing in
+rotating mode.
+
+The table keeps the crystal's angle ``theta`` and rate ``omega`` as binary
+angles, 2^24 a turn. ``theta`` is unsigned and ``omega`` signed, both 24
+bits, and every sum of angles below wraps modulo 2^24 (``wrap24``). ``F``
+is the number of the last frame processed in rotating mode, and a count
+``rejects`` of consecutive rejected frames, a ``locked`` flag and a
+pending clear complete the state.
+
+Arithmetic
+~~~~~~~~~~
+
+Sine and cosine are signed Q1.18 (20 bits). Every turn in this section
+has the same form. For an angle ``a`` with sine ``S`` and cosine ``C`` and
+a vector ``(x, y)`` of signed 20-bit Q.8 values, the turn is exact:
+
+.. code-block:: text
+
+   tx = C * x - S * y
+   ty = S * x + C * y             (both Q.26, at most 40 bits)
+
+and the turn back by ``-a`` is ``C * x + S * y`` and ``-S * x + C * y``.
+A turn is rounded to Q.8 as ``(t + 2^17) >>> 18`` and to Q.16 as
+``(t + 2^9) >>> 10``.
+
+``sincos(a)`` gives ``(S, C)`` from a rotating CORDIC. With ``a`` taken as
+a signed 24-bit value:
+
+.. code-block:: text
+
+   fold = (a >= 2^22) or (a < -2^22)        more than a quarter turn
+   r    = wrap24(a - 2^23) as signed, if fold; otherwise a
+   if r == 0:  S = 0, C = 2^18
+   else:
+     x = 163008219     (round(K * 2^28), K = 0.6072529350088813)
+     y = 0
+     z = r * 2^6       (2^30 a turn)
+     for i in 0 .. 27:
+       if z >= 0:  x, y, z = x - (y >>> i), y + (x >>> i), z - A[i]
+       else:       x, y, z = x + (y >>> i), y - (x >>> i), z + A[i]
+     C = (x + 2^9) >>> 10
+     S = (y + 2^9) >>> 10
+   if fold:  S, C = -S, -C
+
+``A[i] = round(atan(2^-i) * 2^30 / (2 pi))``, rounded half away from zero,
+and ``K`` is the CORDIC gain of 28 iterations, ``prod 1 / sqrt(1 +
+2^-2i)``. The shifts are arithmetic and the values exact integers. The
+quarter-turn fold keeps ``|z|`` within the CORDIC's range, and the angles 0
+and a half turn give their exact sine and cosine, so a turn by 0 changes
+nothing.
+
+``vector(X, Y)`` gives the angle and the magnitude of the vector ``(X, Y)``
+of two signed integers from a vectoring CORDIC on the two values after
+normalizing them:
+
+.. code-block:: text
+
+   if X == 0 and Y == 0:  angle = 0, mag = 0
+   else:
+     s = bit_length(max(|X|, |Y|)) - 30
+     x = X >>> s,  y = Y >>> s,  z = 0      (X << -s, Y << -s when s < 0)
+     if x < 0:  x, y, z = -x, -y, 2^29
+     for i in 0 .. 27:
+       if y >= 0:  x, y, z = x + (y >>> i), y - (x >>> i), z + A[i]
+       else:       x, y, z = x - (y >>> i), y + (x >>> i), z - A[i]
+     angle = wrap24((z + 2^5) >>> 6) as signed
+     g     = (x * 2608131496 + 2^31) >> 32
+     mag   = g << s                         (g >> -s when s < 0)
+
+``2608131496`` is ``round(K * 2^32)``. ``bit_length(v)`` is the number of
+bits of ``v`` without leading zeros. The normalized values lie below 2^30
+in magnitude, ``x`` stays below 2^32 and ``z`` within a turn.
+
+Frame steps
+~~~~~~~~~~~
+
+In rotating mode a tracked frame runs steps 1 to 10 of `Frame steps`_ with
+the changes below. ``N`` is the frame's number, ``S`` the tracks held after
+step 1, ``X0``, ``Y0`` the frame's window origin and ``(CX, CY)`` its
+centre. The lab offset of the frame is ``OX = CX - 256 * X0`` and ``OY =
+CY - 256 * Y0``, exact and signed. For an ion of the frame, ``m = (sat20(x
+- OX), sat20(y - OY))`` is its position relative to the centre.
+
+1. Clear. The tracks are cleared as in step 1, and also when the previous
+   rotating-mode frame declared the rotation lost. The origin shift is not
+   made. A frame that clears its tracks is an acquiring frame. It sets
+   ``theta = 0``, ``omega = ROT_STEP``, ``rejects = 0`` and ``locked = 0``,
+   skips steps R2 to R4 below and starts a track at ``m`` for every kept
+   ion, while fewer than ``ION_COUNT`` tracks are held, as step 7 does.
+
+2. Step. Otherwise, if the frame's ``ROT_STEP`` differs from that of the
+   previous processed frame, ``omega = ROT_STEP``. Then ``k = (N - F) mod
+   2^32`` and
+
+   .. code-block:: text
+
+      theta_p = wrap24(theta + (k mod 2^24) * omega)
+
+   ``k`` is 1 when no frame was lost. Frame numbers count every start of
+   frame, so an aborted frame counts in ``k``. A gap that ingest cannot
+   see, a frame whose start never arrived, is not covered.
+
+3. Predict. With ``(S_p, C_p) = sincos(theta_p)`` and ``P =
+   sat20(pos + vel)`` per axis for each held track, ``t`` is ``P`` turned by
+   ``theta_p``. The lab prediction ``L = sat20(round8(t) + O)`` per axis
+   takes the place of ``pred`` in the cost of step 4, so gates and costs
+   are in lab pixels of the window exactly as in 2D mode. The fine
+   prediction ``q = round16(t)`` per axis, signed and 30 bits wide, goes to
+   the sums.
+
+4. Assign. The assignment engine solves the frame as in 2D mode.
+
+5. Sum. Over the sites matched to an ion in step 4, with ``q`` of the
+   site and ``m`` of its ion, the table forms the exact sums
+
+   .. code-block:: text
+
+      n  = number of matched sites
+      Sx = sum (qx * my - qy * mx)          Q.24 px^2
+      Sd = sum (qx * mx + qy * my)          Q.24 px^2
+      Q2 = sum (qx^2 + qy^2)                Q.32 px^2
+      M2 = sum (mx^2 + my^2)                Q.16 px^2
+
+6. Lock. The frame has too few tracks when ``n < ROT_MIN`` or ``2n < S``.
+   Such a frame coasts: ``theta = theta_p``, ``omega`` is kept, and it is
+   counted in ``CNT_ROT_COASTED``. It neither counts towards a loss nor
+   clears ``rejects``. Otherwise ``(delta, mag) = vector(Sd, Sx)``, the
+   least-squares angle that carries the predictions onto the ions and the
+   magnitude of the sums, and the residual of that rotation is
+
+   .. code-block:: text
+
+      R = max(0, Q2 + M2 * 2^16 - mag * 2^9) >> 24     Q.8 px^2
+
+   the squared misfit left after the rotation. The frame is accepted when
+   ``|delta| <= ROT_LIMIT`` and ``R <= ROT_RESIDUAL * n``. Then
+
+   .. code-block:: text
+
+      theta = wrap24(theta_p + delta)
+      omega = wrap24(omega + ((ROT_GAIN * delta + 128) >>> 8))
+      rejects = 0
+
+   and the first accepted frame after a clear sets ``locked`` and sends a
+   rotation event with the locked payload. ``theta`` takes the whole
+   correction, so no common turn reaches the track updates, where the
+   velocities would absorb part of a rate error and leave dark tracks
+   behind. Only ``omega`` has a gain.
+
+   A frame that fails either test is rejected: ``theta = theta_p``,
+   ``rejects = min(rejects + 1, 15)`` and ``CNT_ROT_REJECTED`` rises.
+   When ``rejects`` then reaches ``ROT_COAST`` the rotation is lost: a
+   rotation event with the lost payload is sent, ``CNT_ROT_LOST`` rises,
+   ``rejects`` returns to 0, and the next frame in rotating mode clears
+   the tracks and the confirmed order as a change of ``MODE`` does.
+
+7. Update. On an accepted or coasting frame, with ``(S, C) =
+   sincos(theta)`` of the final angle, each kept ion is turned back by
+   ``-theta`` into the rotating frame, ``u = sat20(round8(m turned back))``
+   per axis, and steps 6 to 8 run as in 2D mode with ``u`` in place of the
+   ion's position. A new track therefore starts at ``u``. The sorted order
+   of step 3 stays the order of the ions' lab x.
+
+   A rejected frame changes no track. Steps 6 to 9 are skipped: there is
+   no update, no coast count moves, no track starts or is lost, no
+   average moves, and no ion-lost or motion event is sent. The search of
+   step 9 is not asked, so order acquisition and the permutation test keep
+   their counts.
+
+8. Outputs. For the record, each held track's position is turned by
+   ``theta`` and placed in the window, ``round8(pos turned) + O`` per
+   axis, and then clamped as step 10 clamps it. For the state
+   discriminator's job, each held track's ``P = sat20(pos + vel)`` is
+   turned by ``theta + omega`` (one step ahead) into ``sat20(round8(P
+   turned) + O)``.
+
+``F`` becomes ``N`` after every processed rotating-mode frame. The first
+frame after a clear never counts towards a loss, because it has no
+matched tracks. An aborted frame changes nothing here.
+
+A committed change of ``ROT_STEP`` sets ``omega`` from the first frame that
+carries it and keeps ``theta`` and the tracks. A change of ``ROT_CENTER_X``
+or ``ROT_CENTER_Y`` keeps the tracks relative to the new centre, so their
+lab positions move with it.
+
+Rejected frames
+~~~~~~~~~~~~~~~
+
+A rejected frame still writes its record and sends its state job. The
+record shows every held track as it was: the coasting flag set and the
+present and new flags clear, its coast count, species and confirmed
+species unchanged, and the fields taken from an ion (scores, margin,
+fitter flags and the motion word's frame fields) 0. The motion word keeps
+the track's average and alarm. The header reports 0 tracks matched and a
+total cost of 0. Header words 2 and 3 repeat those of the last frame that
+the search answered, with bits 56 and 57 of word 2 cleared. In the state
+job every site beat has its own index as ``origin`` and ``fresh`` clear.
+
+Rotation words
+~~~~~~~~~~~~~~
+
+Every record ends with two rotation words (see :doc:`interface`, Record
+format), which are 0 outside rotating mode. ``theta`` and ``omega`` are the
+values after the frame. ``k`` saturates at 255 and is 0 on an acquiring
+frame. The tracks used are ``n`` of step 5 (0 on an acquiring frame).
+``delta`` and ``R`` (saturated at 2^24 - 1) are given for an accepted or
+rejected frame and are 0 otherwise. Exactly one of the status bits
+accepted, coasted, rejected and acquired is set. Lost is set on the
+rejected frame that declares the loss and locked on the accepted frame
+that sends the locked event.
+
+``ROT_ANGLE`` and ``ROT_RATE`` read ``theta`` and ``omega`` after the last
+processed rotating-mode frame. They are 0 after reset and keep their values
+through frames of the other modes. A frame's values are there before its
+first record word leaves the track table.
+
+Rotation events
+~~~~~~~~~~~~~~~
+
+A rotation event (kind 8) carries the locked (bit 0) or lost (bit 1)
+payload. It changes the sequencer's picture of the crystal, so it is never
+lost, and it merges into a pending register of its own as the other
+state-changing kinds do. The track table raises a frame's rotation event
+before its ion-lost and motion events, on the same port, one event a
+cycle.
+
+State discrimination
+~~~~~~~~~~~~~~~~~~~~
+
+The apertures of frame ``N`` come from the job of the frame tracked before
+it, whose predictions are made for one step. In rotating mode a frame whose
+bound job is not from frame ``N - 1`` is not discriminated, because at a
+large rate its apertures would sit a whole step off (see :doc:`state`).
+
+Timing
+~~~~~~
+
+The turns share one pipeline at one track a cycle: the predictions of step
+3, the turn of the matched sites for the sums as their match beats arrive,
+the turn back of the kept ions, and the two output turns of step 8. Sine,
+cosine, angle and magnitude come from one iterative CORDIC unit of one
+iteration a cycle, which runs at most four times a frame (``theta_p``, the
+sums, ``theta``, ``theta + omega``). The match beats are held in the track
+table until the lock decision, and the update then reads them back. In
+rotating mode a frame therefore spends about ``3 * S + 2 * N`` cycles in
+turns and a few dozen cycles in each CORDIC run beyond its time in 2D
+mode.
 
 State discriminator interface
 -----------------------------

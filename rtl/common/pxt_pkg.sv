@@ -82,6 +82,19 @@ package pxt_pkg;
   localparam int unsigned MotionLimitW = 15;
   localparam int unsigned MotionCountW = 8;
 
+  // Rotating-frame tracking: angles are binary, 2^24 a turn, the centre is
+  // in unsigned Q16.8 sensor coordinates, sine and cosine in signed Q1.18
+  localparam int unsigned AngleW = 24;
+  localparam int unsigned CenterW = 24;
+  localparam int unsigned TrigW = 20;
+  localparam int unsigned TrigFrac = 18;
+  localparam int unsigned RotGainW = 8;
+  localparam int unsigned RotLimitW = 23;
+  localparam int unsigned RotResidualW = 16;
+  localparam int unsigned RotCoastW = 4;
+  localparam int unsigned RotKW = 8;
+  localparam int unsigned RotRecResidualW = 24;
+
   // Bus widths
   localparam int unsigned AxiAddrW = 32;
   localparam int unsigned AxiDataW = 64;
@@ -98,14 +111,16 @@ package pxt_pkg;
   localparam int unsigned RecHeaderWords = 4;
   localparam int unsigned RecEntryWords = 2;
   localparam int unsigned RecMotionWords = 1;
+  localparam int unsigned RecRotWords = 2;
   localparam int unsigned MaxBurstBeats = 16;
 
   // Counters
   localparam int unsigned CountW = 32;
 
-  typedef enum logic {
-    ModeLinear = 1'b0,
-    Mode2d     = 1'b1
+  typedef enum logic [1:0] {
+    ModeLinear = 2'd0,
+    Mode2d     = 2'd1,
+    ModeRotate = 2'd2
   } pxt_mode_e;
 
   // Configuration captured from the shadow set at a frame boundary
@@ -121,6 +136,9 @@ package pxt_pkg;
     logic [WidthW-1:0]                   win_width;
     logic [HeightW-1:0]                  win_height;
     logic                                tmpl_set;
+    logic [CenterW-1:0]                  rot_center_x;
+    logic [CenterW-1:0]                  rot_center_y;
+    logic signed [AngleW-1:0]            rot_step;
   } pxt_cfg_t;
 
   // Live discriminator parameters, one field per species
@@ -145,9 +163,20 @@ package pxt_pkg;
     logic [MaxSpecies-1:0][MotionLimitW-1:0]        limit;
   } pxt_motion_live_t;
 
-  // Live parameters, sampled by each unit when it starts a frame. The
-  // motion fields lead, so that the fields below keep their bit offsets.
+  // Live rotating-mode parameters
   typedef struct packed {
+    logic [RotGainW-1:0]                            gain;
+    logic [IonCntW-1:0]                             min_tracks;
+    logic [RotLimitW-1:0]                           limit;
+    logic [RotResidualW-1:0]                        residual;
+    logic [RotCoastW-1:0]                           coast;
+  } pxt_rot_live_t;
+
+  // Live parameters, sampled by each unit when it starts a frame. The
+  // rotation and motion fields lead, so that the fields below keep their
+  // bit offsets.
+  typedef struct packed {
+    pxt_rot_live_t                      rot;
     pxt_motion_live_t                   motion;
     logic                               cal_enable;
     logic [PixW-1:0]                    cal_offset;
@@ -427,6 +456,32 @@ package pxt_pkg;
     logic signed [MotionW-1:0] avg_vx;
   } pxt_motion_word_t;
 
+  // Status bits of the second rotation word
+  typedef struct packed {
+    logic locked;
+    logic acquired;
+    logic lost;
+    logic rejected;
+    logic coasted;
+    logic accepted;
+  } pxt_rot_status_t;
+
+  // Rotation words of a record, zero outside rotating mode
+  typedef struct packed {
+    logic                        reserved;
+    logic [IonCntW-1:0]          used;
+    logic [RotKW-1:0]            k;
+    logic signed [AngleW-1:0]    omega;
+    logic [AngleW-1:0]           theta;
+  } pxt_rot_word0_t;
+
+  typedef struct packed {
+    logic [9:0]                  reserved;
+    pxt_rot_status_t             status;
+    logic [RotRecResidualW-1:0]  residual;
+    logic signed [AngleW-1:0]    delta;
+  } pxt_rot_word1_t;
+
   // Record words, track table to result writer
   typedef struct packed {
     logic [FrameNumW-1:0]       frame_num;
@@ -444,8 +499,13 @@ package pxt_pkg;
     EvError         = 4'd4,
     EvOrderReport   = 4'd5,
     EvStateReport   = 4'd6,
-    EvMotion        = 4'd7
+    EvMotion        = 4'd7,
+    EvRotation      = 4'd8
   } pxt_event_e;
+
+  // Rotation event payload bits
+  localparam int unsigned EvRotLocked = 0;
+  localparam int unsigned EvRotLost = 1;
 
   localparam int unsigned EvMergeW = 4;
   localparam int unsigned EvPayloadW = 24;
@@ -479,6 +539,9 @@ package pxt_pkg;
 
   // Counter increments from the units
   typedef struct packed {
+    logic                      rot_coasted;
+    logic                      rot_rejected;
+    logic                      rot_lost;
     logic                      frame_seen;
     logic                      frame_accepted;
     logic [NumAbortCauses-1:0] abort_cause;

@@ -181,7 +181,16 @@ module pxt_regs
       limit: {MaxSpecies{MotionLimitW'(15'h0040)}}
   };
 
+  localparam pxt_rot_live_t RotReset = '{
+      gain: 8'h20,
+      min_tracks: IonCntW'(3),
+      limit: 23'h04_0000,
+      residual: 16'h0100,
+      coast: 4'd3
+  };
+
   localparam pxt_live_t LiveReset = '{
+      rot: RotReset,
       motion: MotionReset,
       cal_enable: 1'b0,
       cal_offset: '0,

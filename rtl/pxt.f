@@ -72,6 +72,7 @@ rtl/perm/pxt_perm_linear.sv
 rtl/perm/pxt_perm_exchange.sv
 rtl/perm/pxt_perm_events.sv
 // track:
+rtl/track/pxt_track_rot_table_pkg.sv
 rtl/track/pxt_track_pkg.sv
 rtl/track/pxt_track_sort.sv
 rtl/track/pxt_track_dist.sv

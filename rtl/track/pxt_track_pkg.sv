@@ -15,6 +15,19 @@ package pxt_track_pkg;
   localparam int unsigned MeanW = MotionW + MeanShift;
   localparam int unsigned MotionSumW = MotionW + 1;
 
+  // Rotating mode: a turn of a Q.8 vector is Q.26 before rounding, the fine
+  // prediction Q.16, the lab offset exact in Q.8
+  localparam int unsigned TurnW = 40;
+  localparam int unsigned TurnCoarseW = 27;
+  localparam int unsigned QFineW = 30;
+  localparam int unsigned RotOffsetW = CenterW + 2;
+  localparam int unsigned RotSumW = 56;
+  localparam int unsigned RotQ2W = 64;
+  localparam int unsigned RotM2W = 46;
+  localparam int unsigned RotMagW = 56;
+  localparam int unsigned RotResW = 42;
+  localparam int unsigned RotRejectW = 4;
+
   typedef enum logic [1:0] {
     KindCoast = 2'd0,
     KindMatch = 2'd1,
@@ -44,6 +57,34 @@ package pxt_track_pkg;
     logic [IonIdxW-1:0]     origin;
     pxt_track_motion_t      motion;
   } pxt_track_state_t;
+
+  // One vector for the shared turn pipeline. A turn back uses -angle.
+  typedef struct packed {
+    logic                          back;
+    logic signed [TrigW-1:0]       sin;
+    logic signed [TrigW-1:0]       cos;
+    logic signed [TrackPosW-1:0]   x;
+    logic signed [TrackPosW-1:0]   y;
+    logic signed [RotOffsetW-1:0]  off_x;
+    logic signed [RotOffsetW-1:0]  off_y;
+  } pxt_track_turn_in_t;
+
+  // Turned vector: coarse is round8(t) + offset, fine is round16(t)
+  typedef struct packed {
+    logic signed [TurnCoarseW-1:0] coarse_x;
+    logic signed [TurnCoarseW-1:0] coarse_y;
+    logic signed [QFineW-1:0]      fine_x;
+    logic signed [QFineW-1:0]      fine_y;
+  } pxt_track_turn_out_t;
+
+  // Exact sums of the angle estimate
+  typedef struct packed {
+    logic [IonCntW-1:0]        n;
+    logic signed [RotSumW-1:0] sx;
+    logic signed [RotSumW-1:0] sd;
+    logic [RotQ2W-1:0]         q2;
+    logic [RotM2W-1:0]         m2;
+  } pxt_track_rot_sums_t;
 
   // Sorted ion: position and arrival index
   typedef struct packed {

@@ -3,6 +3,7 @@ rtl/common/pxt_pkg.sv
 rtl/common/pxt_ram_1r1w.sv
 rtl/common/pxt_fifo.sv
 -f dv/macros/macros.f
+rtl/track/pxt_track_rot_table_pkg.sv
 rtl/track/pxt_track_pkg.sv
 rtl/track/pxt_track_sort.sv
 rtl/track/pxt_track_dist.sv

@@ -7,7 +7,7 @@
 #define PXT_ID                  0x0000u
 #define PXT_ID_VALUE            0x50585431u
 #define PXT_VERSION             0x0004u
-#define PXT_VERSION_VALUE       0x00010002u
+#define PXT_VERSION_VALUE       0x00010003u
 #define PXT_VERSION_MAJOR_SHIFT 16
 #define PXT_VERSION_MAJOR_MASK  0xFFFF0000u
 #define PXT_VERSION_MINOR_SHIFT 0
@@ -43,6 +43,9 @@
 #define PXT_SH_PSF              0x0048u
 #define PXT_SH_WIN_ORIGIN       0x004Cu
 #define PXT_SH_WIN_SIZE         0x0050u
+#define PXT_SH_ROT_CENTER_X     0x0054u
+#define PXT_SH_ROT_CENTER_Y     0x0058u
+#define PXT_SH_ROT_STEP         0x005Cu
 
 /* Active set, read only, same layouts as the shadow set */
 #define PXT_ACT_MODE            0x0060u
@@ -50,9 +53,16 @@
 #define PXT_ACT_PSF             0x0068u
 #define PXT_ACT_WIN_ORIGIN      0x006Cu
 #define PXT_ACT_WIN_SIZE        0x0070u
+#define PXT_ACT_ROT_CENTER_X    0x0074u
+#define PXT_ACT_ROT_CENTER_Y    0x0078u
+#define PXT_ACT_ROT_STEP        0x007Cu
 
 /* MODE fields */
-#define PXT_MODE_2D             (1u << 0)
+#define PXT_MODE_SHIFT          0
+#define PXT_MODE_MASK           0x00000003u
+#define PXT_MODE_LINEAR         0u
+#define PXT_MODE_2D             1u
+#define PXT_MODE_ROTATE         2u
 #define PXT_MODE_ION_COUNT_SHIFT 8
 #define PXT_MODE_ION_COUNT_MASK (0x7Fu << 8)
 #define PXT_MODE_SPECIES_SHIFT  16
@@ -73,6 +83,12 @@
 #define PXT_WIN_WIDTH_MASK      0x000003FFu
 #define PXT_WIN_HEIGHT_SHIFT    16
 #define PXT_WIN_HEIGHT_MASK     0x00FF0000u
+
+/* ROT_CENTER_X and ROT_CENTER_Y: unsigned Q16.8 sensor coordinates.
+   ROT_STEP: signed binary angle, 2^24 a turn */
+#define PXT_ROT_CENTER_MASK     0x00FFFFFFu
+#define PXT_ROT_STEP_MASK       0x00FFFFFFu
+#define PXT_ROT_ANGLE_TURN      0x01000000u
 
 /* Live parameters, sampled by each unit when it starts a frame */
 #define PXT_CAL_CTRL            0x0080u
@@ -134,6 +150,9 @@
 #define PXT_CNT_REORDERS        0x0140u
 #define PXT_CNT_TMPL_REFUSED    0x0144u
 #define PXT_CNT_STATE_DROPPED   0x0148u
+#define PXT_CNT_ROT_COASTED     0x014Cu
+#define PXT_CNT_ROT_REJECTED    0x0150u
+#define PXT_CNT_ROT_LOST        0x0154u
 
 /* State discriminator, live; one field or word per species */
 #define PXT_STATE_ENABLE        0x0180u
@@ -187,6 +206,33 @@
 #define PXT_MOTION_LIMIT(n)     (PXT_MOTION_LIMIT_BASE + 4u * (n))
 #define PXT_MOTION_LIMIT_MASK   0x00007FFFu
 #define PXT_MOTION_LIMIT_RESET  0x00000040u
+
+/* Rotating mode, live */
+#define PXT_ROT_GAIN            0x01F0u
+#define PXT_ROT_GAIN_MASK       0x000000FFu
+#define PXT_ROT_GAIN_RESET      0x00000020u
+#define PXT_ROT_MIN             0x01F4u
+#define PXT_ROT_MIN_MASK        0x0000007Fu
+#define PXT_ROT_MIN_LOW         1u
+#define PXT_ROT_MIN_HIGH        64u
+#define PXT_ROT_MIN_RESET       0x00000003u
+#define PXT_ROT_LIMIT           0x01F8u
+#define PXT_ROT_LIMIT_MASK      0x007FFFFFu
+#define PXT_ROT_LIMIT_RESET     0x00040000u
+#define PXT_ROT_RESIDUAL        0x01FCu
+#define PXT_ROT_RESIDUAL_MASK   0x0000FFFFu
+#define PXT_ROT_RESIDUAL_RESET  0x00000100u
+#define PXT_ROT_COAST           0x0200u
+#define PXT_ROT_COAST_MASK      0x0000000Fu
+#define PXT_ROT_COAST_LOW       1u
+#define PXT_ROT_COAST_RESET     0x00000003u
+
+/* Rotating mode, read only: theta and omega after the last rotating-mode
+   frame, binary angles; ROT_RATE is sign-extended from bit 23 */
+#define PXT_ROT_ANGLE           0x0204u
+#define PXT_ROT_ANGLE_MASK      0x00FFFFFFu
+#define PXT_ROT_RATE            0x0208u
+#define PXT_ROT_RATE_SIGN       (1u << 23)
 
 /* Gate table, one word per site or track */
 #define PXT_GATE_BASE           0x0400u

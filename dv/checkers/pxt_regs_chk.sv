@@ -5,7 +5,7 @@ module pxt_regs_chk
 #(
     parameter int unsigned StateW = 1,
     parameter int unsigned ActiveW = 1,
-    parameter int unsigned NumCounters = 19
+    parameter int unsigned NumCounters = 22
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
@@ -39,7 +39,11 @@ module pxt_regs_chk
     input logic          [    IonIdxW+1:0]                 regs_state_level_addr,
     input logic                                            state_regs_level_ack,
     input logic                                            level_wait,
-    input logic          [MotionRoundsW-1:0]               motion_rounds
+    input logic          [MotionRoundsW-1:0]               motion_rounds,
+    input pxt_mode_e                                       shadow_mode,
+    input pxt_mode_e                                       active_mode,
+    input logic          [      IonCntW-1:0]               rot_min_tracks,
+    input logic          [    RotCoastW-1:0]               rot_coast
 );
 
   // A refused write changes nothing
@@ -158,6 +162,22 @@ module pxt_regs_chk
   a_motion_rounds :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(motion_rounds) <= MaxMotionRounds)
   else $error("pxt_regs_chk %m: %0d width rounds", motion_rounds);
+
+  // Mode and rotating-mode limits hold only values the registers take
+  a_mode_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_mode inside {ModeLinear, Mode2d, ModeRotate} &&
+      active_mode inside {ModeLinear, Mode2d, ModeRotate})
+  else $error("pxt_regs_chk %m: mode %0d shadow, %0d active", shadow_mode, active_mode);
+
+  a_rot_min_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rot_min_tracks != '0 && 32'(rot_min_tracks) <= MaxIons)
+  else $error("pxt_regs_chk %m: ROT_MIN %0d", rot_min_tracks);
+
+  a_rot_coast_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rot_coast != '0)
+  else $error("pxt_regs_chk %m: ROT_COAST 0");
 
   // Interrupt follows status and enable
   a_irq :

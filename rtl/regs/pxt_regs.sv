@@ -51,6 +51,8 @@ module pxt_regs
     output logic           [  IonIdxW+1:0]            regs_state_level_addr,
     input  logic                                      state_regs_level_ack,
     input  logic           [ ApbDataW-1:0]            state_regs_level_data,
+    input  logic           [   AngleW-1:0]            track_regs_rot_angle,
+    input  logic signed    [   AngleW-1:0]            track_regs_rot_rate,
     input  pxt_count_inc_t                            all_regs_count,
     output logic                                      irq
 );
@@ -67,11 +69,17 @@ module pxt_regs
   localparam logic [ApbAddrW-1:0] AddrShPsf = 16'h0048;
   localparam logic [ApbAddrW-1:0] AddrShWinOrigin = 16'h004C;
   localparam logic [ApbAddrW-1:0] AddrShWinSize = 16'h0050;
+  localparam logic [ApbAddrW-1:0] AddrShRotCenterX = 16'h0054;
+  localparam logic [ApbAddrW-1:0] AddrShRotCenterY = 16'h0058;
+  localparam logic [ApbAddrW-1:0] AddrShRotStep = 16'h005C;
   localparam logic [ApbAddrW-1:0] AddrActMode = 16'h0060;
   localparam logic [ApbAddrW-1:0] AddrActTmpl = 16'h0064;
   localparam logic [ApbAddrW-1:0] AddrActPsf = 16'h0068;
   localparam logic [ApbAddrW-1:0] AddrActWinOrigin = 16'h006C;
   localparam logic [ApbAddrW-1:0] AddrActWinSize = 16'h0070;
+  localparam logic [ApbAddrW-1:0] AddrActRotCenterX = 16'h0074;
+  localparam logic [ApbAddrW-1:0] AddrActRotCenterY = 16'h0078;
+  localparam logic [ApbAddrW-1:0] AddrActRotStep = 16'h007C;
   localparam logic [ApbAddrW-1:0] AddrCalCtrl = 16'h0080;
   localparam logic [ApbAddrW-1:0] AddrCalOffset = 16'h0084;
   localparam logic [ApbAddrW-1:0] AddrCalGain = 16'h0088;
@@ -107,14 +115,21 @@ module pxt_regs
   localparam logic [ApbAddrW-1:0] AddrMotionRate = 16'h01D4;
   localparam logic [ApbAddrW-1:0] AddrMotionConverge = 16'h01D8;
   localparam logic [ApbAddrW-1:0] AddrMotionLimitFirst = 16'h01E0;
+  localparam logic [ApbAddrW-1:0] AddrRotGain = 16'h01F0;
+  localparam logic [ApbAddrW-1:0] AddrRotMin = 16'h01F4;
+  localparam logic [ApbAddrW-1:0] AddrRotLimit = 16'h01F8;
+  localparam logic [ApbAddrW-1:0] AddrRotResidual = 16'h01FC;
+  localparam logic [ApbAddrW-1:0] AddrRotCoast = 16'h0200;
+  localparam logic [ApbAddrW-1:0] AddrRotAngle = 16'h0204;
+  localparam logic [ApbAddrW-1:0] AddrRotRate = 16'h0208;
   localparam logic [ApbAddrW-1:0] AddrCountFirst = 16'h0100;
   localparam logic [ApbAddrW-1:0] AddrGateFirst = 16'h0400;
 
   localparam logic [ApbDataW-1:0] IdValue = 32'h5058_5431;
   localparam logic [15:0] VersionMajor = 16'd1;
-  localparam logic [15:0] VersionMinor = 16'd2;
+  localparam logic [15:0] VersionMinor = 16'd3;
   localparam logic [ApbDataW-1:0] VersionValue = {VersionMajor, VersionMinor};
-  localparam int unsigned NumCounters = 19;
+  localparam int unsigned NumCounters = 22;
   localparam int unsigned CountIdxW = $clog2(NumCounters);
   localparam int unsigned GateIdxW = $clog2(MaxIons);
   localparam int unsigned SlotBytesW = $clog2(SlotStrideBytes);
@@ -133,6 +148,10 @@ module pxt_regs
   localparam int unsigned MaxSlots = 65535;
   localparam int unsigned MotionRateField = 4;
   localparam int unsigned MotionEnableLsb = 8;
+  localparam int unsigned MinRotTracks = 1;
+  localparam int unsigned MinRotCoast = 1;
+  localparam int unsigned MaxRotCoast = 15;
+  localparam int unsigned ModeFieldW = $bits(pxt_mode_e);
 
   // Shadow and active sets, without the template set bit
   typedef struct packed {
@@ -146,6 +165,9 @@ module pxt_regs
     logic [OriginW-1:0]                   win_y0;
     logic [WidthW-1:0]                    win_width;
     logic [HeightW-1:0]                   win_height;
+    logic [CenterW-1:0]                   rot_center_x;
+    logic [CenterW-1:0]                   rot_center_y;
+    logic signed [AngleW-1:0]             rot_step;
   } cfg_set_t;
 
   localparam cfg_set_t CfgReset = '{
@@ -158,7 +180,10 @@ module pxt_regs
       win_x0: '0,
       win_y0: '0,
       win_width: WidthW'(128),
-      win_height: HeightW'(64)
+      win_height: HeightW'(64),
+      rot_center_x: '0,
+      rot_center_y: '0,
+      rot_step: '0
   };
 
   localparam pxt_state_live_t StateReset = '{
@@ -271,7 +296,7 @@ module pxt_regs
                                                     logic [FitIterW-1:0] iters);
     logic [ApbDataW-1:0] word;
     word        = '0;
-    word[0]     = mode;
+    word[ModeFieldW-1:0] = mode;
     word[14:8]  = ions;
     word[18:16] = species;
     word[26:24] = iters;
@@ -316,7 +341,8 @@ module pxt_regs
     addr_read_only = 1'b0;
     unique case (paddr)
       AddrId, AddrVersion, AddrStatus, AddrActMode, AddrActTmpl, AddrActPsf, AddrActWinOrigin,
-      AddrActWinSize, AddrRingHead: begin
+      AddrActWinSize, AddrActRotCenterX, AddrActRotCenterY, AddrActRotStep, AddrRingHead,
+      AddrRotAngle, AddrRotRate: begin
         addr_mapped    = 1'b1;
         addr_read_only = 1'b1;
       end
@@ -326,7 +352,8 @@ module pxt_regs
       AddrAcquire, AddrReorder, AddrFitConverge, AddrCalOffsetBase, AddrCalGainBase,
       AddrCalStride, AddrCalBadBase, AddrCalBadCount, AddrRingBase, AddrRingSlots,
       AddrRingTail, AddrStateEnable, AddrStateAperture, AddrStateWeight, AddrStateRate,
-      AddrMotionCtrl, AddrMotionRate, AddrMotionConverge: begin
+      AddrMotionCtrl, AddrMotionRate, AddrMotionConverge, AddrShRotCenterX, AddrShRotCenterY,
+      AddrShRotStep, AddrRotGain, AddrRotMin, AddrRotLimit, AddrRotResidual, AddrRotCoast: begin
         addr_mapped = 1'b1;
       end
       default: begin
@@ -364,7 +391,8 @@ module pxt_regs
     value_refused = 1'b0;
     unique case (paddr)
       AddrShMode: begin
-        value_refused = !in_range(ApbDataW'(pwdata[14:8]), 1, MaxIons) ||
+        value_refused = (pwdata[ModeFieldW-1:0] == '1) ||
+            !in_range(ApbDataW'(pwdata[14:8]), 1, MaxIons) ||
             !in_range(ApbDataW'(pwdata[18:16]), 1, MaxSpecies) ||
             !in_range(ApbDataW'(pwdata[26:24]), 1, MaxFitIters);
       end
@@ -411,6 +439,12 @@ module pxt_regs
             value_refused = 1'b1;
           end
         end
+      end
+      AddrRotMin: begin
+        value_refused = !in_range(ApbDataW'(pwdata[IonCntW-1:0]), MinRotTracks, MaxIons);
+      end
+      AddrRotCoast: begin
+        value_refused = !in_range(ApbDataW'(pwdata[RotCoastW-1:0]), MinRotCoast, MaxRotCoast);
       end
       default: begin
         value_refused = species_word(paddr, AddrStateBandFirst) &&
@@ -524,7 +558,7 @@ module pxt_regs
     end else if (wr_fire) begin
       unique case (addr_q)
         AddrShMode: begin
-          shadow_q.mode          <= pxt_mode_e'(pwdata[0]);
+          shadow_q.mode          <= pxt_mode_e'(pwdata[ModeFieldW-1:0]);
           shadow_q.ion_count     <= pwdata[14:8];
           shadow_q.species_count <= pwdata[18:16];
           shadow_q.fit_iters     <= pwdata[26:24];
@@ -542,6 +576,15 @@ module pxt_regs
         AddrShWinSize: begin
           shadow_q.win_width  <= pwdata[9:0];
           shadow_q.win_height <= pwdata[23:16];
+        end
+        AddrShRotCenterX: begin
+          shadow_q.rot_center_x <= pwdata[CenterW-1:0];
+        end
+        AddrShRotCenterY: begin
+          shadow_q.rot_center_y <= pwdata[CenterW-1:0];
+        end
+        AddrShRotStep: begin
+          shadow_q.rot_step <= pwdata[AngleW-1:0];
         end
         default: begin
         end
@@ -594,6 +637,11 @@ module pxt_regs
           end
         end
         AddrMotionConverge: live_q.motion.converge <= pwdata[MotionConvW-1:0];
+        AddrRotGain:        live_q.rot.gain <= pwdata[RotGainW-1:0];
+        AddrRotMin:         live_q.rot.min_tracks <= pwdata[IonCntW-1:0];
+        AddrRotLimit:       live_q.rot.limit <= pwdata[RotLimitW-1:0];
+        AddrRotResidual:    live_q.rot.residual <= pwdata[RotResidualW-1:0];
+        AddrRotCoast:       live_q.rot.coast <= pwdata[RotCoastW-1:0];
         default: begin
           for (int unsigned s = 0; s < MaxSpecies; s++) begin
             if (addr_q == AddrMotionBaseFirst + ApbAddrW'(4 * s)) begin
@@ -716,6 +764,9 @@ module pxt_regs
       AddrShPsf: rd_data = shadow_q.psf_width;
       AddrShWinOrigin: rd_data = {shadow_q.win_y0, shadow_q.win_x0};
       AddrShWinSize: rd_data = size_word(shadow_q.win_width, shadow_q.win_height);
+      AddrShRotCenterX: rd_data = ApbDataW'(shadow_q.rot_center_x);
+      AddrShRotCenterY: rd_data = ApbDataW'(shadow_q.rot_center_y);
+      AddrShRotStep: rd_data = ApbDataW'(unsigned'(shadow_q.rot_step));
       AddrActMode:
       rd_data =
           mode_word(active_q.mode, active_q.ion_count, active_q.species_count, active_q.fit_iters);
@@ -723,6 +774,9 @@ module pxt_regs
       AddrActPsf: rd_data = active_q.psf_width;
       AddrActWinOrigin: rd_data = {active_q.win_y0, active_q.win_x0};
       AddrActWinSize: rd_data = size_word(active_q.win_width, active_q.win_height);
+      AddrActRotCenterX: rd_data = ApbDataW'(active_q.rot_center_x);
+      AddrActRotCenterY: rd_data = ApbDataW'(active_q.rot_center_y);
+      AddrActRotStep: rd_data = ApbDataW'(unsigned'(active_q.rot_step));
       AddrCalCtrl: rd_data = ApbDataW'(live_q.cal_enable);
       AddrCalOffset: rd_data = ApbDataW'(live_q.cal_offset);
       AddrCalGain: rd_data = ApbDataW'(live_q.cal_gain);
@@ -759,6 +813,13 @@ module pxt_regs
         end
       end
       AddrMotionConverge: rd_data = ApbDataW'(live_q.motion.converge);
+      AddrRotGain: rd_data = ApbDataW'(live_q.rot.gain);
+      AddrRotMin: rd_data = ApbDataW'(live_q.rot.min_tracks);
+      AddrRotLimit: rd_data = ApbDataW'(live_q.rot.limit);
+      AddrRotResidual: rd_data = ApbDataW'(live_q.rot.residual);
+      AddrRotCoast: rd_data = ApbDataW'(live_q.rot.coast);
+      AddrRotAngle: rd_data = ApbDataW'(track_regs_rot_angle);
+      AddrRotRate: rd_data = ApbDataW'(track_regs_rot_rate);
       default: begin
         if (tmpl_q) begin
           rd_data = tmpl_rdata;
@@ -825,6 +886,9 @@ module pxt_regs
     regs_ingest_cfg.win_y0        = active_q.win_y0;
     regs_ingest_cfg.win_width     = active_q.win_width;
     regs_ingest_cfg.win_height    = active_q.win_height;
+    regs_ingest_cfg.rot_center_x  = active_q.rot_center_x;
+    regs_ingest_cfg.rot_center_y  = active_q.rot_center_y;
+    regs_ingest_cfg.rot_step      = active_q.rot_step;
     regs_ingest_cfg.tmpl_set      = tmpl_set_q;
   end
 

@@ -3,7 +3,7 @@
 module pxt_regs_counters
   import pxt_pkg::*;
 #(
-    parameter int unsigned NumCounters = 19
+    parameter int unsigned NumCounters = 22
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -56,6 +56,9 @@ module pxt_regs_counters
     count_inc[16] = all_regs_count.reorder;
     count_inc[17] = tmpl_refused;
     count_inc[18] = all_regs_count.state_dropped;
+    count_inc[19] = all_regs_count.rot_coasted;
+    count_inc[20] = all_regs_count.rot_rejected;
+    count_inc[21] = all_regs_count.rot_lost;
   end
 
   for (genvar c = 0; c < NumCounters; c++) begin : g_count

@@ -187,6 +187,11 @@ module pxt_top
   pxt_match_t                                                   assign_track_match;
   logic                                                         track_count_ion_lost;
   logic                                                         track_count_ion_overflow;
+  logic                                                         track_count_rot_coasted;
+  logic                                                         track_count_rot_rejected;
+  logic                                                         track_count_rot_lost;
+  logic                         [        AngleW-1:0]            track_regs_rot_angle;
+  logic signed                  [        AngleW-1:0]            track_regs_rot_rate;
 
   // Permutation search
   logic                                                         track_perm_job_valid;
@@ -258,6 +263,9 @@ module pxt_top
     all_regs_count.write_error     = result_count_write_error;
     all_regs_count.event_dropped   = result_count_event_dropped;
     all_regs_count.state_dropped   = result_count_state_dropped;
+    all_regs_count.rot_coasted     = track_count_rot_coasted;
+    all_regs_count.rot_rejected    = track_count_rot_rejected;
+    all_regs_count.rot_lost        = track_count_rot_lost;
   end
 
   pxt_regs u_regs (
@@ -304,6 +312,8 @@ module pxt_top
       .regs_state_level_addr     (regs_state_level_addr),
       .state_regs_level_ack      (state_regs_level_ack),
       .state_regs_level_data     (state_regs_level_data),
+      .track_regs_rot_angle      (track_regs_rot_angle),
+      .track_regs_rot_rate       (track_regs_rot_rate),
       .all_regs_count            (all_regs_count),
       .irq                       (irq)
   );
@@ -510,6 +520,11 @@ module pxt_top
       .track_result_event      (track_result_event),
       .track_count_ion_lost    (track_count_ion_lost),
       .track_count_ion_overflow(track_count_ion_overflow),
+      .track_count_rot_coasted (track_count_rot_coasted),
+      .track_count_rot_rejected(track_count_rot_rejected),
+      .track_count_rot_lost    (track_count_rot_lost),
+      .track_regs_rot_angle    (track_regs_rot_angle),
+      .track_regs_rot_rate     (track_regs_rot_rate),
       .track_perm_job_valid    (track_perm_job_valid),
       .track_perm_job_ready    (track_perm_job_ready),
       .track_perm_job          (track_perm_job),

@@ -32,7 +32,8 @@ bind pxt_regs pxt_regs_chk #(
           irq_enable
         }
     )),
-    .ActiveW($bits(active_q))
+    .ActiveW($bits(active_q)),
+    .NumCounters(NumCounters)
 ) u_pxt_regs_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -80,5 +81,9 @@ bind pxt_regs pxt_regs_chk #(
     .regs_state_level_addr(regs_state_level_addr),
     .state_regs_level_ack(state_regs_level_ack),
     .level_wait(access && level_q && !pready),
-    .motion_rounds(live_q.motion.rounds)
+    .motion_rounds(live_q.motion.rounds),
+    .shadow_mode(shadow_q.mode),
+    .active_mode(active_q.mode),
+    .rot_min_tracks(live_q.rot.min_tracks),
+    .rot_coast(live_q.rot.coast)
 );

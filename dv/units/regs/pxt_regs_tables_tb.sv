@@ -92,6 +92,8 @@ module pxt_regs_tables_tb
       .regs_state_level_addr     (),
       .state_regs_level_ack      (1'b0),
       .state_regs_level_data     ('0),
+      .track_regs_rot_angle      ('0),
+      .track_regs_rot_rate       ('0),
       .all_regs_count            ('0),
       .irq                       (irq)
   );

@@ -20,7 +20,7 @@ module pxt_regs_tb
     input  logic                               capture,
     input  logic                               frame_active,
     input  logic                               frame_held,
-    output logic                               cfg_mode,
+    output logic [                        1:0] cfg_mode,
     output logic [                IonCntW-1:0] cfg_ion_count,
     output logic [            SpeciesCntW-1:0] cfg_species_count,
     output logic [                       15:0] cfg_tmpl_size,
@@ -31,6 +31,9 @@ module pxt_regs_tb
     output logic [                 WidthW-1:0] cfg_win_width,
     output logic [                HeightW-1:0] cfg_win_height,
     output logic                               cfg_tmpl_set,
+    output logic [                CenterW-1:0] cfg_rot_center_x,
+    output logic [                CenterW-1:0] cfg_rot_center_y,
+    output logic [                 AngleW-1:0] cfg_rot_step,
     output logic                               live_cal_enable,
     output logic [                   PixW-1:0] live_cal_offset,
     output logic [                  GainW-1:0] live_cal_gain,
@@ -62,6 +65,13 @@ module pxt_regs_tb
     output logic [            MotionConvW-1:0] live_motion_converge,
     output logic [ MaxSpecies*MotionRateW-1:0] live_motion_rate,
     output logic [MaxSpecies*MotionLimitW-1:0] live_motion_limit,
+    output logic [               RotGainW-1:0] live_rot_gain,
+    output logic [                IonCntW-1:0] live_rot_min_tracks,
+    output logic [              RotLimitW-1:0] live_rot_limit,
+    output logic [           RotResidualW-1:0] live_rot_residual,
+    output logic [              RotCoastW-1:0] live_rot_coast,
+    input  logic [                 AngleW-1:0] rot_angle,
+    input  logic [                 AngleW-1:0] rot_rate,
     output logic                               level_req,
     output logic [              IonIdxW+1:0] level_addr,
     input  logic                               level_ack,
@@ -87,6 +97,9 @@ module pxt_regs_tb
     input  logic                               inc_reorder,
     input  logic                               inc_order_acquired,
     input  logic                               inc_state_dropped,
+    input  logic                               inc_rot_coasted,
+    input  logic                               inc_rot_rejected,
+    input  logic                               inc_rot_lost,
     output logic                               irq,
     input  logic                               checks_paused
 );
@@ -135,6 +148,9 @@ module pxt_regs_tb
     count.reorder         = inc_reorder;
     count.order_acquired  = inc_order_acquired;
     count.state_dropped   = inc_state_dropped;
+    count.rot_coasted     = inc_rot_coasted;
+    count.rot_rejected    = inc_rot_rejected;
+    count.rot_lost        = inc_rot_lost;
   end
 
   pxt_regs u_regs (
@@ -181,6 +197,8 @@ module pxt_regs_tb
       .regs_state_level_addr     (level_addr),
       .state_regs_level_ack      (level_ack),
       .state_regs_level_data     (level_data),
+      .track_regs_rot_angle      (rot_angle),
+      .track_regs_rot_rate       (rot_rate),
       .all_regs_count            (count),
       .irq                       (irq)
   );
@@ -197,6 +215,9 @@ module pxt_regs_tb
   assign cfg_win_width           = cfg.win_width;
   assign cfg_win_height          = cfg.win_height;
   assign cfg_tmpl_set            = cfg.tmpl_set;
+  assign cfg_rot_center_x        = cfg.rot_center_x;
+  assign cfg_rot_center_y        = cfg.rot_center_y;
+  assign cfg_rot_step            = cfg.rot_step;
   assign live_cal_enable         = live.cal_enable;
   assign live_cal_offset         = live.cal_offset;
   assign live_cal_gain           = live.cal_gain;
@@ -228,6 +249,11 @@ module pxt_regs_tb
   assign live_motion_converge    = live.motion.converge;
   assign live_motion_rate        = live.motion.rate;
   assign live_motion_limit       = live.motion.limit;
+  assign live_rot_gain           = live.rot.gain;
+  assign live_rot_min_tracks     = live.rot.min_tracks;
+  assign live_rot_limit          = live.rot.limit;
+  assign live_rot_residual       = live.rot.residual;
+  assign live_rot_coast          = live.rot.coast;
   assign gate                    = gate_table;
 
 endmodule

@@ -55,7 +55,7 @@ COUNTERS = ["CNT_FRAMES_SEEN", "CNT_FRAMES_ACCEPTED", "CNT_ABORT_SHORT_LINE",
             "CNT_ABORT_LINE_COUNT", "CNT_FLAGGED_PIXELS", "CNT_CAL_ERRORS", "CNT_CAND_OVERFLOW",
             "CNT_ION_OVERFLOW", "CNT_RECORDS", "CNT_RECORD_OVERFLOW", "CNT_WRITE_ERRORS",
             "CNT_EVENTS_DROPPED", "CNT_IONS_LOST", "CNT_REORDERS", "CNT_TMPL_REFUSED",
-            "CNT_STATE_DROPPED"]
+            "CNT_STATE_DROPPED", "CNT_ROT_COASTED", "CNT_ROT_REJECTED", "CNT_ROT_LOST"]
 
 # Increment inputs: counter they step and interrupt bit they set
 INCREMENTS = {
@@ -73,6 +73,9 @@ INCREMENTS = {
     "reorder": ("CNT_REORDERS", "IRQ_REORDER"),
     "order_acquired": (None, "IRQ_ORDER_ACQUIRED"),
     "state_dropped": ("CNT_STATE_DROPPED", None),
+    "rot_coasted": ("CNT_ROT_COASTED", None),
+    "rot_rejected": ("CNT_ROT_REJECTED", None),
+    "rot_lost": ("CNT_ROT_LOST", None),
 }
 ABORT_COUNTERS = ["CNT_ABORT_SHORT_LINE", "CNT_ABORT_LONG_LINE", "CNT_ABORT_MISSING_START",
                   "CNT_ABORT_SOF_MID_LINE", "CNT_ABORT_LINE_COUNT"]
@@ -83,7 +86,7 @@ def field(value, shift, width):
 
 
 def refuse_mode(v, m):
-    return not (1 <= field(v, 8, 7) <= 64 and 1 <= field(v, 16, 3) <= 4
+    return not (field(v, 0, 2) <= 2 and 1 <= field(v, 8, 7) <= 64 and 1 <= field(v, 16, 3) <= 4
                 and 1 <= field(v, 24, 3) <= 4)
 
 
@@ -128,14 +131,25 @@ def refuse_motion_rate(v, m):
     return any(field(v, 4 * n, 4) > 7 for n in range(NUM_SPECIES))
 
 
+def refuse_rot_min(v, m):
+    return not 1 <= field(v, 0, 7) <= 64
+
+
+def refuse_rot_coast(v, m):
+    return field(v, 0, 4) == 0
+
+
 # Writable registers: reset value, implemented bits, refusal rule
 WRITABLE = {
     "IRQ_ENABLE": (0, 0x7FF, None),
-    "SH_MODE": (0x01010100, 0x07077F01, refuse_mode),
+    "SH_MODE": (0x01010100, 0x07077F03, refuse_mode),
     "SH_TMPL": (0x00009999, 0x0000FFFF, refuse_tmpl),
     "SH_PSF": (0x18181818, 0xFFFFFFFF, None),
     "SH_WIN_ORIGIN": (0, 0xFFFFFFFF, None),
     "SH_WIN_SIZE": (0x00400080, 0x00FF03FF, refuse_size),
+    "SH_ROT_CENTER_X": (0, 0x00FFFFFF, None),
+    "SH_ROT_CENTER_Y": (0, 0x00FFFFFF, None),
+    "SH_ROT_STEP": (0, 0x00FFFFFF, None),
     "CAL_CTRL": (0, 0x1, None),
     "CAL_OFFSET": (0, 0xFFFF, None),
     "CAL_GAIN": (0x1000, 0xFFFF, None),
@@ -159,6 +173,11 @@ WRITABLE = {
     "MOTION_CTRL": (0, 0x00000F03, refuse_motion_ctrl),
     "MOTION_RATE": (0x00003333, 0x00007777, refuse_motion_rate),
     "MOTION_CONVERGE": (0x0040, 0xFFFF, None),
+    "ROT_GAIN": (0x20, 0xFF, None),
+    "ROT_MIN": (3, 0x7F, refuse_rot_min),
+    "ROT_LIMIT": (0x040000, 0x7FFFFF, None),
+    "ROT_RESIDUAL": (0x0100, 0xFFFF, None),
+    "ROT_COAST": (3, 0xF, refuse_rot_coast),
 }
 for _name in MOTION_BASES:
     WRITABLE[_name] = (0, 0xFFFF, None)
@@ -168,16 +187,19 @@ for _name in STATE_LEVELS:
     WRITABLE[_name] = (0x00000640 if "BRIGHT" in _name else 0, 0x000FFFFF, None)
 for _name in STATE_BANDS:
     WRITABLE[_name] = (0x3E800100, 0xFFFFFFFF, refuse_band)
-SHADOW = ["SH_MODE", "SH_TMPL", "SH_PSF", "SH_WIN_ORIGIN", "SH_WIN_SIZE"]
-READ_ONLY = ["ID", "VERSION", "STATUS", "RING_HEAD"] + ["ACT_" + n[3:] for n in SHADOW] + COUNTERS
+SHADOW = ["SH_MODE", "SH_TMPL", "SH_PSF", "SH_WIN_ORIGIN", "SH_WIN_SIZE", "SH_ROT_CENTER_X",
+          "SH_ROT_CENTER_Y", "SH_ROT_STEP"]
+ROT_STATUS = ["ROT_ANGLE", "ROT_RATE"]
+READ_ONLY = ["ID", "VERSION", "STATUS", "RING_HEAD"] + ["ACT_" + n[3:] for n in SHADOW] + COUNTERS \
+    + ROT_STATUS
 
 
 def legal_value(rng, name, m):
     """A random value that the register takes."""
     v = rng.getrandbits(32)
     if name == "SH_MODE":
-        v = (v & ~0x07077F00) | (rng.randint(1, 64) << 8) | (rng.randint(1, 4) << 16) \
-            | (rng.randint(1, 4) << 24)
+        v = (v & ~0x07077F03) | rng.randint(0, 2) | (rng.randint(1, 64) << 8) \
+            | (rng.randint(1, 4) << 16) | (rng.randint(1, 4) << 24)
     elif name == "SH_TMPL":
         v = (v & 0xFFFF0000) | sum(rng.choice((5, 7, 9)) << (4 * n) for n in range(4))
     elif name == "SH_WIN_SIZE":
@@ -200,6 +222,10 @@ def legal_value(rng, name, m):
         v = (v & ~0x3) | rng.randrange(3)
     elif name == "MOTION_RATE":
         v &= 0xFFFF7777
+    elif name == "ROT_MIN":
+        v = (v & ~0x7F) | rng.randint(1, 64)
+    elif name == "ROT_COAST":
+        v = (v & ~0xF) | rng.randint(1, 15)
     return v
 
 
@@ -224,6 +250,8 @@ class RegModel:
         self.accepting = 0
         self.frame_active = 0
         self.frame_held = 0
+        self.rot_angle = 0
+        self.rot_rate = 0
 
     def ring_busy(self):
         return self.owed != 0 or bool(self.accepting) or bool(self.frame_active) \
@@ -250,6 +278,11 @@ class RegModel:
             return 0, self.irq_status
         if name == "RING_HEAD":
             return 0, self.head
+        if name == "ROT_ANGLE":
+            return 0, self.rot_angle & 0xFFFFFF
+        if name == "ROT_RATE":
+            rate = self.rot_rate & 0xFFFFFF
+            return 0, rate | (0xFF000000 if rate >> 23 else 0)
         if name.startswith("ACT_"):
             return 0, self.active["SH_" + name[4:]]
         if name.startswith("GATE"):
@@ -335,13 +368,15 @@ class RegsBench:
         self.inc_fields = ["frame_seen", "frame_accepted", "abort_cause", "flagged_pixel",
                            "cal_error", "cand_overflow", "ion_overflow", "record_written",
                            "record_overflow", "write_error", "event_dropped", "ion_lost",
-                           "reorder", "order_acquired", "state_dropped"]
+                           "reorder", "order_acquired", "state_dropped", "rot_coasted",
+                           "rot_rejected", "rot_lost"]
 
     async def start(self):
         dut = self.dut
         dut.rst_n.value = 0
         self.idle_inputs()
         dut.ring_head.value = 0
+        self.set_rotation(0, 0)
         Clock(dut.clk, CLK_NS, unit="ns").start()
         self.levels = LevelResponder(dut, self.rng)
         cocotb.start_soon(self.levels.run())
@@ -423,6 +458,13 @@ class RegsBench:
         self.model.frame_active = active
         self.model.frame_held = held
 
+    def set_rotation(self, angle, rate):
+        """Drive theta and omega from the track table, seen by the next read."""
+        self.dut.rot_angle.value = angle & 0xFFFFFF
+        self.dut.rot_rate.value = rate & 0xFFFFFF
+        self.model.rot_angle = angle
+        self.model.rot_rate = rate
+
     async def write(self, name_or_addr, data, **kw):
         addr = R[name_or_addr] if isinstance(name_or_addr, str) else name_or_addr
         return (await self.transfer(addr, True, data, **kw))[0]
@@ -440,7 +482,7 @@ class RegsBench:
         assert int(dut.commit_pending.value) == m.pending
         assert int(dut.cfg_tmpl_set.value) == m.tmpl_set
         cfg = {
-            "cfg_mode": field(a["SH_MODE"], 0, 1),
+            "cfg_mode": field(a["SH_MODE"], 0, 2),
             "cfg_ion_count": field(a["SH_MODE"], 8, 7),
             "cfg_species_count": field(a["SH_MODE"], 16, 3),
             "cfg_fit_iters": field(a["SH_MODE"], 24, 3),
@@ -450,6 +492,9 @@ class RegsBench:
             "cfg_win_y0": field(a["SH_WIN_ORIGIN"], 16, 16),
             "cfg_win_width": field(a["SH_WIN_SIZE"], 0, 10),
             "cfg_win_height": field(a["SH_WIN_SIZE"], 16, 8),
+            "cfg_rot_center_x": a["SH_ROT_CENTER_X"],
+            "cfg_rot_center_y": a["SH_ROT_CENTER_Y"],
+            "cfg_rot_step": a["SH_ROT_STEP"],
             "live_cal_enable": v["CAL_CTRL"],
             "live_cal_offset": v["CAL_OFFSET"],
             "live_cal_gain": v["CAL_GAIN"],
@@ -488,6 +533,11 @@ class RegsBench:
             "live_motion_rate": sum(field(v["MOTION_RATE"], 4 * n, 3) << (3 * n)
                                     for n in range(NUM_SPECIES)),
             "live_motion_limit": sum(v[f"MOTION_LIMIT{n}"] << (15 * n) for n in range(NUM_SPECIES)),
+            "live_rot_gain": v["ROT_GAIN"],
+            "live_rot_min_tracks": v["ROT_MIN"],
+            "live_rot_limit": v["ROT_LIMIT"],
+            "live_rot_residual": v["ROT_RESIDUAL"],
+            "live_rot_coast": v["ROT_COAST"],
         }
         for name, exp in cfg.items():
             got = int(getattr(dut, name).value)

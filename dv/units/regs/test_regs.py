@@ -53,8 +53,8 @@ async def test_refusals(dut):
     bench = RegsBench(dut, 23)
     await bench.start()
     rng = bench.rng
-    unmapped = [0x0018, 0x003C, 0x0054, 0x005C, 0x0074, 0x00B4, 0x00BC, 0x00D0, 0x014C,
-                0x017C, 0x01DC, 0x01F0, 0x03FC, 0x0500, 0x07FC, 0x0C00, 0x0FFC, 0x2000, 0xFFFC,
+    unmapped = [0x0018, 0x003C, 0x00B4, 0x00BC, 0x00D0, 0x0158, 0x015C, 0x017C, 0x01DC,
+                0x020C, 0x0210, 0x027C, 0x03FC, 0x0500, 0x07FC, 0x0C00, 0x0FFC, 0x2000, 0xFFFC,
                 0x0041, 0x0402, 0x0103, 0x0182, 0x0191, 0x01BD, 0x01C2, 0x01D1, 0x0802, 0x0BFD]
     for addr in unmapped:
         assert (await bench.read(addr))[0] == 1, f"read {addr:#x}"
@@ -78,7 +78,7 @@ async def test_refusals(dut):
     dut._log.info("refused values")
     bad = {
         "SH_MODE": [0x01010000, 0x01014100, 0x01000100, 0x01050100, 0x00010100, 0x05010100,
-                    0x01017F00, 0x07070101],
+                    0x01017F00, 0x07070101, 0x01010103, 0x010101FF],
         "SH_TMPL": [0x00009998, 0x00006999, 0x00000000, 0x00009B99, 0x00003555],
         "SH_WIN_SIZE": [0x0040000F, 0x00400201, 0x00070080, 0x00810080, 0x00000000],
         "DET_BOX": [0, 1, 2, 4, 14, 0x10],
@@ -91,12 +91,14 @@ async def test_refusals(dut):
         "STATE_BAND3": [0x7FFF8000, 0xFFFEFFFF],
         "MOTION_CTRL": [0x00000003, 0x00000F03, 0xFFFFFFFF, 0x80000003],
         "MOTION_RATE": [0x00000008, 0x00008000, 0x00003339, 0x0000F777, 0x0000FFFF],
+        "ROT_MIN": [0x00000000, 0x00000041, 0x0000007F, 0x00000080, 0xFFFFFF80, 0x12345600],
+        "ROT_COAST": [0x00000000, 0x00000010, 0xFFFFFFF0],
     }
     for name, values in bad.items():
         for value in values:
             assert await bench.write(name, value) == 1, f"{name} {value:#x} taken"
             await bench.read(name)
-    for value in (0x01014001, 0x04030102, 0x04040100):
+    for value in (0x01014001, 0x04030102, 0x04040100, 0x010101FE):
         assert await bench.write("SH_MODE", value) == 0, f"SH_MODE {value:#x} refused"
     assert await bench.write("SH_WIN_SIZE", 0x00800200) == 0
     assert await bench.write("SH_WIN_SIZE", 0x00080010) == 0
@@ -112,6 +114,12 @@ async def test_refusals(dut):
         assert await bench.write("MOTION_RATE", value) == 0, f"MOTION_RATE {value:#x} refused"
     for name in ("MOTION_CTRL", "MOTION_RATE"):
         await bench.read(name)
+    for value in (0x00000001, 0x00000040, 0xFFFFFF81, 0x00000003):
+        assert await bench.write("ROT_MIN", value) == 0, f"ROT_MIN {value:#x} refused"
+        await bench.read("ROT_MIN")
+    for value in (0x00000001, 0x0000000F, 0xFFFFFFF1, 0x00000003):
+        assert await bench.write("ROT_COAST", value) == 0, f"ROT_COAST {value:#x} refused"
+        await bench.read("ROT_COAST")
 
     dut._log.info("ring registers while enabled")
     assert await bench.write("RING_BASE", 0x80001800) == 0
@@ -506,3 +514,73 @@ async def test_level_window(dut):
     await bench.read("MOTION_RATE")
     await bench.write("MOTION_LIMIT2", 0x1234)
     await bench.read("MOTION_LIMIT2")
+
+
+@cocotb.test()
+async def test_rotation_registers(dut):
+    """Rotating mode: MODE 2 through the commit, the rotation centre and step held in the
+    shadow set until a capture, the live ROT_* fields, and ROT_ANGLE and ROT_RATE read
+    from the track table with the rate sign-extended."""
+    bench = RegsBench(dut, 31)
+    await bench.start()
+    rng = bench.rng
+    rot_shadow = ["SH_ROT_CENTER_X", "SH_ROT_CENTER_Y", "SH_ROT_STEP"]
+    rot_active = ["ACT_" + n[3:] for n in rot_shadow]
+
+    dut._log.info("reset values")
+    for name in ["SH_MODE", "ACT_MODE"] + rot_shadow + rot_active + ["ROT_GAIN", "ROT_MIN",
+                                                                    "ROT_LIMIT", "ROT_RESIDUAL",
+                                                                    "ROT_COAST", "ROT_ANGLE",
+                                                                    "ROT_RATE"]:
+        await bench.read(name)
+
+    dut._log.info("mode 2 and the rotation set wait for a capture")
+    assert await bench.write("SH_MODE", 0x01010802) == 0
+    assert await bench.write("SH_ROT_CENTER_X", 0xFF123456) == 0
+    assert await bench.write("SH_ROT_CENTER_Y", 0x00ABCDEF) == 0
+    assert await bench.write("SH_ROT_STEP", 0x00F00001) == 0
+    for name in rot_active + ["ACT_MODE"]:
+        err, data = await bench.read(name)
+        assert data == 0 or name == "ACT_MODE", f"{name} {data:#x} before the capture"
+    assert await bench.write("CTRL", 2) == 0
+    for _ in range(3):
+        await bench.cycle()
+    await bench.cycle(capture=True)
+    assert int(dut.cfg_mode.value) == 2, "MODE 2 not committed"
+    assert int(dut.cfg_rot_step.value) == 0xF00001, "ROT_STEP not committed"
+    for name in rot_shadow + rot_active + ["ACT_MODE"]:
+        await bench.read(name)
+
+    dut._log.info("a rotation write in the capture cycle stays in the shadow set")
+    assert await bench.write("CTRL", 2) == 0
+    assert await bench.write("SH_ROT_STEP", 0x00000400, capture=True) == 0
+    for name in ["SH_ROT_STEP", "ACT_ROT_STEP"]:
+        await bench.read(name)
+    assert int(dut.cfg_rot_step.value) == 0xF00001
+    await bench.cycle(capture=True)
+    await bench.read("ACT_ROT_STEP")
+
+    dut._log.info("random rotation sets through several captures")
+    for _ in range(6):
+        for name in rot_shadow:
+            assert await bench.write(name, rng.getrandbits(32)) == 0, name
+        await bench.cycle(capture=rng.random() < 0.7)
+        for name in rot_shadow + rot_active:
+            await bench.read(name)
+
+    dut._log.info("live fields")
+    for _ in range(4):
+        for name in ("ROT_GAIN", "ROT_MIN", "ROT_LIMIT", "ROT_RESIDUAL", "ROT_COAST"):
+            assert await bench.write(name, legal_value(rng, name, bench.model)) == 0, name
+            await bench.read(name)
+
+    dut._log.info("ROT_ANGLE and ROT_RATE follow the track table")
+    for angle, rate in [(0xFFFFFF, 0x7FFFFF), (0x000001, 0x800000), (0x123456, 0xFFFFFF),
+                        (0, 0)] + [(rng.getrandbits(24), rng.getrandbits(24)) for _ in range(8)]:
+        bench.set_rotation(angle, rate)
+        await bench.cycle()
+        _, got_angle = await bench.read("ROT_ANGLE")
+        _, got_rate = await bench.read("ROT_RATE")
+        dut._log.info("angle %#08x rate %#08x read %#010x %#010x", angle, rate, got_angle, got_rate)
+    for name in ("ROT_ANGLE", "ROT_RATE") + tuple(rot_active):
+        assert await bench.write(name, rng.getrandbits(32)) == 1, f"{name} write taken"

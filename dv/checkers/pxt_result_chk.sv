@@ -44,17 +44,19 @@ module pxt_result_chk
     input logic              [                     3:0] event_raise_valid,
     input pxt_event_t        [                     3:0] event_raise,
     input logic              [                     3:0] event_raise_pend,
-    input logic              [                     4:0] event_pend_busy,
+    input logic              [                     5:0] event_pend_busy,
     input logic                                         event_drain,
     input logic              [                     2:0] event_drain_idx
 );
 
-  localparam int unsigned RecWordsMax = RecHeaderWords + (RecEntryWords + RecMotionWords) * MaxIons;
+  localparam int unsigned RecWordsMax = RecHeaderWords + RecRotWords +
+      (RecEntryWords + RecMotionWords) * MaxIons;
+  localparam int unsigned NumPending = 6;
   localparam int unsigned FollowCntRawW = $clog2(2 * QueueDepth + 1);
 
   // Kinds that wait in a pending register, and the register of each
   function automatic logic pendable(pxt_event_e kind);
-    return kind inside {EvOrderAcquired, EvReorder, EvIonLost, EvError, EvMotion};
+    return kind inside {EvOrderAcquired, EvReorder, EvIonLost, EvError, EvMotion, EvRotation};
   endfunction
 
   function automatic logic [2:0] pend_of(pxt_event_e kind);
@@ -64,6 +66,7 @@ module pxt_result_chk
       EvReorder:       index = 3'd1;
       EvIonLost:       index = 3'd2;
       EvError:         index = 3'd3;
+      EvRotation:      index = 3'd5;
       default:         index = 3'd4;
     endcase
     return index;
@@ -114,10 +117,11 @@ module pxt_result_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       track_result_event_valid |->
       track_result_event_kind inside {EvOrderAcquired, EvReorder, EvIonLost, EvError, EvOrderReport,
-                                      EvMotion})
+                                      EvMotion, EvRotation})
   else $error("pxt_result_chk %m: track event of kind %0d", track_result_event_kind);
 
   int unsigned rec_words;
+  int unsigned rec_ions;
   int unsigned outstanding;
   logic        error_seen;
   logic        response_seen;
@@ -238,6 +242,7 @@ module pxt_result_chk
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_words     <= 0;
+      rec_ions      <= 0;
       outstanding   <= 0;
       error_seen    <= 1'b0;
       response_seen <= 1'b0;
@@ -248,6 +253,16 @@ module pxt_result_chk
         end
         if (rec_words + 1 > RecWordsMax) begin
           $error("pxt_result_chk %m: record longer than %0d words", RecWordsMax);
+        end
+        // Header, entries, motion words and the two rotation words
+        if (rec_words == 0) begin
+          rec_ions <= 32'(state_result_rec.data[39:32]);
+        end
+        if (state_result_rec.last && rec_words + 1 != RecHeaderWords + RecRotWords +
+            (RecEntryWords + RecMotionWords) * (rec_words == 0 ? 32'(state_result_rec.data[39:32]) :
+            rec_ions)) begin
+          $error("pxt_result_chk %m: record of %0d ions ends after %0d words", rec_ions,
+                 rec_words + 1);
         end
         rec_words <= state_result_rec.last ? 0 : rec_words + 1;
       end
@@ -288,7 +303,7 @@ module pxt_result_chk
     else $error("pxt_result_chk %m: state-changing event from source %0d lost", i);
   end
 
-  for (genvar p = 0; p < 5; p++) begin : g_event_pend
+  for (genvar p = 0; p < NumPending; p++) begin : g_event_pend
     a_pend_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
         event_pend_busy[p] && !(event_drain && event_drain_idx == 3'(p)) |=> event_pend_busy[p])

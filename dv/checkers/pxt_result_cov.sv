@@ -15,6 +15,8 @@ module pxt_result_cov (
     input logic series_dropped,
     input logic series_blocked,
     input logic motion_merged,
+    input logic rotation_merged,
+    input logic rotation_with_lost,
     input logic record_longest
 );
 
@@ -45,8 +47,16 @@ module pxt_result_cov (
   c_motion_merged :
   cover property (@(posedge clk) disable iff (!rst_n) motion_merged);
 
-  // A record of 64 ions, 196 words, taken whole
-  c_record_196_words :
+  // A rotation event merged into its occupied pending register, and one
+  // parked there while the ion-lost register is also occupied
+  c_rotation_merged :
+  cover property (@(posedge clk) disable iff (!rst_n) rotation_merged);
+
+  c_rotation_beside_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) rotation_with_lost);
+
+  // A record of 64 ions, 198 words, taken whole
+  c_record_198_words :
   cover property (@(posedge clk) disable iff (!rst_n) record_longest);
 
   // Every FIFO full

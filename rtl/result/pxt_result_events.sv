@@ -37,7 +37,7 @@ module pxt_result_events
   localparam int unsigned NumSources = 4;
   localparam int unsigned MaxPush = QueueDepth;
   localparam int unsigned PushCntW = $clog2(MaxPush + 1);
-  localparam int unsigned NumPending = 5;
+  localparam int unsigned NumPending = 6;
   localparam int unsigned PendIdxW = $clog2(NumPending);
   localparam int unsigned PendCntW = $clog2(NumPending + 1);
   localparam logic [EvMergeW-1:0] MergeMax = '1;
@@ -82,8 +82,8 @@ module pxt_result_events
   logic                                             series_dropped;
   logic                                             series_dropped_q;
 
-  // Pending register of each state-changing kind. Order and state reports
-  // never take one, so motion has the last place.
+  // Pending register of each state-changing kind. Frame done, order and
+  // state reports never take one, so they share the motion index.
   function automatic logic [PendIdxW-1:0] pend_index(pxt_event_e kind);
     logic [PendIdxW-1:0] index;
     unique case (kind)
@@ -91,6 +91,7 @@ module pxt_result_events
       EvReorder:       index = PendIdxW'(1);
       EvIonLost:       index = PendIdxW'(2);
       EvError:         index = PendIdxW'(3);
+      EvRotation:      index = PendIdxW'(5);
       default:         index = PendIdxW'(4);
     endcase
     return index;

@@ -39,7 +39,8 @@ module pxt_result_writer
     output logic result_count_write_error
 );
 
-  localparam int unsigned RecWordsMax = RecHeaderWords + (RecEntryWords + RecMotionWords) * MaxIons;
+  localparam int unsigned RecWordsMax = RecHeaderWords + RecRotWords +
+      (RecEntryWords + RecMotionWords) * MaxIons;
   localparam int unsigned NumBufs = 2;
   localparam int unsigned StageDepth = NumBufs * RecWordsMax;
   localparam int unsigned StageAddrW = $clog2(StageDepth);

@@ -17,6 +17,7 @@ EV_ION_LOST = 3
 EV_ERROR = 4
 EV_STATE_REPORT = 6
 EV_MOTION = 7
+EV_ROTATION = 8
 STATE_MAX_EVENTS = 7
 STATE_TRACKS_PER_EVENT = 10
 ERR_WRITE = 5
@@ -46,8 +47,9 @@ def make_series(rng, frame, tracks):
 
 
 def record_words(ions):
-    """Length of a record: 4 header words, two entry words and one motion word an ion."""
-    return 4 + 3 * ions
+    """Length of a record: 4 header words, two entry words and one motion word an ion,
+    and two rotation words."""
+    return 6 + 3 * ions
 
 
 def make_record(rng, frame, ions):

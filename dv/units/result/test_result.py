@@ -82,7 +82,7 @@ async def test_write_error(dut):
     await bench.start()
     frames = Frames(bench.rng)
     counts = [40, 50, 30, 3, 20]
-    # Bursts: 40 ions is 124 words (8 bursts); the second record's third burst fails
+    # Bursts: 40 ions is 126 words (8 bursts); the second record's third burst fails
     serial = len(bursts_of(record_words(40))) + 2
     bench.axi.fail[serial] = RESP_SLVERR
     # The fourth record (3 ions, one burst) fails too
@@ -127,7 +127,7 @@ async def test_throughput(dut):
     await bench.run_until_idle()
     assert len(bench.published) == 6
     # Two buffers take the first two records at once; later ones wait for a write
-    # of 196 beats plus the response latency, less the time of their own words
+    # of 198 beats plus the response latency, less the time of their own words
     dut._log.info("6 records of %d words in %d cycles, %d stall cycles",
                   record_words(64), bench.cycle_no, bench.rec_stalls)
     assert bench.rec_stalls <= 4 * 40, f"{bench.rec_stalls} stall cycles"

@@ -44,7 +44,7 @@ class LongBench(ResultBench):
 
 @cocotb.test()
 async def test_longest_records(dut):
-    """Records of 64 ions (196 words, 13 bursts) back to back under slow address, data
+    """Records of 64 ions (198 words, 13 bursts) back to back under slow address, data
     and responses, wrapping a ring of five slots, with a write error on a last burst."""
     bench = LongBench(dut, 91)
     bench.slots = 5
@@ -56,7 +56,7 @@ async def test_longest_records(dut):
     bursts = bursts_of(words)
     dut._log.info("a record of %d ions is %d words (%d bytes) in %d bursts, the last of %d beats",
                   MAX_IONS, words, 8 * words, len(bursts), bursts[-1][1])
-    assert words == 196 and 8 * words <= SLOT_BYTES
+    assert words == 198 and 8 * words <= SLOT_BYTES
 
     # The third record fails on its last burst and the slot is reused
     bench.axi.fail[3 * len(bursts) - 1] = RESP_SLVERR
@@ -72,7 +72,7 @@ async def test_longest_records(dut):
     check_slot_span(bench)
 
     # A long record behind a short one that waits for a full ring
-    dut._log.info("ring full under a 196-word record")
+    dut._log.info("ring full under a 198-word record")
     bench.host_follow = False
     bench.axi.p_aw, bench.axi.p_w = 1.0, 1.0
     free = (bench.tail - bench.head - 1) % bench.slots

@@ -47,7 +47,8 @@ module pxt_state_chk
     input logic              [   TrackW-1:0] site_next,
     input logic              [  IonCntW-1:0] job_sites,
     input logic              [FrameNumW-1:0] fields_frame_num,
-    input pxt_rec_word_t                     rec_merged
+    input pxt_rec_word_t                     rec_merged,
+    input logic                              frame_stale
 );
 
   // Window reads wait at most one pass of classification or of the site beats
@@ -249,6 +250,31 @@ module pxt_state_chk
   assign rec_entry_offset = rec_word_q - RecWordW'(RecHeaderWords);
   assign rec_entry_first = rec_word_q >= RecWordW'(RecHeaderWords) && !rec_entry_offset[0] &&
       32'(rec_entry_offset) < RecEntryWords * 32'(job_ions_q[job_rd_q]);
+
+  // Header, entries, motion words and the two rotation words
+  a_rec_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_done |-> 32'(rec_word_q) + 1 == RecHeaderWords + RecRotWords +
+      (RecEntryWords + RecMotionWords) * 32'(job_ions_q[job_rd_q]))
+  else $error("pxt_state_chk: record of %0d ions ends after %0d words", job_ions_q[job_rd_q],
+              32'(rec_word_q) + 1);
+
+  // A rotating frame bound to an older job reads nothing and reports no
+  // track discriminated
+  a_stale_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_stale |-> !state_store_req_valid)
+  else $error("pxt_state_chk: read request for frame %0d, whose job is not from frame %0d",
+              frame_num, frame_num - 1);
+
+  for (genvar b = 0; b < StateMaxEvents; b++) begin : g_stale_report
+    for (genvar t = 0; t < StateTracksPerEvent; t++) begin : g_track
+      a_stale_report :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          state_result_report_valid && frame_stale |-> !state_result_report.payload[b][2*t+1])
+      else $error("pxt_state_chk: track %0d of frame %0d discriminated with an older job",
+                  StateTracksPerEvent * b + t, frame_num);
+    end
+  end
 
   a_rec_job :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -26,8 +26,13 @@ module pxt_state_cov (
     input logic       window_req,
     input logic       window_issue,
     input logic       window_port_busy,
-    input logic       level_class_write
+    input logic       level_class_write,
+    input logic       frame_stale
 );
+
+  // Tracks of a rotating frame bound to an older job, left undiscriminated
+  c_rotating_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) class_valid && frame_stale);
 
   // Aperture clipped by the window and aperture with a saturated pixel
   c_aperture_clipped :

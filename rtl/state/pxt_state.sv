@@ -70,6 +70,8 @@ module pxt_state
 
   frame_state_e                            state_q;
   pxt_state_frame_t                        frame_q;
+  pxt_state_frame_t                        frame_read;
+  logic                 [  MaxSpecies-1:0] disc_enable;
   logic                                    start_q;
   logic                                    aborted_q;
 
@@ -245,7 +247,9 @@ module pxt_state
     end
   end
 
-  // Bind the frame to the last job: no tracks after a change of mode or ion count
+  // Bind the frame to the last job: no tracks after a change of mode or ion
+  // count. The remap has bound the last job taken by the time a frame starts,
+  // so its number is that of the bound job.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_q <= '0;
@@ -257,12 +261,23 @@ module pxt_state
       frame_q.shift_x   <= $signed({1'b0, ctx_head.win_x0}) - $signed({1'b0, job_x0_q});
       frame_q.shift_y   <= $signed({1'b0, ctx_head.win_y0}) - $signed({1'b0, job_y0_q});
       frame_q.live      <= ctx_head.live;
+      frame_q.stale     <= ctx_head.mode == ModeRotate &&
+          ctx_head.frame_num != new_frame_num_q + FrameNumW'(1);
       if (ctx_head.mode == job_mode_q && ctx_head.ion_count == job_ion_count_q) begin
         frame_q.tracks <= job_sites_q;
       end else begin
         frame_q.tracks <= '0;
       end
     end
+  end
+
+  // A rotating frame whose job is not from the frame just before it reads no
+  // pixel and discriminates no track, and still reports and remaps its tracks
+  assign disc_enable = frame_q.stale ? '0 : frame_q.live.enable;
+
+  always_comb begin
+    frame_read             = frame_q;
+    frame_read.live.enable = disc_enable;
   end
 
   // Release the bank once its marker has passed and every read is back
@@ -273,7 +288,7 @@ module pxt_state
       .clk                   (clk),
       .rst_n                 (rst_n),
       .frame_start           (start_q),
-      .frame                 (frame_q),
+      .frame                 (frame_read),
       .read_busy             (read_busy),
       .track_rd_en           (read_track_en),
       .track_rd_addr         (read_track_addr),
@@ -426,7 +441,7 @@ module pxt_state
     whole_c1              = sum_rd_data.count[StateCountW-1:4];
     side_c1               = '0;
     side_c1.track         = class_track_c1;
-    side_c1.discriminated = frame_q.live.enable[class_species_c1];
+    side_c1.discriminated = disc_enable[class_species_c1];
     side_c1.clipped       = sum_rd_data.clipped;
     side_c1.saturated     = sum_rd_data.saturated;
     side_c1.key           = level_rd_data.key;

@@ -104,6 +104,7 @@ package pxt_state_pkg;
     logic signed [ShiftW-1:0] shift_x;
     logic signed [ShiftW-1:0] shift_y;
     logic [IonCntW-1:0]       tracks;
+    logic                     stale;
     pxt_state_live_t          live;
   } pxt_state_frame_t;
 

@@ -21,7 +21,8 @@ module pxt_state_rec
     output pxt_rec_word_t                     state_result_rec
 );
 
-  localparam int unsigned RecWordsMax = RecHeaderWords + (RecEntryWords + RecMotionWords) * MaxIons;
+  localparam int unsigned RecWordsMax = RecHeaderWords + RecRotWords +
+      (RecEntryWords + RecMotionWords) * MaxIons;
   localparam int unsigned WordIdxW = $clog2(RecWordsMax);
   localparam int unsigned FirstEntryWord = RecHeaderWords;
 
@@ -82,8 +83,9 @@ module pxt_state_rec
     end
   end
 
-  // Fill word 0 of each entry of a held site. The motion words behind the
-  // entries are never touched, because held sites never exceed ION_COUNT.
+  // Fill word 0 of each entry of a held site. The motion and rotation words
+  // behind the entries are never touched, because held sites never exceed
+  // ION_COUNT.
   assign entry_word = word_q - WordIdxW'(FirstEntryWord);
   assign entry = entry_word >> 1;
   assign entry_merge = (word_q >= WordIdxW'(FirstEntryWord)) && !entry_word[0] &&

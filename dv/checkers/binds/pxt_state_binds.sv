@@ -38,5 +38,6 @@ bind pxt_state pxt_state_chk u_pxt_state_chk (
     .site_next                (site_next_q),
     .job_sites                (new_sites_q),
     .fields_frame_num         (u_rec.frame_num_q),
-    .rec_merged               (u_rec.merged)
+    .rec_merged               (u_rec.merged),
+    .frame_stale              (frame_q.stale)
 );

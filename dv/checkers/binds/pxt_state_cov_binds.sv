@@ -26,5 +26,6 @@ bind pxt_state pxt_state_cov u_pxt_state_cov (
     .window_req         (regs_state_level_req),
     .window_issue       (u_window.issue),
     .window_port_busy   (u_window.port_busy),
-    .level_class_write  (level_out_valid && side_out.discriminated)
+    .level_class_write  (level_out_valid && side_out.discriminated),
+    .frame_stale        (frame_q.stale)
 );

@@ -9,6 +9,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Lock
 
 MAX_SPECIES = 4
+MODE_ROTATE = 2
+FRAME_MASK = 0xFFFFFFFF
 SEG_PIXELS = 32
 RESP_LATENCY = 4
 SAT_HIGH = 0x7FFF
@@ -22,13 +24,14 @@ def seeded(default):
 
 
 # Packed struct layouts of pxt_pkg, most significant field first
-CFG = [("mode", 1), ("ion_count", 7), ("species_count", 3), ("tmpl_size", 16),
+CFG = [("mode", 2), ("ion_count", 7), ("species_count", 3), ("tmpl_size", 16),
        ("psf_width", 32), ("fit_iters", 3), ("win_x0", 16), ("win_y0", 16),
-       ("win_width", 10), ("win_height", 8), ("tmpl_set", 1)]
-CTX = [("frame_num", 32), ("bank", 1), ("cfg", 113), ("status", 6)]
+       ("win_width", 10), ("win_height", 8), ("tmpl_set", 1), ("rot_center_x", 24),
+       ("rot_center_y", 24), ("rot_step", 24)]
+CTX = [("frame_num", 32), ("bank", 1), ("cfg", sum(width for _, width in CFG)), ("status", 6)]
 STATE_LIVE = [("enable", 4), ("aperture", 16), ("weight", 32), ("rate", 16), ("dark", 80),
               ("bright", 80), ("band_low", 64), ("band_high", 64)]
-JOB = [("frame_num", 32), ("mode", 1), ("ion_count", 7), ("win_x0", 16), ("win_y0", 16),
+JOB = [("frame_num", 32), ("mode", 2), ("ion_count", 7), ("win_x0", 16), ("win_y0", 16),
        ("sites", 7), ("cleared", 1)]
 SITE = [("site", 6), ("origin", 6), ("fresh", 1), ("species", 2), ("confirmed", 1),
         ("conf_species", 2), ("pred_x", 20), ("pred_y", 20), ("last", 1)]
@@ -102,11 +105,15 @@ class Reference:
         tracks = 0
         if job and job["mode"] == frame["mode"] and job["ion_count"] == frame["ion_count"]:
             tracks = len(job["sites"])
+        # In rotating mode only a job of frame N - 1 fits frame N
+        stale = frame["mode"] == MODE_ROTATE and \
+            (job is None or job["frame_num"] != (frame["num"] - 1) & FRAME_MASK)
+        frame["stale"] = stale
         results = []
         for t in range(tracks):
             site = job["sites"][t]
             species = site["conf_species"] if site["confirmed"] else site["species"]
-            if not live["enable"] >> species & 1:
+            if stale or not live["enable"] >> species & 1:
                 results.append(None)
                 continue
             side = live["aperture"][species]
@@ -173,6 +180,7 @@ def merge_fields(data, fields):
 # Record format of the interface chapter
 HEADER_WORDS = 4
 ENTRY_WORDS = 2
+ROT_WORDS = 2
 STATE_BITS = 0x3FFF << 18 | 0xF << 50
 ENTRY_EMPTY = 1 << 46
 MOTION_ALARM = 61
@@ -181,13 +189,13 @@ WORD_MASK = (1 << 64) - 1
 
 
 def record_length(ion_count):
-    return HEADER_WORDS + (ENTRY_WORDS + 1) * ion_count
+    return HEADER_WORDS + (ENTRY_WORDS + 1) * ion_count + ROT_WORDS
 
 
 def header_words(draws, frame_num, mode, ion_count, held, cleared):
     """Header fields at their places, drawn from one random word each."""
     word0 = (frame_num & 0xFFFFFFFF) | ion_count << 32 | held << 40 | \
-        (draws[0] >> 48 & 0xFF) % 65 << 48 | mode << 56
+        (draws[0] >> 48 & 0xFF) % 65 << 48 | (mode & 3) << 56
     matched = (draws[1] >> 8 & 0xFF) % (held + 1)
     word1 = draws[1] & 0xE | cleared << 4 | matched << 8 | draws[1] & 0xFFFFFF << 16
     word2 = draws[2] & ((1 << 58) - 1)
@@ -236,6 +244,7 @@ class RecordSource:
         self.motion_words = 0
         self.raw_records = 0
         self.records = 0
+        self.rot_words = 0
 
     def record(self, frame_num, mode, ion_count, held, cleared, merged):
         """Sent and expected words of one record, merged(n, data) giving entry n's state bits."""
@@ -258,6 +267,12 @@ class RecordSource:
             self.motion_zeros |= ~word & WORD_MASK
             self.alarms += word >> MOTION_ALARM & 1
             self.motion_words += 1
+            data.append(word)
+            expect.append(word)
+        # Rotation words pass unchanged, whatever they hold
+        for _ in range(ROT_WORDS):
+            word = motion_word(rng, 0, 1, True)
+            self.rot_words += 1
             data.append(word)
             expect.append(word)
         total = record_length(ion_count)
@@ -369,6 +384,7 @@ class Bench:
         self.last_site_cycle = None
         self.fields_lag = []
         self.out_ready_prob = 0.8
+        self.reads = collections.Counter()
 
     async def start(self):
         dut = self.dut
@@ -455,6 +471,7 @@ class Bench:
                 if self.req_ready(req):
                     ready = 1
                     self.responses[self.cycle + RESP_LATENCY] = self.answer(req)
+                    self.reads[self.banks[req["bank"]]["frame"]["num"]] += 1
             dut.state_store_req_ready.value = ready
             dut.store_state_bank_state.value = self.bank_word()
 
@@ -510,12 +527,15 @@ async def offer_frame(bench, rng, num, frame_num, mode, ion_count, x0, y0, width
     return bank, frame
 
 
-async def run_sequence(dut, seed, frames, enable=None, abort_prob=0.15, tracks_max=24):
+async def run_sequence(dut, seed, frames, enable=None, abort_prob=0.15, tracks_max=24, mode=0,
+                       first_frame=1000, abort_at=()):
     bench = Bench(dut, seed)
     rng = bench.rng
     await bench.start()
     ref = Reference()
-    width, height, mode, ion_count = 48, 20, 0, 64
+    width, height, ion_count = 48, 20, 64
+    stale_frames = []
+    previous_aborted = False
     x0, y0 = 100, 40
     previous = []
     expected_reports = []
@@ -531,9 +551,9 @@ async def run_sequence(dut, seed, frames, enable=None, abort_prob=0.15, tracks_m
             y0 += rng.randrange(-4, 5)
         live = random_live(rng, enable)
         live_word = pack_live(live)
-        bank, frame = await offer_frame(bench, rng, num, 1000 + num, mode, ion_count, x0, y0,
-                                        width, height, live, live_word)
-        aborted = rng.random() < abort_prob
+        bank, frame = await offer_frame(bench, rng, num, (first_frame + num) & FRAME_MASK, mode,
+                                        ion_count, x0, y0, width, height, live, live_word)
+        aborted = rng.random() < abort_prob or num in abort_at
         abort_row = rng.randrange(height)
         # Write the rows
         for row in range(height):
@@ -550,6 +570,13 @@ async def run_sequence(dut, seed, frames, enable=None, abort_prob=0.15, tracks_m
         if not aborted:
             results, report = ref.frame(frame)
             bench.tracks[frame["num"]] = len(results)
+            if frame["stale"]:
+                stale_frames.append(frame["num"])
+                seen["stale_tracks"] += len(results)
+            elif mode == MODE_ROTATE:
+                seen["rotating_discriminated"] += sum(r is not None for r in results)
+            if previous_aborted:
+                seen["after_abort_discriminated"] += sum(r is not None for r in results)
             if report:
                 expected_reports.append(report)
             # Job of the tracked frame, a little later
@@ -582,6 +609,7 @@ async def run_sequence(dut, seed, frames, enable=None, abort_prob=0.15, tracks_m
                 lambda n, data: merge_fields(data, fields[n]))
             bench.rec_queue.extend(sent)
             expected_records.extend(expect)
+        previous_aborted = aborted
         # The detector and matcher have released the bank
         cocotb.start_soon(free_bank(bench, bank, frame["num"]))
         dut._log.info("frame %d sent (%s), %d reports and %d record words so far", frame["num"],
@@ -598,6 +626,11 @@ async def run_sequence(dut, seed, frames, enable=None, abort_prob=0.15, tracks_m
     dut._log.info("report after the release, less one cycle a track: %s cycles (frames)",
                   dict(bench.class_lag))
     check(dut, bench, expected_reports, expected_records)
+    read_stale = {num: bench.reads[num] for num in stale_frames if bench.reads[num]}
+    dut._log.info("%d rotating frames bound to an older job (%s), %d of their tracks; reads %s",
+                  len(stale_frames), stale_frames[:8], seen["stale_tracks"], read_stale)
+    assert not read_stale, f"pixels read for frames bound to an older job: {read_stale}"
+    seen["stale_frames"] = len(stale_frames)
     return seen
 
 
@@ -656,12 +689,12 @@ def check_motion(dut, bench, expected_records):
          f"never 0: {full & ~source.motion_zeros:#x}")
     assert source.alarms > 0, "no motion word with the alarm set was sent"
     got, want = split_records(bench.records), split_records(expected_records)
-    checked, errors = 0, 0
+    checked, errors, rotation_checked = 0, 0, 0
     if len(got) != len(want):
         errors += 1
         dut._log.error("%d records left the unit, expected %d", len(got), len(want))
     for number, (have, record) in enumerate(zip(got, want)):
-        ions = (len(record) - HEADER_WORDS) // (ENTRY_WORDS + 1)
+        ions = (len(record) - HEADER_WORDS - ROT_WORDS) // (ENTRY_WORDS + 1)
         assert record_length(ions) == len(record), f"expected record {number} is malformed"
         frame = record[0]["frame_num"]
         if len(have) != len(record):
@@ -678,9 +711,18 @@ def check_motion(dut, bench, expected_records):
                 seen = "missing" if index >= len(have) else f"{have[index]['data']:#018x}"
                 dut._log.error("frame %d motion word %d (record word %d): %s, expected %#018x",
                                frame, n, index, seen, record[index]["data"])
+        for k in range(ROT_WORDS):
+            index = HEADER_WORDS + (ENTRY_WORDS + 1) * ions + k
+            rotation_checked += 1
+            if index >= len(have) or have[index] != record[index]:
+                errors += 1
+                dut._log.error("frame %d rotation word %d (record word %d) changed", frame, k,
+                               index)
     dut._log.info("%d records with %d motion words checked (%d raw, %d words with the alarm "
-                  "set), %d motion mismatches", len(want), checked, source.raw_records,
-                  source.alarms, errors)
+                  "set), %d rotation words checked, %d mismatches", len(want), checked,
+                  source.raw_records, source.alarms, rotation_checked, errors)
+    assert rotation_checked == source.rot_words, \
+        f"{rotation_checked} rotation words checked, {source.rot_words} sent"
     assert checked == source.motion_words, \
         f"{checked} motion words checked, {source.motion_words} sent"
     return checked, errors
@@ -840,3 +882,36 @@ async def test_state_window(dut):
     dut._log.info("%d window words read between frames and %d while frames ran, ack after %d to %d "
                   "cycles", quiet_words, stop["checked"], min(reader.waits), max(reader.waits))
     check(dut, bench, expected_reports, expected_records)
+
+
+@cocotb.test()
+async def test_state_rotating(dut):
+    """Rotating mode with aborted frames: a frame whose job is not from the frame just before
+    it reads no pixel and discriminates no track, the others are discriminated as usual, and
+    frame numbers wrap through 2^32."""
+    seen = await run_sequence(dut, seeded(13), 40, enable=0xF, abort_prob=0.2, tracks_max=20,
+                              mode=MODE_ROTATE, first_frame=0xFFFFFFF0)
+    dut._log.info("rotating: %s", dict(seen))
+    assert seen["stale_frames"] > 0 and seen["stale_tracks"] > 0, seen
+    assert seen["rotating_discriminated"] > 0, seen
+
+
+@cocotb.test()
+async def test_state_job_two_back_rotating(dut):
+    """In rotating mode the frame after an aborted one, whose job is that of frame N - 2,
+    is not discriminated."""
+    seen = await run_sequence(dut, seeded(17), 8, enable=0xF, abort_prob=0.0, tracks_max=12,
+                              mode=MODE_ROTATE, abort_at=(3, 6))
+    dut._log.info("rotating: %s", dict(seen))
+    assert seen["stale_frames"] == 3 and seen["stale_tracks"] > 0, seen
+    assert seen["after_abort_discriminated"] == 0 and seen["rotating_discriminated"] > 0, seen
+
+
+@cocotb.test()
+async def test_state_job_two_back_2d(dut):
+    """The same frames in 2D mode: the frame after an aborted one is discriminated with
+    the job of frame N - 2."""
+    seen = await run_sequence(dut, seeded(17), 8, enable=0xF, abort_prob=0.0, tracks_max=12,
+                              mode=1, abort_at=(3, 6))
+    dut._log.info("2D: %s", dict(seen))
+    assert seen["stale_frames"] == 0 and seen["after_abort_discriminated"] > 0, seen

@@ -1,4 +1,4 @@
-# pxt_result_events at full size: no state-changing event or report dropped while the stream is held
+# pxt_result_events at full size: no state-changing event (rotation included) or report dropped while the stream is held
 [tasks]
 prove
 cover

@@ -4,7 +4,7 @@ module pxt_result_events_prop
   import pxt_pkg::*;
 #(
     localparam int unsigned NumSources = 4,
-    localparam int unsigned NumPending = 5,
+    localparam int unsigned NumPending = 6,
     localparam int unsigned QueueDepth = 8,
     localparam int unsigned PendIdxW   = $clog2(NumPending),
     localparam int unsigned QueueCntW  = $clog2(QueueDepth + 1)
@@ -44,7 +44,8 @@ module pxt_result_events_prop
 
   // Kinds a source may raise, and the pending register of each
   function automatic logic raisable(pxt_event_e kind);
-    return kind inside {EvFrameDone, EvOrderAcquired, EvReorder, EvIonLost, EvError, EvMotion};
+    return kind inside {EvFrameDone, EvOrderAcquired, EvReorder, EvIonLost, EvError, EvMotion,
+                        EvRotation};
   endfunction
 
   function automatic logic [PendIdxW-1:0] pend_of(pxt_event_e kind);
@@ -54,6 +55,7 @@ module pxt_result_events_prop
       EvReorder:       index = PendIdxW'(1);
       EvIonLost:       index = PendIdxW'(2);
       EvError:         index = PendIdxW'(3);
+      EvRotation:      index = PendIdxW'(5);
       default:         index = PendIdxW'(4);
     endcase
     return index;
@@ -173,6 +175,8 @@ module pxt_result_events_prop
       cover (take_report && series_take);
       cover (token_q && token_pend_q && token_kind_q == EvMotion && pend[token_idx_q].merged > 1 &&
              drain && drain_idx == token_idx_q);
+      cover (token_q && token_pend_q && token_kind_q == EvRotation &&
+             pend[token_idx_q].merged > 1 && pend_busy[2] && drain && drain_idx == token_idx_q);
     end
   end
 

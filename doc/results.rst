@@ -26,8 +26,8 @@ Ports
      - Record words, header first, ``last`` on the final word
    * - ``track_result_event_valid``, ``_event``
      - in
-     - Ion-lost or motion event from the track table, at most one a cycle,
-       one-cycle valid
+     - Rotation, ion-lost or motion event from the track table, at most one
+       a cycle, one-cycle valid
    * - ``ingest_result_err_valid``, ``_code``, ``_frame``
      - in
      - Error event from ingest, one-cycle valid
@@ -77,7 +77,8 @@ The writer accepts one word a cycle into whichever of its two staging buffers
 is free, so the next record can arrive while the previous one is written.
 ``state_result_rec_ready`` is low only while both buffers hold
 records that the writer has not finished. A record is delimited by ``last``
-and holds at most 196 words (64 ions, with the motion section).
+and holds at most 198 words (64 ions, with the motion section and the two
+rotation words).
 
 The writer handles one record at a time, in frame order. It starts a record
 in the cycle after the record's first word is staged, or in the cycle after
@@ -93,9 +94,9 @@ the writer in the next cycle, so the test does not see it (see
 
 The record is written as INCR bursts of 64-bit beats. Burst ``k`` covers words
 ``16k`` to ``16k + 15`` at slot address plus ``128k``, and the last burst is
-shorter when the record ends inside it. A 196-word record takes twelve
-bursts of 16 beats and one of four. A slot is 2 KiB aligned and a record is
-at most 1,568 bytes, so no burst crosses a 4 KiB boundary and the bytes of a
+shorter when the record ends inside it. A 198-word record takes twelve
+bursts of 16 beats and one of six. A slot is 2 KiB aligned and a record is
+at most 1,584 bytes, so no burst crosses a 4 KiB boundary and the bytes of a
 slot past its record are never written. The address of a burst is
 issued once all of its words are staged, so the writes of a record overlap its
 arrival. The data of a burst is issued only in the cycles after its address
@@ -143,7 +144,7 @@ event with ``tlast`` set. Events come from five sources:
      - In the cycle in which ``result_count_record_written`` or
        ``result_count_write_error`` pulses
    * - Track table
-     - Ion lost, motion
+     - Rotation, ion lost, motion
      - When ``track_result_event_valid`` is high
    * - Ingest
      - Error (causes 0 to 4 and 6)
@@ -164,11 +165,15 @@ meet).
 
 Every kind except frame done changes the sequencer's picture of the crystal
 and is never lost. There is one pending register for each such kind that
-can wait: order acquired, reorder, ion lost, error and motion. Order
-reports and state reports never wait in one (see `Order reports`_ and
+can wait: order acquired, reorder, ion lost, error, motion and rotation.
+Order reports and state reports never wait in one (see `Order reports`_ and
 `State reports`_). Motion events therefore merge only with motion events,
 and a merged motion message carries the track and direction of the latest
-alarm change it stands for. The
+alarm change it stands for. A merged rotation message carries the locked and
+lost bits of the latest rotation event only, so a lock and a loss merged
+into one message show as the later of the two. Its merged count tells you
+that more than one happened. The track table raises a frame's rotation
+event before the frame's ion-lost and motion events. The
 queue counts as full when it holds eight events at the start of the cycle,
 and an entry that leaves in a cycle frees its place for the next cycle. Each
 event is routed as follows, in order:

@@ -368,6 +368,16 @@ steps above. It pops the frame's context from a two-entry queue when it
 releases the bank, so the context of the frame after next can arrive while
 the frame is still classified and remapped.
 
+When it binds a frame to the last job, the controller also compares the
+frame's number with the job's. A rotating-mode frame whose job is not from
+the frame just before it is handed to the reader and the classification
+with no species enabled, so neither reads a pixel nor moves a level, and
+every track's result is 0. The report is still offered when a species is
+enabled in the frame's sample, with every discriminated bit 0, and the
+remap runs as for any frame. ``pxt_state_chk`` asserts that such a frame
+sends no read request and no discriminated bit (``a_stale_no_read``,
+``a_stale_report``).
+
 Aperture reads
 ~~~~~~~~~~~~~~
 

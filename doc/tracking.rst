@@ -262,7 +262,8 @@ gives the values that the track table puts in them.
      - Sites matched to an ion in step 5 (new tracks are not counted)
    * - Total cost
      - ``D(S, N)`` of the dynamic program in linear mode, and the total of
-       the answer as :doc:`assignment` defines it in 2D mode
+       the answer as :doc:`assignment` defines it in 2D mode, from the costs of step 4 (in
+       rotating mode the lab costs, see `Rotating mode`_)
    * - Present, coasting, new
      - Present for a site that has an ion in this frame (matched or new),
        coasting for a site that has none, new for a track started in step 7
@@ -569,7 +570,8 @@ record shows every held track as it was: the coasting flag set and the
 present and new flags clear, its coast count, species and confirmed
 species unchanged, and the fields taken from an ion (scores, margin,
 fitter flags and the motion word's frame fields) 0. The motion word keeps
-the track's average and alarm. The header reports 0 tracks matched and a
+the track's average and alarm, and is 0 as always when the estimator is off
+for the track's species. The header reports 0 tracks matched and a
 total cost of 0. Header words 2 and 3 repeat those of the last frame that
 the search answered, with bits 56 and 57 of word 2 cleared. In the state
 job every site beat has its own index as ``origin`` and ``fresh`` clear.

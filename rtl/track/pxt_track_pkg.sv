@@ -17,7 +17,6 @@ package pxt_track_pkg;
 
   // Rotating mode: a turn of a Q.8 vector is Q.26 before rounding, the fine
   // prediction Q.16, the lab offset exact in Q.8
-  localparam int unsigned TurnW = 40;
   localparam int unsigned TurnCoarseW = 27;
   localparam int unsigned QFineW = 30;
   localparam int unsigned RotOffsetW = CenterW + 2;

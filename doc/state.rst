@@ -35,7 +35,8 @@ For frame N the discriminator takes the tracks of the last job that the
 track table sent before N (see `Track table interface`_). Let ``T`` be the
 number of sites in that job. ``T`` is 0 when no frame has been tracked since
 reset, and also when frame N's ``MODE`` or ``ION_COUNT`` differs from that
-of the job's frame, because the track table will then clear its tracks on
+of the job's frame or the job has ``clear_next`` set (its frame declared a
+rotation lost), because the track table will then clear its tracks on
 frame N. Track ``t`` of frame N (``t < T``) is site ``t`` of the job, which
 is entry ``t`` of the record of the job's frame.
 

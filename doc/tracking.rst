@@ -448,7 +448,9 @@ normalizing them:
 
 ``2608131496`` is ``round(K * 2^32)``. ``bit_length(v)`` is the number of
 bits of ``v`` without leading zeros. The normalized values lie below 2^30
-in magnitude, ``x`` stays below 2^32 and ``z`` within a turn.
+in magnitude, ``x`` stays below 2^32 and ``z`` within a turn. For a vector
+shorter than 2^29 the last shift floors the magnitude, so it can be one
+unit low, far below anything the residual test can see.
 
 Frame steps
 ~~~~~~~~~~~
@@ -464,8 +466,10 @@ CY - 256 * Y0``, exact and signed. For an ion of the frame, ``m = (sat20(x
    rotating-mode frame declared the rotation lost. The origin shift is not
    made. A frame that clears its tracks is an acquiring frame. It sets
    ``theta = 0``, ``omega = ROT_STEP``, ``rejects = 0`` and ``locked = 0``,
-   skips steps R2 to R4 below and starts a track at ``m`` for every kept
-   ion, while fewer than ``ION_COUNT`` tracks are held, as step 7 does.
+   skips steps 2, 3, 5 and 6 below and starts a track at ``m`` for every
+   kept ion, while fewer than ``ION_COUNT`` tracks are held, as step 7
+   does. Its assignment has no sites, so its total cost is ``N *
+   SKIP_ION`` as in 2D mode.
 
 2. Step. Otherwise, if the frame's ``ROT_STEP`` differs from that of the
    previous processed frame, ``omega = ROT_STEP``. Then ``k = (N - F) mod
@@ -528,7 +532,7 @@ CY - 256 * Y0``, exact and signed. For an ion of the frame, ``m = (sat20(x
 
    A frame that fails either test is rejected: ``theta = theta_p``,
    ``rejects = min(rejects + 1, 15)`` and ``CNT_ROT_REJECTED`` rises.
-   When ``rejects`` then reaches ``ROT_COAST`` the rotation is lost: a
+   When ``rejects`` is then at least ``ROT_COAST`` the rotation is lost: a
    rotation event with the lost payload is sent, ``CNT_ROT_LOST`` rises,
    ``rejects`` returns to 0, and the next frame in rotating mode clears
    the tracks and the confirmed order as a change of ``MODE`` does.
@@ -565,7 +569,10 @@ lab positions move with it.
 Rejected frames
 ~~~~~~~~~~~~~~~
 
-A rejected frame still writes its record and sends its state job. The
+A rejected frame still writes its record and sends its state job. When it
+declares the rotation lost, its job has ``clear_next`` set, so that the
+state discriminator treats the next frame as it treats the first frame of
+a new ``MODE`` (see :doc:`state`). The
 record shows every held track as it was: the coasting flag set and the
 present and new flags clear, its coast count, species and confirmed
 species unchanged, and the fields taken from an ion (scores, margin,
@@ -653,6 +660,9 @@ been taken, so you see the job, its sites and the record in that order.
      - Tracks held after step 8
    * - ``cleared``
      - The tracks were cleared in step 1
+   * - ``clear_next``
+     - The frame declared the rotation lost, so the next frame clears the
+       tracks (rotating mode only)
 
 .. list-table:: Site beat fields
    :header-rows: 1

@@ -421,6 +421,7 @@ package pxt_pkg;
     logic [OriginW-1:0]   win_y0;
     logic [IonCntW-1:0]   sites;
     logic                 cleared;
+    logic                 clear_next;
   } pxt_state_job_t;
 
   // Track table to state discriminator, one beat per held site

@@ -4,7 +4,7 @@ from .signals import Port
 
 # Packed layouts, most significant field first, as in pxt_pkg
 CFG_FIELDS = (
-    ("mode", 1),
+    ("mode", 2),
     ("ion_count", 7),
     ("species_count", 3),
     ("tmpl_size", (4, 4)),
@@ -15,6 +15,9 @@ CFG_FIELDS = (
     ("win_width", 10),
     ("win_height", 8),
     ("tmpl_set", 1),
+    ("rot_center_x", 24),
+    ("rot_center_y", 24),
+    ("rot_step", 24),
 )
 STATUS_FIELDS = (
     ("crowded", 1),

@@ -7,21 +7,23 @@ from .regs import REGS
 HEADER_WORDS = 4
 ENTRY_WORDS = 2
 MOTION_WORDS = 1
-MAX_RECORD_WORDS = HEADER_WORDS + (ENTRY_WORDS + MOTION_WORDS) * 64
+ROTATION_WORDS = 2
+MAX_RECORD_WORDS = HEADER_WORDS + (ENTRY_WORDS + MOTION_WORDS) * 64 + ROTATION_WORDS
 EVENT_QUEUE_DEPTH = 8
 MERGE_SATURATED = 15
 KIND_FRAME_DONE, KIND_ORDER_ACQUIRED, KIND_REORDER, KIND_ION_LOST, KIND_ERROR, KIND_ORDER_REPORT = 0, 1, 2, 3, 4, 5
 KIND_STATE_REPORT = 6
 KIND_MOTION = 7
+KIND_ROTATION = 8
 ERROR_MISSING_START, ERROR_WRITE = 2, 5
 # Reserved bits 63:62 set, so no record word can hold it
 POISON_WORD = 0xA5A5_A5A5_A5A5_A5A5
 KIND_NAMES = {0: "frame done", 1: "order acquired", 2: "reorder", 3: "ion lost", 4: "error", 5: "order report",
-              6: "state report", 7: "motion"}
+              6: "state report", 7: "motion", 8: "rotation"}
 
 
 def record_length(word0):
-    return HEADER_WORDS + (ENTRY_WORDS + MOTION_WORDS) * ((word0 >> 32) & 0xFF)
+    return HEADER_WORDS + (ENTRY_WORDS + MOTION_WORDS) * ((word0 >> 32) & 0xFF) + ROTATION_WORDS
 
 
 def motion_index(word0):
@@ -50,7 +52,7 @@ def describe_word(index, word, word0=None):
         return describe_motion(index - motion_index(word0), word)
     if index == 0:
         return (f"frame {word & 0xFFFFFFFF} ions {(word >> 32) & 0xFF} tracks {(word >> 40) & 0xFF} "
-                f"received {(word >> 48) & 0xFF} mode {(word >> 56) & 1}")
+                f"received {(word >> 48) & 0xFF} mode {(word >> 56) & 3}")
     if index == 1:
         return f"status {word & 0xFF:#04x} matched {(word >> 8) & 0xFF} cost {(word >> 16) & 0xFFFFFF}"
     if index < HEADER_WORDS:

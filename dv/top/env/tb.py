@@ -337,7 +337,7 @@ def default_templates(species=1, sizes=(9, 9, 9, 9)):
 
 def mode_word(ion_count, mode=0, species=1, fit_iters=1):
     return (
-        (mode & 1)
+        (mode & 3)
         | (ion_count << REGS.MODE_ION_COUNT_SHIFT)
         | (species << REGS.MODE_SPECIES_SHIFT)
         | (fit_iters << REGS.MODE_FIT_ITERS_SHIFT)

@@ -68,7 +68,7 @@ module pxt_top_chk
   a_record_length :
   assert property (@(posedge clk) disable iff (!rst_n)
     (rec_valid && rec_ready && rec.last) |->
-    rec_words + 1 == RecHeaderWords + (RecEntryWords + RecMotionWords) * 32'(rec_ions))
+    rec_words + 1 == RecHeaderWords + (RecEntryWords + RecMotionWords) * 32'(rec_ions) + RecRotWords)
   else $error("pxt_top_chk: record of %0d ions ends after %0d words", rec_ions, rec_words + 1);
 
   // Every report belongs to an accepted frame

@@ -17,6 +17,7 @@ dv/checkers/pxt_regs_chk.sv
 dv/checkers/pxt_frame_store_chk.sv
 dv/checkers/pxt_track_chk.sv
 dv/checkers/pxt_track_cov.sv
+dv/checkers/pxt_track_rot_chk.sv
 dv/checkers/pxt_assign_chk.sv
 dv/checkers/pxt_axis_chk.sv
 dv/checkers/pxt_ingest_chk.sv
@@ -39,6 +40,7 @@ dv/checkers/binds/pxt_detector_binds.sv
 dv/checkers/binds/pxt_detector_cov_binds.sv
 dv/checkers/binds/pxt_track_binds.sv
 dv/checkers/binds/pxt_track_cov_binds.sv
+dv/checkers/binds/pxt_track_rot_binds.sv
 dv/checkers/binds/pxt_assign_binds.sv
 dv/checkers/binds/pxt_result_binds.sv
 dv/checkers/binds/pxt_result_cov_binds.sv

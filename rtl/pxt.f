@@ -74,6 +74,9 @@ rtl/perm/pxt_perm_events.sv
 // track:
 rtl/track/pxt_track_rot_table_pkg.sv
 rtl/track/pxt_track_pkg.sv
+rtl/track/pxt_track_cordic.sv
+rtl/track/pxt_track_turn.sv
+rtl/track/pxt_track_rot_sums.sv
 rtl/track/pxt_track_sort.sv
 rtl/track/pxt_track_dist.sv
 rtl/track/pxt_track_cost.sv

@@ -5,6 +5,9 @@ rtl/common/pxt_fifo.sv
 -f dv/macros/macros.f
 rtl/track/pxt_track_rot_table_pkg.sv
 rtl/track/pxt_track_pkg.sv
+rtl/track/pxt_track_cordic.sv
+rtl/track/pxt_track_turn.sv
+rtl/track/pxt_track_rot_sums.sv
 rtl/track/pxt_track_sort.sv
 rtl/track/pxt_track_dist.sv
 rtl/track/pxt_track_cost.sv
@@ -23,9 +26,11 @@ rtl/assign/pxt_assign_argmin.sv
 rtl/assign/pxt_assign_km.sv
 rtl/assign/pxt_assign.sv
 dv/units/track/pxt_track_unit.sv
+dv/units/track/pxt_track_rot_arith_tb.sv
 dv/checkers/pxt_assign_chk.sv
 dv/checkers/pxt_track_chk.sv
 dv/checkers/pxt_track_cov.sv
+dv/checkers/pxt_track_rot_chk.sv
 dv/checkers/pxt_fifo_chk.sv
 dv/checkers/pxt_skid_chk.sv
 dv/checkers/pxt_ram_1r1w_chk.sv
@@ -34,3 +39,4 @@ dv/checkers/binds/pxt_common_binds.sv
 dv/checkers/binds/pxt_assign_binds.sv
 dv/checkers/binds/pxt_track_binds.sv
 dv/checkers/binds/pxt_track_cov_binds.sv
+dv/checkers/binds/pxt_track_rot_binds.sv

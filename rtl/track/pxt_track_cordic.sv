@@ -1,0 +1,273 @@
+// Iterative CORDIC of rotating mode
+
+module pxt_track_cordic
+  import pxt_pkg::*;
+  import pxt_track_pkg::*;
+  import pxt_track_rot_table_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      cordic_start,
+    input  logic                      cordic_vector,
+    input  logic        [ AngleW-1:0] cordic_angle,
+    input  logic signed [RotSumW-1:0] cordic_x,
+    input  logic signed [RotSumW-1:0] cordic_y,
+    output logic                      cordic_busy,
+    output logic                      cordic_done,
+    output logic signed [  TrigW-1:0] cordic_sin,
+    output logic signed [  TrigW-1:0] cordic_cos,
+    output logic signed [ AngleW-1:0] cordic_delta,
+    output logic        [RotMagW-1:0] cordic_mag
+);
+
+  // Normalized vectors lie in [-2^30, 2^30), and x stays below 2^32
+  localparam int unsigned NormBits = 30;
+  localparam int unsigned NormW = NormBits + 1;
+  localparam int unsigned IterW = 34;
+  localparam int unsigned ZW = CordicAngleW;
+  localparam int unsigned IterIdxW = 5;
+  localparam int unsigned LengthW = 6;
+  localparam int unsigned ShiftW = 7;
+  localparam int unsigned GainOpW = 33;
+  localparam int unsigned HalfW = 16;
+  localparam int unsigned PartW = GainOpW + HalfW;
+  localparam int unsigned ScaledW = PartW + 1;
+  localparam int unsigned MagPreW = ScaledW - HalfW;
+  localparam int unsigned TrigFracW = 18;
+  localparam int unsigned RoundShift = 10;
+  localparam int unsigned AngleShift = ZW - 1 - AngleW;
+  localparam logic [IterIdxW-1:0] LastIter = IterIdxW'(CordicIters - 1);
+  localparam logic signed [IterW-1:0] TrigHalf = IterW'(1 << (RoundShift - 1));
+  localparam logic signed [ZW-1:0] AngleHalf = ZW'(1 << (AngleShift - 1));
+  localparam logic signed [ZW-1:0] HalfTurn = ZW'(1 << (ZW - 2));
+  localparam logic signed [TrigW-1:0] TrigOne = TrigW'(1 << TrigFracW);
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StAbs,
+    StLength,
+    StShift,
+    StLoad,
+    StIterate,
+    StRound,
+    StSum,
+    StPlace
+  } state_e;
+
+  state_e                     state_q;
+  logic                       done_q;
+  logic        [IterIdxW-1:0] iter_q;
+
+  logic                       vector_q;
+  logic        [  AngleW-1:0] angle_q;
+  logic signed [ RotSumW-1:0] in_x_q;
+  logic signed [ RotSumW-1:0] in_y_q;
+  logic        [ RotSumW-1:0] abs_x_q;
+  logic        [ RotSumW-1:0] abs_y_q;
+  logic signed [  ShiftW-1:0] shift_q;
+  logic                       zero_q;
+  logic signed [   NormW-1:0] norm_x_q;
+  logic signed [   NormW-1:0] norm_y_q;
+  logic                       fold_q;
+  logic                       rest_zero_q;
+
+  logic signed [   IterW-1:0] x_q;
+  logic signed [   IterW-1:0] y_q;
+  logic signed [      ZW-1:0] z_q;
+
+  logic signed [   TrigW-1:0] sin_round_q;
+  logic signed [   TrigW-1:0] cos_round_q;
+  logic signed [   TrigW-1:0] sin_q;
+  logic signed [   TrigW-1:0] cos_q;
+  logic signed [  AngleW-1:0] delta_q;
+  logic        [   PartW-1:0] part_hi_q;
+  logic        [   PartW-1:0] part_lo_q;
+  logic        [ ScaledW-1:0] scaled_q;
+
+  logic signed [   TrigW-1:0] sin_out_q;
+  logic signed [   TrigW-1:0] cos_out_q;
+  logic signed [  AngleW-1:0] delta_out_q;
+  logic        [ RotMagW-1:0] mag_out_q;
+
+  logic        [ LengthW-1:0] length;
+  logic                       fold;
+  logic        [  AngleW-1:0] rest;
+  logic signed [   IterW-1:0] x_step;
+  logic signed [   IterW-1:0] y_step;
+  logic signed [      ZW-1:0] z_step;
+  logic                       turn_down;
+  logic        [ GainOpW-1:0] gain_x;
+  logic        [ MagPreW-1:0] mag_pre;
+  logic        [ RotMagW-1:0] mag;
+
+  // Count the bits of a magnitude
+  function automatic logic [LengthW-1:0] bit_length(logic [RotSumW-1:0] value);
+    bit_length = '0;
+    for (int unsigned b = 0; b < RotSumW; b++) begin
+      if (value[b]) begin
+        bit_length = LengthW'(b + 1);
+      end
+    end
+  endfunction
+
+  // Sequence the run
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= StIdle;
+      iter_q  <= '0;
+      done_q  <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      unique case (state_q)
+        StIdle:   if (cordic_start) state_q <= StAbs;
+        StAbs:    state_q <= StLength;
+        StLength: state_q <= StShift;
+        StShift:  state_q <= StLoad;
+        StLoad: begin
+          state_q <= StIterate;
+          iter_q  <= '0;
+        end
+        StIterate: begin
+          iter_q <= iter_q + 1'b1;
+          if (iter_q == LastIter) begin
+            state_q <= StRound;
+          end
+        end
+        StRound:  state_q <= StSum;
+        StSum:    state_q <= StPlace;
+        StPlace: begin
+          state_q <= StIdle;
+          done_q  <= 1'b1;
+        end
+        default:  state_q <= StIdle;
+      endcase
+    end
+  end
+
+  // Take the operands
+  always_ff @(posedge clk) begin
+    if (state_q == StIdle && cordic_start) begin
+      vector_q <= cordic_vector;
+      angle_q  <= cordic_angle;
+      in_x_q   <= cordic_x;
+      in_y_q   <= cordic_y;
+    end
+  end
+
+  // Normalize the vector: magnitudes, bit length, shift
+  assign length = bit_length(abs_x_q | abs_y_q);
+
+  always_ff @(posedge clk) begin
+    if (state_q == StAbs) begin
+      abs_x_q <= in_x_q[RotSumW-1] ? RotSumW'(-in_x_q) : RotSumW'(in_x_q);
+      abs_y_q <= in_y_q[RotSumW-1] ? RotSumW'(-in_y_q) : RotSumW'(in_y_q);
+    end
+    if (state_q == StLength) begin
+      shift_q <= signed'(ShiftW'(length)) - signed'(ShiftW'(NormBits));
+      zero_q  <= (length == '0);
+    end
+    if (state_q == StShift) begin
+      if (shift_q[ShiftW-1]) begin
+        norm_x_q <= NormW'(in_x_q <<< (-shift_q));
+        norm_y_q <= NormW'(in_y_q <<< (-shift_q));
+      end else begin
+        norm_x_q <= NormW'(in_x_q >>> shift_q);
+        norm_y_q <= NormW'(in_y_q >>> shift_q);
+      end
+    end
+  end
+
+  // Fold the angle into a half turn about zero
+  assign fold = angle_q[AngleW-1] ^ angle_q[AngleW-2];
+  assign rest = {angle_q[AngleW-1] ^ fold, angle_q[AngleW-2:0]};
+
+  // Rotate towards z = 0 (sine and cosine) or y = 0 (vector)
+  assign turn_down = vector_q ? !y_q[IterW-1] : z_q[ZW-1];
+  assign x_step = y_q >>> iter_q;
+  assign y_step = x_q >>> iter_q;
+  assign z_step = ZW'(cordic_atan(iter_q));
+
+  always_ff @(posedge clk) begin
+    if (state_q == StLoad) begin
+      fold_q      <= fold;
+      rest_zero_q <= (rest == '0);
+      if (vector_q) begin
+        if (norm_x_q[NormW-1]) begin
+          x_q <= -IterW'(norm_x_q);
+          y_q <= -IterW'(norm_y_q);
+          z_q <= HalfTurn;
+        end else begin
+          x_q <= IterW'(norm_x_q);
+          y_q <= IterW'(norm_y_q);
+          z_q <= '0;
+        end
+      end else begin
+        x_q <= IterW'(CordicGainQ28);
+        y_q <= '0;
+        z_q <= ZW'(signed'(rest)) <<< AngleShift;
+      end
+    end else if (state_q == StIterate) begin
+      if (turn_down) begin
+        x_q <= x_q + x_step;
+        y_q <= y_q - y_step;
+        z_q <= z_q + z_step;
+      end else begin
+        x_q <= x_q - x_step;
+        y_q <= y_q + y_step;
+        z_q <= z_q - z_step;
+      end
+    end
+  end
+
+  // Round the results and start the gain product
+  assign gain_x = GainOpW'(x_q);
+
+  always_ff @(posedge clk) begin
+    if (state_q == StRound) begin
+      cos_round_q <= TrigW'((x_q + TrigHalf) >>> RoundShift);
+      sin_round_q <= TrigW'((y_q + TrigHalf) >>> RoundShift);
+      delta_q     <= AngleW'((z_q + AngleHalf) >>> AngleShift);
+      part_hi_q   <= gain_x * CordicGainQ32[2*HalfW-1:HalfW];
+      part_lo_q   <= gain_x * CordicGainQ32[HalfW-1:0];
+    end
+    if (state_q == StSum) begin
+      if (rest_zero_q) begin
+        sin_q <= '0;
+        cos_q <= fold_q ? -TrigOne : TrigOne;
+      end else begin
+        sin_q <= fold_q ? -sin_round_q : sin_round_q;
+        cos_q <= fold_q ? -cos_round_q : cos_round_q;
+      end
+      scaled_q <= ScaledW'(part_hi_q) + ScaledW'(part_lo_q >> HalfW) + ScaledW'(1 << (HalfW - 1));
+    end
+  end
+
+  // Scale the magnitude back
+  assign mag_pre = MagPreW'(scaled_q >> HalfW);
+  assign mag = shift_q[ShiftW-1] ? RotMagW'(mag_pre >> (-shift_q)) : RotMagW'(mag_pre) << shift_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sin_out_q   <= '0;
+      cos_out_q   <= '0;
+      delta_out_q <= '0;
+      mag_out_q   <= '0;
+    end else if (state_q == StPlace) begin
+      if (vector_q) begin
+        delta_out_q <= zero_q ? '0 : delta_q;
+        mag_out_q   <= zero_q ? '0 : mag;
+      end else begin
+        sin_out_q <= sin_q;
+        cos_out_q <= cos_q;
+      end
+    end
+  end
+
+  assign cordic_busy  = (state_q != StIdle);
+  assign cordic_done  = done_q;
+  assign cordic_sin   = sin_out_q;
+  assign cordic_cos   = cos_out_q;
+  assign cordic_delta = delta_out_q;
+  assign cordic_mag   = mag_out_q;
+
+endmodule

@@ -20,19 +20,23 @@ module pxt_track_cordic
     output logic        [RotMagW-1:0] cordic_mag
 );
 
-  // Normalized vectors lie in [-2^30, 2^30), and x stays below 2^32
+  // Normalized vectors lie in [-2^30, 2^30). In a vector run x stays in
+  // [0, 2^32) and is read unsigned, in a sine and cosine run it is signed.
   localparam int unsigned NormBits = 30;
   localparam int unsigned NormW = NormBits + 1;
-  localparam int unsigned IterW = 34;
+  localparam int unsigned IterW = 32;
   localparam int unsigned ZW = CordicAngleW;
   localparam int unsigned IterIdxW = 5;
   localparam int unsigned LengthW = 6;
   localparam int unsigned ShiftW = 7;
-  localparam int unsigned GainOpW = 33;
+  // Gain product: x below 2^32 and the gain, each in two halves
   localparam int unsigned HalfW = 16;
-  localparam int unsigned PartW = GainOpW + HalfW;
+  localparam int unsigned PartW = 2 * HalfW;
+  localparam int unsigned MiddleW = PartW + 2;
   localparam int unsigned ScaledW = PartW + 1;
-  localparam int unsigned MagPreW = ScaledW - HalfW;
+  localparam logic [HalfW-1:0] GainHigh = CordicGainQ32[2*HalfW-1:HalfW];
+  localparam logic [HalfW-1:0] GainLow = CordicGainQ32[HalfW-1:0];
+  localparam logic [MiddleW-1:0] MiddleHalf = MiddleW'(1 << (HalfW - 1));
   localparam int unsigned TrigFracW = 18;
   localparam int unsigned RoundShift = 10;
   localparam int unsigned AngleShift = ZW - 1 - AngleW;
@@ -51,54 +55,61 @@ module pxt_track_cordic
     StIterate,
     StRound,
     StSum,
+    StScale,
     StPlace
   } state_e;
 
-  state_e                     state_q;
-  logic                       done_q;
-  logic        [IterIdxW-1:0] iter_q;
+  state_e                        state_q;
+  logic                          done_q;
+  logic        [   IterIdxW-1:0] iter_q;
+  logic        [CordicIters-1:0] shift_sel_q;
 
-  logic                       vector_q;
-  logic        [  AngleW-1:0] angle_q;
-  logic signed [ RotSumW-1:0] in_x_q;
-  logic signed [ RotSumW-1:0] in_y_q;
-  logic        [ RotSumW-1:0] abs_x_q;
-  logic        [ RotSumW-1:0] abs_y_q;
-  logic signed [  ShiftW-1:0] shift_q;
-  logic                       zero_q;
-  logic signed [   NormW-1:0] norm_x_q;
-  logic signed [   NormW-1:0] norm_y_q;
-  logic                       fold_q;
-  logic                       rest_zero_q;
+  logic                          vector_q;
+  logic        [     AngleW-1:0] angle_q;
+  logic signed [    RotSumW-1:0] in_x_q;
+  logic signed [    RotSumW-1:0] in_y_q;
+  logic        [    RotSumW-1:0] abs_x_q;
+  logic        [    RotSumW-1:0] abs_y_q;
+  logic signed [     ShiftW-1:0] shift_q;
+  logic                          zero_q;
+  logic signed [      NormW-1:0] norm_x_q;
+  logic signed [      NormW-1:0] norm_y_q;
+  logic                          fold_q;
+  logic                          rest_zero_q;
 
-  logic signed [   IterW-1:0] x_q;
-  logic signed [   IterW-1:0] y_q;
-  logic signed [      ZW-1:0] z_q;
+  logic signed [      IterW-1:0] x_q;
+  logic signed [      IterW-1:0] y_q;
+  logic signed [         ZW-1:0] z_q;
 
-  logic signed [   TrigW-1:0] sin_round_q;
-  logic signed [   TrigW-1:0] cos_round_q;
-  logic signed [   TrigW-1:0] sin_q;
-  logic signed [   TrigW-1:0] cos_q;
-  logic signed [  AngleW-1:0] delta_q;
-  logic        [   PartW-1:0] part_hi_q;
-  logic        [   PartW-1:0] part_lo_q;
-  logic        [ ScaledW-1:0] scaled_q;
+  logic signed [      TrigW-1:0] sin_round_q;
+  logic signed [      TrigW-1:0] cos_round_q;
+  logic signed [      TrigW-1:0] sin_q;
+  logic signed [      TrigW-1:0] cos_q;
+  logic signed [     AngleW-1:0] delta_q;
+  logic        [      PartW-1:0] part_hh_q;
+  logic        [      PartW-1:0] part_hl_q;
+  logic        [      PartW-1:0] part_lh_q;
+  logic        [      PartW-1:0] part_ll_q;
+  logic        [      PartW-1:0] part_top_q;
+  logic        [    MiddleW-1:0] middle_q;
+  logic        [    ScaledW-1:0] scaled_q;
 
-  logic signed [   TrigW-1:0] sin_out_q;
-  logic signed [   TrigW-1:0] cos_out_q;
-  logic signed [  AngleW-1:0] delta_out_q;
-  logic        [ RotMagW-1:0] mag_out_q;
+  logic signed [      TrigW-1:0] sin_out_q;
+  logic signed [      TrigW-1:0] cos_out_q;
+  logic signed [     AngleW-1:0] delta_out_q;
+  logic        [    RotMagW-1:0] mag_out_q;
 
-  logic        [ LengthW-1:0] length;
-  logic                       fold;
-  logic        [  AngleW-1:0] rest;
-  logic signed [   IterW-1:0] x_step;
-  logic signed [   IterW-1:0] y_step;
-  logic signed [      ZW-1:0] z_step;
-  logic                       turn_down;
-  logic        [ GainOpW-1:0] gain_x;
-  logic        [ MagPreW-1:0] mag_pre;
-  logic        [ RotMagW-1:0] mag;
+  logic        [    LengthW-1:0] length;
+  logic                          fold;
+  logic        [     AngleW-1:0] rest;
+  logic signed [      IterW-1:0] x_step;
+  logic signed [      IterW-1:0] y_step;
+  logic signed [         ZW-1:0] z_step;
+  logic                          turn_down;
+  logic signed [        IterW:0] x_wide;
+  logic        [      HalfW-1:0] gain_x_high;
+  logic        [      HalfW-1:0] gain_x_low;
+  logic        [    RotMagW-1:0] mag;
 
   // Count the bits of a magnitude
   function automatic logic [LengthW-1:0] bit_length(logic [RotSumW-1:0] value);
@@ -113,9 +124,10 @@ module pxt_track_cordic
   // Sequence the run
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= StIdle;
-      iter_q  <= '0;
-      done_q  <= 1'b0;
+      state_q     <= StIdle;
+      iter_q      <= '0;
+      shift_sel_q <= '0;
+      done_q      <= 1'b0;
     end else begin
       done_q <= 1'b0;
       unique case (state_q)
@@ -124,17 +136,20 @@ module pxt_track_cordic
         StLength: state_q <= StShift;
         StShift:  state_q <= StLoad;
         StLoad: begin
-          state_q <= StIterate;
-          iter_q  <= '0;
+          state_q     <= StIterate;
+          iter_q      <= '0;
+          shift_sel_q <= CordicIters'(1);
         end
         StIterate: begin
-          iter_q <= iter_q + 1'b1;
+          iter_q      <= iter_q + 1'b1;
+          shift_sel_q <= shift_sel_q << 1;
           if (iter_q == LastIter) begin
             state_q <= StRound;
           end
         end
         StRound:  state_q <= StSum;
-        StSum:    state_q <= StPlace;
+        StSum:    state_q <= StScale;
+        StScale:  state_q <= StPlace;
         StPlace: begin
           state_q <= StIdle;
           done_q  <= 1'b1;
@@ -183,10 +198,22 @@ module pxt_track_cordic
 
   // Rotate towards z = 0 (sine and cosine) or y = 0 (vector)
   assign turn_down = vector_q ? !y_q[IterW-1] : z_q[ZW-1];
-  assign x_step = y_q >>> iter_q;
-  assign y_step = x_q >>> iter_q;
   assign z_step = ZW'(cordic_atan(iter_q));
 
+  // Shift by a one-hot select, which keeps the decoding of the iteration
+  // count and its fan-out off the path through the adders
+  assign x_wide = {!vector_q && x_q[IterW-1], x_q};
+
+  always_comb begin
+    x_step = '0;
+    y_step = '0;
+    for (int unsigned i = 0; i < CordicIters; i++) begin
+      if (shift_sel_q[i]) begin
+        x_step = x_step | (y_q >>> i);
+        y_step = y_step | IterW'(x_wide >>> i);
+      end
+    end
+  end
   always_ff @(posedge clk) begin
     if (state_q == StLoad) begin
       fold_q      <= fold;
@@ -220,15 +247,18 @@ module pxt_track_cordic
   end
 
   // Round the results and start the gain product
-  assign gain_x = GainOpW'(x_q);
+  assign gain_x_high = x_q[PartW-1:HalfW];
+  assign gain_x_low  = x_q[HalfW-1:0];
 
   always_ff @(posedge clk) begin
     if (state_q == StRound) begin
       cos_round_q <= TrigW'((x_q + TrigHalf) >>> RoundShift);
       sin_round_q <= TrigW'((y_q + TrigHalf) >>> RoundShift);
       delta_q     <= AngleW'((z_q + AngleHalf) >>> AngleShift);
-      part_hi_q   <= gain_x * CordicGainQ32[2*HalfW-1:HalfW];
-      part_lo_q   <= gain_x * CordicGainQ32[HalfW-1:0];
+      part_hh_q   <= gain_x_high * GainHigh;
+      part_hl_q   <= gain_x_high * GainLow;
+      part_lh_q   <= gain_x_low * GainHigh;
+      part_ll_q   <= gain_x_low * GainLow;
     end
     if (state_q == StSum) begin
       if (rest_zero_q) begin
@@ -238,13 +268,17 @@ module pxt_track_cordic
         sin_q <= fold_q ? -sin_round_q : sin_round_q;
         cos_q <= fold_q ? -cos_round_q : cos_round_q;
       end
-      scaled_q <= ScaledW'(part_hi_q) + ScaledW'(part_lo_q >> HalfW) + ScaledW'(1 << (HalfW - 1));
+      middle_q   <= MiddleW'(part_hl_q) + MiddleW'(part_lh_q) + MiddleW'(part_ll_q >> HalfW) +
+          MiddleHalf;
+      part_top_q <= part_hh_q;
+    end
+    if (state_q == StScale) begin
+      scaled_q <= ScaledW'(part_top_q) + ScaledW'(middle_q >> HalfW);
     end
   end
 
   // Scale the magnitude back
-  assign mag_pre = MagPreW'(scaled_q >> HalfW);
-  assign mag = shift_q[ShiftW-1] ? RotMagW'(mag_pre >> (-shift_q)) : RotMagW'(mag_pre) << shift_q;
+  assign mag = shift_q[ShiftW-1] ? RotMagW'(scaled_q >> (-shift_q)) : RotMagW'(scaled_q) << shift_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -22,107 +22,192 @@ module pxt_track_rot_sums
     output logic                                   resid_ok
 );
 
-  // A fine value splits into a signed upper and an unsigned lower half
-  localparam int unsigned LowW = 15;
-  localparam int unsigned HighW = QFineW - LowW;
-  localparam int unsigned CrossHighW = HighW + TrackPosW;
-  localparam int unsigned CrossLowW = LowW + 1 + TrackPosW;
-  localparam int unsigned CrossW = QFineW + TrackPosW;
-  localparam int unsigned TermW = CrossW + 1;
-  localparam int unsigned SquareHighW = QFineW + HighW;
-  localparam int unsigned SquareLowW = QFineW + LowW + 1;
-  localparam int unsigned QSquareW = 2 * QFineW;
-  localparam int unsigned SquareSumW = QSquareW + 1;
-  localparam int unsigned PosSquareW = 2 * TrackPosW;
-  localparam int unsigned PosSquareSumW = PosSquareW + 1;
-  localparam int unsigned Stages = 4;
+  // A fine value splits into a signed upper and an unsigned lower part of
+  // 15 bits, a position into parts of 10 bits
+  localparam int unsigned QLowW = 15;
+  localparam int unsigned MLowW = 10;
+  localparam int unsigned CrossPartW = QLowW + MLowW + 1;
+  localparam int unsigned CrossGroupW = CrossPartW + 1;
+  localparam int unsigned CrossJoinW = CrossGroupW + MLowW + 1;
+  localparam int unsigned TermW = QFineW + TrackPosW + 1;
+  localparam int unsigned QPartW = 2 * QLowW + 1;
+  localparam int unsigned QGroupW = QPartW + 1;
+  localparam int unsigned QJoinW = QGroupW + QLowW + 2;
+  localparam int unsigned QTermW = 2 * QFineW + 1;
+  localparam int unsigned MPartW = 2 * MLowW + 1;
+  localparam int unsigned MGroupW = MPartW + 1;
+  localparam int unsigned MJoinW = MGroupW + MLowW + 2;
+  localparam int unsigned MTermW = 2 * TrackPosW + 1;
+  localparam int unsigned Stages = 6;
 
-  // Residual: Q2 + M2 * 2^16 - mag * 2^9, then >> 24
+  // Each sum accumulates in two halves, the upper one a cycle later
+  localparam int unsigned SumLowW = RotSumW / 2;
+  localparam int unsigned SumHighW = RotSumW - SumLowW;
+  localparam int unsigned Q2LowW = RotQ2W / 2;
+  localparam int unsigned Q2HighW = RotQ2W - Q2LowW;
+  localparam int unsigned M2LowW = RotM2W / 2;
+  localparam int unsigned M2HighW = RotM2W - M2LowW;
+
+  // Residual: Q2 + M2 * 2^16 - mag * 2^9 in a lower part of 33 bits and an
+  // upper part that takes its carry, then >> 24
   localparam int unsigned M2Shift = 16;
   localparam int unsigned MagShift = 9;
   localparam int unsigned ResShift = 24;
-  localparam int unsigned FitW = RotQ2W + 2;
-  localparam int unsigned ResDiffW = FitW + 1;
+  localparam int unsigned ResSplit = 33;
+  localparam int unsigned ResPartW = ResSplit + 2;
   localparam int unsigned BoundW = RotResidualW + IonCntW;
   localparam int unsigned ResStages = 3;
 
+  // Parts of one product, by the halves that form them
   typedef struct packed {
-    logic signed [CrossHighW-1:0] high;
-    logic signed [CrossLowW-1:0]  low;
+    logic signed [CrossPartW-1:0] hh;
+    logic signed [CrossPartW-1:0] hl;
+    logic signed [CrossPartW-1:0] lh;
+    logic signed [CrossPartW-1:0] ll;
   } cross_t;
 
   typedef struct packed {
-    logic signed [SquareHighW-1:0] high;
-    logic signed [SquareLowW-1:0]  low;
-  } square_t;
+    logic signed [QPartW-1:0] hh;
+    logic signed [QPartW-1:0] hl;
+    logic signed [QPartW-1:0] ll;
+  } q_square_t;
 
-  logic                [       Stages-1:0] valid_q;
+  typedef struct packed {
+    logic signed [MPartW-1:0] hh;
+    logic signed [MPartW-1:0] hl;
+    logic signed [MPartW-1:0] ll;
+  } m_square_t;
+
+  // Sums of the parts of one site, by their weight
+  typedef struct packed {
+    logic signed [CrossGroupW-1:0] hh;
+    logic signed [CrossGroupW-1:0] hl;
+    logic signed [CrossGroupW-1:0] lh;
+    logic signed [CrossGroupW-1:0] ll;
+  } cross_group_t;
+
+  typedef struct packed {
+    logic signed [CrossJoinW-1:0] high;
+    logic signed [CrossJoinW-1:0] low;
+  } cross_join_t;
+
+  logic         [      Stages-1:0] valid_q;
 
   // Input stage
-  logic signed         [       QFineW-1:0] qx_s1;
-  logic signed         [       QFineW-1:0] qy_s1;
-  logic signed         [    TrackPosW-1:0] mx_s1;
-  logic signed         [    TrackPosW-1:0] my_s1;
+  logic signed  [      QFineW-1:0] qx_s1;
+  logic signed  [      QFineW-1:0] qy_s1;
+  logic signed  [   TrackPosW-1:0] mx_s1;
+  logic signed  [   TrackPosW-1:0] my_s1;
 
   // Partial products
-  cross_t                                  qx_my_s2;
-  cross_t                                  qy_mx_s2;
-  cross_t                                  qx_mx_s2;
-  cross_t                                  qy_my_s2;
-  square_t                                 qx_qx_s2;
-  square_t                                 qy_qy_s2;
-  logic signed         [   PosSquareW-1:0] mx_mx_s2;
-  logic signed         [   PosSquareW-1:0] my_my_s2;
+  cross_t                          qx_my_s2;
+  cross_t                          qy_mx_s2;
+  cross_t                          qx_mx_s2;
+  cross_t                          qy_my_s2;
+  q_square_t                       qx_qx_s2;
+  q_square_t                       qy_qy_s2;
+  m_square_t                       mx_mx_s2;
+  m_square_t                       my_my_s2;
 
-  // Whole products
-  logic signed         [       CrossW-1:0] qx_my_s3;
-  logic signed         [       CrossW-1:0] qy_mx_s3;
-  logic signed         [       CrossW-1:0] qx_mx_s3;
-  logic signed         [       CrossW-1:0] qy_my_s3;
-  logic signed         [     QSquareW-1:0] qx_qx_s3;
-  logic signed         [     QSquareW-1:0] qy_qy_s3;
-  logic signed         [   PosSquareW-1:0] mx_mx_s3;
-  logic signed         [   PosSquareW-1:0] my_my_s3;
+  // Parts summed over the two axes
+  cross_group_t                    sx_s3;
+  cross_group_t                    sd_s3;
+  logic signed  [     QGroupW-1:0] q2_hh_s3;
+  logic signed  [     QGroupW-1:0] q2_hl_s3;
+  logic signed  [     QGroupW-1:0] q2_ll_s3;
+  logic signed  [     MGroupW-1:0] m2_hh_s3;
+  logic signed  [     MGroupW-1:0] m2_hl_s3;
+  logic signed  [     MGroupW-1:0] m2_ll_s3;
+
+  // Parts joined in pairs
+  cross_join_t                     sx_s4;
+  cross_join_t                     sd_s4;
+  logic signed  [     QGroupW-1:0] q2_high_s4;
+  logic signed  [      QJoinW-1:0] q2_low_s4;
+  logic signed  [     MGroupW-1:0] m2_high_s4;
+  logic signed  [      MJoinW-1:0] m2_low_s4;
 
   // Terms of one site
-  logic signed         [        TermW-1:0] sx_s4;
-  logic signed         [        TermW-1:0] sd_s4;
-  logic                [   SquareSumW-1:0] q2_s4;
-  logic                [PosSquareSumW-1:0] m2_s4;
+  logic signed  [       TermW-1:0] sx_s5;
+  logic signed  [       TermW-1:0] sd_s5;
+  logic signed  [      QTermW-1:0] q2_s5;
+  logic signed  [      MTermW-1:0] m2_s5;
 
-  pxt_track_rot_sums_t                     sums_q;
+  // Upper halves of the terms and the carries of the lower halves
+  logic         [    SumHighW-1:0] sx_high_s6;
+  logic         [    SumHighW-1:0] sd_high_s6;
+  logic         [     Q2HighW-1:0] q2_high_s6;
+  logic         [     M2HighW-1:0] m2_high_s6;
+  logic                            sx_carry_s6;
+  logic                            sd_carry_s6;
+  logic                            q2_carry_s6;
+  logic                            m2_carry_s6;
 
-  logic                [    ResStages-1:0] resid_stage_q;
-  logic                                    resid_done_q;
-  logic                [      RotMagW-1:0] mag_q;
-  logic                [ RotResidualW-1:0] limit_q;
-  logic                [       RotQ2W-1:0] q2_q;
-  logic                [       RotM2W-1:0] m2_q;
-  logic                [      IonCntW-1:0] count_q;
-  logic                [         FitW-1:0] fit_q;
-  logic                [       BoundW-1:0] bound_q;
-  logic signed         [     ResDiffW-1:0] diff_q;
-  logic                [      RotResW-1:0] value_q;
-  logic                                    ok_q;
-  logic                [      RotResW-1:0] value;
+  logic         [     SumLowW-1:0] sx_low_q;
+  logic         [     SumLowW-1:0] sd_low_q;
+  logic         [      Q2LowW-1:0] q2_low_q;
+  logic         [      M2LowW-1:0] m2_low_q;
+  logic         [    SumHighW-1:0] sx_high_q;
+  logic         [    SumHighW-1:0] sd_high_q;
+  logic         [     Q2HighW-1:0] q2_high_q;
+  logic         [     M2HighW-1:0] m2_high_q;
+  logic         [     IonCntW-1:0] count_q;
+
+  logic         [       SumLowW:0] sx_low_sum;
+  logic         [       SumLowW:0] sd_low_sum;
+  logic         [        Q2LowW:0] q2_low_sum;
+  logic         [        M2LowW:0] m2_low_sum;
+  logic signed  [     RotSumW-1:0] sx_wide;
+  logic signed  [     RotSumW-1:0] sd_wide;
+
+  logic         [   ResStages-1:0] resid_stage_q;
+  logic                            resid_done_q;
+  logic         [     RotMagW-1:0] mag_q;
+  logic         [RotResidualW-1:0] limit_q;
+  logic         [      RotQ2W-1:0] res_q2_q;
+  logic         [      RotM2W-1:0] res_m2_q;
+  logic         [     IonCntW-1:0] res_count_q;
+  logic signed  [    ResPartW-1:0] res_low_q;
+  logic signed  [    ResPartW-1:0] res_high_q;
+  logic         [      BoundW-1:0] bound_q;
+  logic         [     RotResW-1:0] value_q;
+  logic                            ok_q;
+  logic         [     RotResW-1:0] value;
 
   function automatic cross_t cross_parts(logic signed [QFineW-1:0] q,
                                          logic signed [TrackPosW-1:0] m);
-    cross_parts.high = signed'(q[QFineW-1:LowW]) * m;
-    cross_parts.low  = signed'({1'b0, q[LowW-1:0]}) * m;
+    logic signed [QFineW-QLowW-1:0] q_high;
+    logic signed [QLowW:0] q_low;
+    logic signed [TrackPosW-MLowW-1:0] m_high;
+    logic signed [MLowW:0] m_low;
+    q_high = q[QFineW-1:QLowW];
+    q_low = {1'b0, q[QLowW-1:0]};
+    m_high = m[TrackPosW-1:MLowW];
+    m_low = {1'b0, m[MLowW-1:0]};
+    cross_parts.hh = q_high * m_high;
+    cross_parts.hl = q_high * m_low;
+    cross_parts.lh = q_low * m_high;
+    cross_parts.ll = q_low * m_low;
   endfunction
 
-  function automatic logic signed [CrossW-1:0] cross_whole(cross_t parts);
-    return (CrossW'(parts.high) <<< LowW) + CrossW'(parts.low);
+  function automatic q_square_t q_square_parts(logic signed [QFineW-1:0] q);
+    logic signed [QFineW-QLowW-1:0] q_high;
+    logic signed [QLowW:0] q_low;
+    q_high = q[QFineW-1:QLowW];
+    q_low = {1'b0, q[QLowW-1:0]};
+    q_square_parts.hh = q_high * q_high;
+    q_square_parts.hl = q_high * q_low;
+    q_square_parts.ll = q_low * q_low;
   endfunction
 
-  function automatic square_t square_parts(logic signed [QFineW-1:0] q);
-    square_parts.high = signed'(q[QFineW-1:LowW]) * q;
-    square_parts.low  = signed'({1'b0, q[LowW-1:0]}) * q;
-  endfunction
-
-  function automatic logic signed [QSquareW-1:0] square_whole(square_t parts);
-    return (QSquareW'(parts.high) <<< LowW) + QSquareW'(parts.low);
+  function automatic m_square_t m_square_parts(logic signed [TrackPosW-1:0] m);
+    logic signed [TrackPosW-MLowW-1:0] m_high;
+    logic signed [MLowW:0] m_low;
+    m_high = m[TrackPosW-1:MLowW];
+    m_low = {1'b0, m[MLowW-1:0]};
+    m_square_parts.hh = m_high * m_high;
+    m_square_parts.hl = m_high * m_low;
+    m_square_parts.ll = m_low * m_low;
   endfunction
 
   // Track the terms in flight; a clear drops them
@@ -153,53 +238,121 @@ module pxt_track_rot_sums
       qy_mx_s2 <= cross_parts(qy_s1, mx_s1);
       qx_mx_s2 <= cross_parts(qx_s1, mx_s1);
       qy_my_s2 <= cross_parts(qy_s1, my_s1);
-      qx_qx_s2 <= square_parts(qx_s1);
-      qy_qy_s2 <= square_parts(qy_s1);
-      mx_mx_s2 <= mx_s1 * mx_s1;
-      my_my_s2 <= my_s1 * my_s1;
+      qx_qx_s2 <= q_square_parts(qx_s1);
+      qy_qy_s2 <= q_square_parts(qy_s1);
+      mx_mx_s2 <= m_square_parts(mx_s1);
+      my_my_s2 <= m_square_parts(my_s1);
     end
   end
 
-  // Join the halves
+  // Sum the parts of equal weight over the two axes
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      qx_my_s3 <= cross_whole(qx_my_s2);
-      qy_mx_s3 <= cross_whole(qy_mx_s2);
-      qx_mx_s3 <= cross_whole(qx_mx_s2);
-      qy_my_s3 <= cross_whole(qy_my_s2);
-      qx_qx_s3 <= square_whole(qx_qx_s2);
-      qy_qy_s3 <= square_whole(qy_qy_s2);
-      mx_mx_s3 <= mx_mx_s2;
-      my_my_s3 <= my_my_s2;
+      sx_s3.hh <= CrossGroupW'(qx_my_s2.hh) - CrossGroupW'(qy_mx_s2.hh);
+      sx_s3.hl <= CrossGroupW'(qx_my_s2.hl) - CrossGroupW'(qy_mx_s2.hl);
+      sx_s3.lh <= CrossGroupW'(qx_my_s2.lh) - CrossGroupW'(qy_mx_s2.lh);
+      sx_s3.ll <= CrossGroupW'(qx_my_s2.ll) - CrossGroupW'(qy_mx_s2.ll);
+      sd_s3.hh <= CrossGroupW'(qx_mx_s2.hh) + CrossGroupW'(qy_my_s2.hh);
+      sd_s3.hl <= CrossGroupW'(qx_mx_s2.hl) + CrossGroupW'(qy_my_s2.hl);
+      sd_s3.lh <= CrossGroupW'(qx_mx_s2.lh) + CrossGroupW'(qy_my_s2.lh);
+      sd_s3.ll <= CrossGroupW'(qx_mx_s2.ll) + CrossGroupW'(qy_my_s2.ll);
+      q2_hh_s3 <= QGroupW'(qx_qx_s2.hh) + QGroupW'(qy_qy_s2.hh);
+      q2_hl_s3 <= QGroupW'(qx_qx_s2.hl) + QGroupW'(qy_qy_s2.hl);
+      q2_ll_s3 <= QGroupW'(qx_qx_s2.ll) + QGroupW'(qy_qy_s2.ll);
+      m2_hh_s3 <= MGroupW'(mx_mx_s2.hh) + MGroupW'(my_my_s2.hh);
+      m2_hl_s3 <= MGroupW'(mx_mx_s2.hl) + MGroupW'(my_my_s2.hl);
+      m2_ll_s3 <= MGroupW'(mx_mx_s2.ll) + MGroupW'(my_my_s2.ll);
+    end
+  end
+
+  // Join the parts in pairs; a square counts its cross part twice
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      sx_s4.high <= (CrossJoinW'(sx_s3.hh) <<< MLowW) + CrossJoinW'(sx_s3.hl);
+      sx_s4.low  <= (CrossJoinW'(sx_s3.lh) <<< MLowW) + CrossJoinW'(sx_s3.ll);
+      sd_s4.high <= (CrossJoinW'(sd_s3.hh) <<< MLowW) + CrossJoinW'(sd_s3.hl);
+      sd_s4.low  <= (CrossJoinW'(sd_s3.lh) <<< MLowW) + CrossJoinW'(sd_s3.ll);
+      q2_high_s4 <= q2_hh_s3;
+      q2_low_s4  <= (QJoinW'(q2_hl_s3) <<< (QLowW + 1)) + QJoinW'(q2_ll_s3);
+      m2_high_s4 <= m2_hh_s3;
+      m2_low_s4  <= (MJoinW'(m2_hl_s3) <<< (MLowW + 1)) + MJoinW'(m2_ll_s3);
     end
   end
 
   // Form the terms of the site
   always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
-      sx_s4 <= TermW'(qx_my_s3) - TermW'(qy_mx_s3);
-      sd_s4 <= TermW'(qx_mx_s3) + TermW'(qy_my_s3);
-      q2_s4 <= SquareSumW'(unsigned'(qx_qx_s3)) + SquareSumW'(unsigned'(qy_qy_s3));
-      m2_s4 <= PosSquareSumW'(unsigned'(mx_mx_s3)) + PosSquareSumW'(unsigned'(my_my_s3));
+    if (valid_q[3]) begin
+      sx_s5 <= (TermW'(sx_s4.high) <<< QLowW) + TermW'(sx_s4.low);
+      sd_s5 <= (TermW'(sd_s4.high) <<< QLowW) + TermW'(sd_s4.low);
+      q2_s5 <= (QTermW'(q2_high_s4) <<< (2 * QLowW)) + QTermW'(q2_low_s4);
+      m2_s5 <= (MTermW'(m2_high_s4) <<< (2 * MLowW)) + MTermW'(m2_low_s4);
     end
   end
 
-  // Accumulate
+  // Accumulate the lower halves, then the upper halves with the carries
+  assign sx_wide    = RotSumW'(sx_s5);
+  assign sd_wide    = RotSumW'(sd_s5);
+  assign sx_low_sum = {1'b0, sx_low_q} + {1'b0, sx_wide[SumLowW-1:0]};
+  assign sd_low_sum = {1'b0, sd_low_q} + {1'b0, sd_wide[SumLowW-1:0]};
+  assign q2_low_sum = {1'b0, q2_low_q} + {1'b0, q2_s5[Q2LowW-1:0]};
+  assign m2_low_sum = {1'b0, m2_low_q} + {1'b0, m2_s5[M2LowW-1:0]};
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      sx_high_s6  <= sx_wide[RotSumW-1:SumLowW];
+      sd_high_s6  <= sd_wide[RotSumW-1:SumLowW];
+      q2_high_s6  <= Q2HighW'(q2_s5 >>> Q2LowW);
+      m2_high_s6  <= M2HighW'(m2_s5 >>> M2LowW);
+      sx_carry_s6 <= sx_low_sum[SumLowW];
+      sd_carry_s6 <= sd_low_sum[SumLowW];
+      q2_carry_s6 <= q2_low_sum[Q2LowW];
+      m2_carry_s6 <= m2_low_sum[M2LowW];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sums_q <= '0;
+      sx_low_q  <= '0;
+      sd_low_q  <= '0;
+      q2_low_q  <= '0;
+      m2_low_q  <= '0;
+      sx_high_q <= '0;
+      sd_high_q <= '0;
+      q2_high_q <= '0;
+      m2_high_q <= '0;
+      count_q   <= '0;
     end else if (sums_clear) begin
-      sums_q <= '0;
-    end else if (valid_q[Stages-1]) begin
-      sums_q.n  <= sums_q.n + 1'b1;
-      sums_q.sx <= sums_q.sx + RotSumW'(sx_s4);
-      sums_q.sd <= sums_q.sd + RotSumW'(sd_s4);
-      sums_q.q2 <= sums_q.q2 + RotQ2W'(q2_s4);
-      sums_q.m2 <= sums_q.m2 + RotM2W'(m2_s4);
+      sx_low_q  <= '0;
+      sd_low_q  <= '0;
+      q2_low_q  <= '0;
+      m2_low_q  <= '0;
+      sx_high_q <= '0;
+      sd_high_q <= '0;
+      q2_high_q <= '0;
+      m2_high_q <= '0;
+      count_q   <= '0;
+    end else begin
+      if (valid_q[4]) begin
+        sx_low_q <= sx_low_sum[SumLowW-1:0];
+        sd_low_q <= sd_low_sum[SumLowW-1:0];
+        q2_low_q <= q2_low_sum[Q2LowW-1:0];
+        m2_low_q <= m2_low_sum[M2LowW-1:0];
+      end
+      if (valid_q[5]) begin
+        sx_high_q <= sx_high_q + sx_high_s6 + SumHighW'(sx_carry_s6);
+        sd_high_q <= sd_high_q + sd_high_s6 + SumHighW'(sd_carry_s6);
+        q2_high_q <= q2_high_q + q2_high_s6 + Q2HighW'(q2_carry_s6);
+        m2_high_q <= m2_high_q + m2_high_s6 + M2HighW'(m2_carry_s6);
+        count_q   <= count_q + 1'b1;
+      end
     end
   end
 
-  assign sums      = sums_q;
+  assign sums.n    = count_q;
+  assign sums.sx   = {sx_high_q, sx_low_q};
+  assign sums.sd   = {sd_high_q, sd_low_q};
+  assign sums.q2   = {q2_high_q, q2_low_q};
+  assign sums.m2   = {m2_high_q, m2_low_q};
   assign sums_busy = |valid_q;
 
   // Residual, one step a cycle
@@ -216,31 +369,36 @@ module pxt_track_rot_sums
   // Take the magnitude, the limit and the final sums
   always_ff @(posedge clk) begin
     if (resid_start) begin
-      mag_q   <= resid_mag;
-      limit_q <= resid_limit;
-      q2_q    <= sums_q.q2;
-      m2_q    <= sums_q.m2;
-      count_q <= sums_q.n;
+      mag_q       <= resid_mag;
+      limit_q     <= resid_limit;
+      res_q2_q    <= sums.q2;
+      res_m2_q    <= sums.m2;
+      res_count_q <= sums.n;
     end
   end
 
-  // Add the squares and scale the limit by the count
+  // Sum the lower part and scale the limit by the count
   always_ff @(posedge clk) begin
     if (resid_stage_q[0]) begin
-      fit_q   <= FitW'(q2_q) + (FitW'(m2_q) << M2Shift);
-      bound_q <= limit_q * count_q;
+      res_low_q <= ResPartW'(res_q2_q[ResSplit-1:0]) +
+          ResPartW'({res_m2_q[ResSplit-M2Shift-1:0], M2Shift'(0)}) -
+          ResPartW'({mag_q[ResSplit-MagShift-1:0], MagShift'(0)});
+      bound_q <= limit_q * res_count_q;
     end
   end
 
-  // Take the magnitude off
+  // Sum the upper part with the carry or borrow of the lower
   always_ff @(posedge clk) begin
     if (resid_stage_q[1]) begin
-      diff_q <= signed'(ResDiffW'(fit_q)) - signed'(ResDiffW'(mag_q) << MagShift);
+      res_high_q <= signed'(ResPartW'(res_q2_q[RotQ2W-1:ResSplit])) +
+          signed'(ResPartW'(res_m2_q[RotM2W-1:ResSplit-M2Shift])) -
+          signed'(ResPartW'(mag_q[RotMagW-1:ResSplit-MagShift])) + (res_low_q >>> ResSplit);
     end
   end
 
   // Clamp at zero, scale and compare
-  assign value = diff_q[ResDiffW-1] ? '0 : RotResW'(diff_q >>> ResShift);
+  assign value = res_high_q[ResPartW-1] ? '0 :
+      RotResW'({res_high_q, res_low_q[ResSplit-1:ResShift]});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

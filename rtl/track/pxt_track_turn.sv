@@ -18,10 +18,11 @@ module pxt_track_turn
 
   localparam int unsigned TurnLatency = 5;
 
-  // A position splits into a signed upper and an unsigned lower half
+  // Sine, cosine and position split into a signed upper and an unsigned
+  // lower half of 10 bits each
   localparam int unsigned LowW = 10;
-  localparam int unsigned PartW = TrigW + LowW + 1;
-  localparam int unsigned HalfSumW = PartW + 1;
+  localparam int unsigned PartW = 2 * (LowW + 1);
+  localparam int unsigned WeightW = PartW + 2;
   localparam int unsigned SumW = TrigW + TrackPosW + 1;
   localparam int unsigned CoarseShift = 18;
   localparam int unsigned FineShift = 10;
@@ -29,17 +30,20 @@ module pxt_track_turn
   localparam logic signed [CoarseSumW-1:0] CoarseHalf = CoarseSumW'(1 << (CoarseShift - 1));
   localparam logic signed [SumW-1:0] FineHalf = SumW'(1 << (FineShift - 1));
 
-  // Products of sine and cosine with both halves of one axis
+  // Parts of one product, by the halves that form them
   typedef struct packed {
-    logic signed [PartW-1:0] high;
-    logic signed [PartW-1:0] low;
+    logic signed [PartW-1:0] hh;
+    logic signed [PartW-1:0] hl;
+    logic signed [PartW-1:0] lh;
+    logic signed [PartW-1:0] ll;
   } part_t;
 
-  // Sums of the halves of one turned axis
+  // Parts of one turned axis, summed by weight 2^20, 2^10 and 1
   typedef struct packed {
-    logic signed [HalfSumW-1:0] high;
-    logic signed [HalfSumW-1:0] low;
-  } half_sum_t;
+    logic signed [WeightW-1:0] high;
+    logic signed [WeightW-1:0] middle;
+    logic signed [WeightW-1:0] low;
+  } group_t;
 
   logic                [TurnLatency-1:0] valid_q;
 
@@ -55,8 +59,8 @@ module pxt_track_turn
   logic signed         [ RotOffsetW-1:0] off_y_s2;
   logic                [       TagW-1:0] tag_s2;
 
-  half_sum_t                             turn_x_s3;
-  half_sum_t                             turn_y_s3;
+  group_t                                turn_x_s3;
+  group_t                                turn_y_s3;
   logic signed         [ RotOffsetW-1:0] off_x_s3;
   logic signed         [ RotOffsetW-1:0] off_y_s3;
   logic                [       TagW-1:0] tag_s3;
@@ -71,8 +75,35 @@ module pxt_track_turn
   logic                [       TagW-1:0] tag_s5;
 
   function automatic part_t parts(logic signed [TrigW-1:0] trig, logic signed [TrackPosW-1:0] pos);
-    parts.high = trig * signed'(pos[TrackPosW-1:LowW]);
-    parts.low  = trig * signed'({1'b0, pos[LowW-1:0]});
+    logic signed [TrigW-LowW-1:0] trig_high;
+    logic signed [LowW:0] trig_low;
+    logic signed [TrackPosW-LowW-1:0] pos_high;
+    logic signed [LowW:0] pos_low;
+    trig_high = trig[TrigW-1:LowW];
+    trig_low  = {1'b0, trig[LowW-1:0]};
+    pos_high  = pos[TrackPosW-1:LowW];
+    pos_low   = {1'b0, pos[LowW-1:0]};
+    parts.hh  = trig_high * pos_high;
+    parts.hl  = trig_high * pos_low;
+    parts.lh  = trig_low * pos_high;
+    parts.ll  = trig_low * pos_low;
+  endfunction
+
+  // Sum the parts of a plus or minus b by weight
+  function automatic group_t group(part_t a, part_t b, logic minus);
+    if (minus) begin
+      group.high = WeightW'(a.hh) - WeightW'(b.hh);
+      group.middle = WeightW'(a.hl) + WeightW'(a.lh) - WeightW'(b.hl) - WeightW'(b.lh);
+      group.low = WeightW'(a.ll) - WeightW'(b.ll);
+    end else begin
+      group.high = WeightW'(a.hh) + WeightW'(b.hh);
+      group.middle = WeightW'(a.hl) + WeightW'(a.lh) + WeightW'(b.hl) + WeightW'(b.lh);
+      group.low = WeightW'(a.ll) + WeightW'(b.ll);
+    end
+  endfunction
+
+  function automatic logic signed [SumW-1:0] join_group(group_t weights);
+    return (SumW'(weights.high) <<< (2 * LowW)) + (SumW'(weights.middle) <<< LowW) + SumW'(weights.low);
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -105,31 +136,22 @@ module pxt_track_turn
     end
   end
 
-  // Add them half by half, with the sine negated for a turn back
+  // Sum the parts by weight, with the sine negated for a turn back
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      if (back_s2) begin
-        turn_x_s3.high <= HalfSumW'(cos_x_s2.high) + HalfSumW'(sin_y_s2.high);
-        turn_x_s3.low  <= HalfSumW'(cos_x_s2.low) + HalfSumW'(sin_y_s2.low);
-        turn_y_s3.high <= HalfSumW'(cos_y_s2.high) - HalfSumW'(sin_x_s2.high);
-        turn_y_s3.low  <= HalfSumW'(cos_y_s2.low) - HalfSumW'(sin_x_s2.low);
-      end else begin
-        turn_x_s3.high <= HalfSumW'(cos_x_s2.high) - HalfSumW'(sin_y_s2.high);
-        turn_x_s3.low  <= HalfSumW'(cos_x_s2.low) - HalfSumW'(sin_y_s2.low);
-        turn_y_s3.high <= HalfSumW'(cos_y_s2.high) + HalfSumW'(sin_x_s2.high);
-        turn_y_s3.low  <= HalfSumW'(cos_y_s2.low) + HalfSumW'(sin_x_s2.low);
-      end
-      off_x_s3 <= off_x_s2;
-      off_y_s3 <= off_y_s2;
-      tag_s3   <= tag_s2;
+      turn_x_s3 <= group(cos_x_s2, sin_y_s2, !back_s2);
+      turn_y_s3 <= group(cos_y_s2, sin_x_s2, back_s2);
+      off_x_s3  <= off_x_s2;
+      off_y_s3  <= off_y_s2;
+      tag_s3    <= tag_s2;
     end
   end
 
-  // Join the halves
+  // Join the weights
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      turn_x_s4 <= (SumW'(turn_x_s3.high) <<< LowW) + SumW'(turn_x_s3.low);
-      turn_y_s4 <= (SumW'(turn_y_s3.high) <<< LowW) + SumW'(turn_y_s3.low);
+      turn_x_s4 <= join_group(turn_x_s3);
+      turn_y_s4 <= join_group(turn_y_s3);
       off_x_s4  <= off_x_s3;
       off_y_s4  <= off_y_s3;
       tag_s4    <= tag_s3;

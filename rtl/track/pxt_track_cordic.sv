@@ -214,6 +214,8 @@ module pxt_track_cordic
       end
     end
   end
+
+  // Load the start values, then iterate
   always_ff @(posedge clk) begin
     if (state_q == StLoad) begin
       fold_q      <= fold;

@@ -74,6 +74,7 @@ module pxt_track_turn
   pxt_track_turn_out_t                   out_s5;
   logic                [       TagW-1:0] tag_s5;
 
+  // Multiply the halves
   function automatic part_t parts(logic signed [TrigW-1:0] trig, logic signed [TrackPosW-1:0] pos);
     logic signed [TrigW-LowW-1:0] trig_high;
     logic signed [LowW:0] trig_low;
@@ -102,8 +103,10 @@ module pxt_track_turn
     end
   endfunction
 
+  // Join the weights into one sum
   function automatic logic signed [SumW-1:0] join_group(group_t weights);
-    return (SumW'(weights.high) <<< (2 * LowW)) + (SumW'(weights.middle) <<< LowW) + SumW'(weights.low);
+    return (SumW'(weights.high) <<< (2 * LowW)) + (SumW'(weights.middle) <<< LowW) +
+        SumW'(weights.low);
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -89,6 +89,7 @@ module pxt_state
   // Bound job
   pxt_mode_e                               job_mode_q;
   logic                 [     IonCntW-1:0] job_ion_count_q;
+  logic                                    job_clear_next_q;
   logic                 [     OriginW-1:0] job_x0_q;
   logic                 [     OriginW-1:0] job_y0_q;
   logic                 [     IonCntW-1:0] job_sites_q;
@@ -248,7 +249,7 @@ module pxt_state
   end
 
   // Bind the frame to the last job: no tracks after a change of mode or ion
-  // count. The remap has bound the last job taken by the time a frame starts,
+  // count, or after a job whose frame declared the rotation lost. The remap has bound the last job taken by the time a frame starts,
   // so its number is that of the bound job.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,7 +264,8 @@ module pxt_state
       frame_q.live      <= ctx_head.live;
       frame_q.stale     <= ctx_head.mode == ModeRotate &&
           ctx_head.frame_num != new_frame_num_q + FrameNumW'(1);
-      if (ctx_head.mode == job_mode_q && ctx_head.ion_count == job_ion_count_q) begin
+      if (ctx_head.mode == job_mode_q && ctx_head.ion_count == job_ion_count_q &&
+          !job_clear_next_q) begin
         frame_q.tracks <= job_sites_q;
       end else begin
         frame_q.tracks <= '0;
@@ -546,22 +548,24 @@ module pxt_state
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_mode_q      <= ModeLinear;
-      job_ion_count_q <= '0;
-      job_x0_q        <= '0;
-      job_y0_q        <= '0;
-      job_sites_q     <= '0;
-      new_sites_q     <= '0;
-      new_frame_num_q <= '0;
-      level_copy_q    <= 1'b0;
+      job_mode_q       <= ModeLinear;
+      job_ion_count_q  <= '0;
+      job_clear_next_q <= 1'b0;
+      job_x0_q         <= '0;
+      job_y0_q         <= '0;
+      job_sites_q      <= '0;
+      new_sites_q      <= '0;
+      new_frame_num_q  <= '0;
+      level_copy_q     <= 1'b0;
     end else begin
       if (track_state_job_valid && track_state_job_ready) begin
-        job_mode_q      <= track_state_job.mode;
-        job_ion_count_q <= track_state_job.ion_count;
-        job_x0_q        <= track_state_job.win_x0;
-        job_y0_q        <= track_state_job.win_y0;
-        new_sites_q     <= track_state_job.sites;
-        new_frame_num_q <= track_state_job.frame_num;
+        job_mode_q       <= track_state_job.mode;
+        job_ion_count_q  <= track_state_job.ion_count;
+        job_clear_next_q <= track_state_job.clear_next;
+        job_x0_q         <= track_state_job.win_x0;
+        job_y0_q         <= track_state_job.win_y0;
+        new_sites_q      <= track_state_job.sites;
+        new_frame_num_q  <= track_state_job.frame_num;
       end
       if (fields_publish) begin
         job_sites_q  <= new_sites_q;

@@ -32,7 +32,7 @@ CTX = [("frame_num", 32), ("bank", 1), ("cfg", sum(width for _, width in CFG)), 
 STATE_LIVE = [("enable", 4), ("aperture", 16), ("weight", 32), ("rate", 16), ("dark", 80),
               ("bright", 80), ("band_low", 64), ("band_high", 64)]
 JOB = [("frame_num", 32), ("mode", 2), ("ion_count", 7), ("win_x0", 16), ("win_y0", 16),
-       ("sites", 7), ("cleared", 1)]
+       ("sites", 7), ("cleared", 1), ("clear_next", 1)]
 SITE = [("site", 6), ("origin", 6), ("fresh", 1), ("species", 2), ("confirmed", 1),
         ("conf_species", 2), ("pred_x", 20), ("pred_y", 20), ("last", 1)]
 REC = [("frame_num", 32), ("data", 64), ("header", 1), ("last", 1)]
@@ -103,7 +103,8 @@ class Reference:
         live = frame["live"]
         job = self.job
         tracks = 0
-        if job and job["mode"] == frame["mode"] and job["ion_count"] == frame["ion_count"]:
+        if job and job["mode"] == frame["mode"] and job["ion_count"] == frame["ion_count"] \
+                and not job.get("clear_next"):
             tracks = len(job["sites"])
         # In rotating mode only a job of frame N - 1 fits frame N
         stale = frame["mode"] == MODE_ROTATE and \
@@ -528,7 +529,7 @@ async def offer_frame(bench, rng, num, frame_num, mode, ion_count, x0, y0, width
 
 
 async def run_sequence(dut, seed, frames, enable=None, abort_prob=0.15, tracks_max=24, mode=0,
-                       first_frame=1000, abort_at=()):
+                       first_frame=1000, abort_at=(), lost_prob=0.0):
     bench = Bench(dut, seed)
     rng = bench.rng
     await bench.start()
@@ -580,7 +581,11 @@ async def run_sequence(dut, seed, frames, enable=None, abort_prob=0.15, tracks_m
             if report:
                 expected_reports.append(report)
             # Job of the tracked frame, a little later
-            cleared = ion_count != (ref.job or {}).get("ion_count", ion_count)
+            cleared = ion_count != (ref.job or {}).get("ion_count", ion_count) or \
+                bool((ref.job or {}).get("clear_next"))
+            # A rotating frame that declares the rotation lost clears the next one
+            clear_next = int(mode == MODE_ROTATE and rng.random() < lost_prob)
+            seen["clear_next"] += clear_next
             count = len(previous) + rng.randrange(-2, 4)
             if rng.random() < 0.1:
                 count = rng.randrange(0, tracks_max + 1)
@@ -589,7 +594,7 @@ async def run_sequence(dut, seed, frames, enable=None, abort_prob=0.15, tracks_m
                                  height)
             previous = sites
             job = {"frame_num": frame["num"], "mode": mode, "ion_count": ion_count,
-                   "x0": x0, "y0": y0, "sites": sites}
+                   "x0": x0, "y0": y0, "sites": sites, "clear_next": clear_next}
             for n, site in enumerate(sites):
                 site["last"] = int(n == len(sites) - 1)
             fields = ref.take_job(frame, results, job)
@@ -597,7 +602,8 @@ async def run_sequence(dut, seed, frames, enable=None, abort_prob=0.15, tracks_m
                 await FallingEdge(dut.clk)
             bench.job_queue.append({"frame_num": frame["num"], "mode": mode,
                                     "ion_count": ion_count, "win_x0": x0, "win_y0": y0,
-                                    "sites": len(sites), "cleared": int(cleared)})
+                                    "sites": len(sites), "cleared": int(cleared),
+                                    "clear_next": clear_next})
             bench.site_queue.extend(sites)
             for result in fields:
                 if result is not None:
@@ -887,12 +893,14 @@ async def test_state_window(dut):
 @cocotb.test()
 async def test_state_rotating(dut):
     """Rotating mode with aborted frames: a frame whose job is not from the frame just before
-    it reads no pixel and discriminates no track, the others are discriminated as usual, and
-    frame numbers wrap through 2^32."""
+    it reads no pixel and discriminates no track, the others are discriminated as usual, a
+    job that declared the rotation lost leaves the next frame no tracks, and frame numbers
+    wrap through 2^32."""
     seen = await run_sequence(dut, seeded(13), 40, enable=0xF, abort_prob=0.2, tracks_max=20,
-                              mode=MODE_ROTATE, first_frame=0xFFFFFFF0)
+                              mode=MODE_ROTATE, first_frame=0xFFFFFFF0, lost_prob=0.1)
     dut._log.info("rotating: %s", dict(seen))
     assert seen["stale_frames"] > 0 and seen["stale_tracks"] > 0, seen
+    assert seen["clear_next"] > 0, seen
     assert seen["rotating_discriminated"] > 0, seen
 
 

@@ -52,7 +52,8 @@ module pxt_track_cordic
     StLength,
     StShift,
     StLoad,
-    StIterate,
+    StStep,
+    StAdd,
     StRound,
     StSum,
     StScale,
@@ -80,6 +81,9 @@ module pxt_track_cordic
   logic signed [      IterW-1:0] x_q;
   logic signed [      IterW-1:0] y_q;
   logic signed [         ZW-1:0] z_q;
+  logic signed [      IterW-1:0] x_add_q;
+  logic signed [      IterW-1:0] y_add_q;
+  logic signed [         ZW-1:0] z_add_q;
 
   logic signed [      TrigW-1:0] sin_round_q;
   logic signed [      TrigW-1:0] cos_round_q;
@@ -136,16 +140,15 @@ module pxt_track_cordic
         StLength: state_q <= StShift;
         StShift:  state_q <= StLoad;
         StLoad: begin
-          state_q     <= StIterate;
+          state_q     <= StStep;
           iter_q      <= '0;
           shift_sel_q <= CordicIters'(1);
         end
-        StIterate: begin
+        StStep:   state_q <= StAdd;
+        StAdd: begin
           iter_q      <= iter_q + 1'b1;
           shift_sel_q <= shift_sel_q << 1;
-          if (iter_q == LastIter) begin
-            state_q <= StRound;
-          end
+          state_q     <= (iter_q == LastIter) ? StRound : StStep;
         end
         StRound:  state_q <= StSum;
         StSum:    state_q <= StScale;
@@ -215,6 +218,16 @@ module pxt_track_cordic
     end
   end
 
+  // Take the direction and the signed steps of an iteration. An iteration
+  // takes two cycles so that the add into x, y and z has a cycle of its own.
+  always_ff @(posedge clk) begin
+    if (state_q == StStep) begin
+      x_add_q <= turn_down ? x_step : -x_step;
+      y_add_q <= turn_down ? -y_step : y_step;
+      z_add_q <= turn_down ? z_step : -z_step;
+    end
+  end
+
   // Load the start values, then iterate
   always_ff @(posedge clk) begin
     if (state_q == StLoad) begin
@@ -235,16 +248,10 @@ module pxt_track_cordic
         y_q <= '0;
         z_q <= ZW'(signed'(rest)) <<< AngleShift;
       end
-    end else if (state_q == StIterate) begin
-      if (turn_down) begin
-        x_q <= x_q + x_step;
-        y_q <= y_q - y_step;
-        z_q <= z_q + z_step;
-      end else begin
-        x_q <= x_q - x_step;
-        y_q <= y_q + y_step;
-        z_q <= z_q - z_step;
-      end
+    end else if (state_q == StAdd) begin
+      x_q <= x_q + x_add_q;
+      y_q <= y_q + y_add_q;
+      z_q <= z_q + z_add_q;
     end
   end
 

@@ -26,6 +26,13 @@ module pxt_track_rot_sums
   // 15 bits, a position into parts of 10 bits
   localparam int unsigned QLowW = 15;
   localparam int unsigned MLowW = 10;
+  // The products are formed from slices of a fine value, a (signed) and b of
+  // the upper part and c and d of the lower, each widened to a signed 9 bits
+  localparam int unsigned SliceW = 9;
+  localparam int unsigned BW = 7;
+  localparam int unsigned DW = 8;
+  localparam int unsigned CrossPieceW = SliceW + MLowW + 1;
+  localparam int unsigned SquarePieceW = 2 * SliceW;
   localparam int unsigned CrossPartW = QLowW + MLowW + 1;
   localparam int unsigned CrossGroupW = CrossPartW + 1;
   localparam int unsigned CrossJoinW = CrossGroupW + MLowW + 1;
@@ -38,7 +45,7 @@ module pxt_track_rot_sums
   localparam int unsigned MGroupW = MPartW + 1;
   localparam int unsigned MJoinW = MGroupW + MLowW + 2;
   localparam int unsigned MTermW = 2 * TrackPosW + 1;
-  localparam int unsigned Stages = 6;
+  localparam int unsigned Stages = 7;
 
   // Each sum accumulates in two halves, the upper one a cycle later
   localparam int unsigned SumLowW = RotSumW / 2;
@@ -57,6 +64,40 @@ module pxt_track_rot_sums
   localparam int unsigned ResPartW = ResSplit + 2;
   localparam int unsigned BoundW = RotResidualW + IonCntW;
   localparam int unsigned ResStages = 3;
+
+  // Slices of a fine value
+  typedef struct packed {
+    logic signed [SliceW-1:0] a;
+    logic signed [SliceW-1:0] b;
+    logic signed [SliceW-1:0] c;
+    logic signed [SliceW-1:0] d;
+  } q_slices_t;
+
+  // Pieces of one cross product, by slice and position half
+  typedef struct packed {
+    logic signed [CrossPieceW-1:0] a_mh;
+    logic signed [CrossPieceW-1:0] b_mh;
+    logic signed [CrossPieceW-1:0] a_ml;
+    logic signed [CrossPieceW-1:0] b_ml;
+    logic signed [CrossPieceW-1:0] c_mh;
+    logic signed [CrossPieceW-1:0] d_mh;
+    logic signed [CrossPieceW-1:0] c_ml;
+    logic signed [CrossPieceW-1:0] d_ml;
+  } cross_pieces_t;
+
+  // Pieces of one square, by the two slices
+  typedef struct packed {
+    logic signed [SquarePieceW-1:0] aa;
+    logic signed [SquarePieceW-1:0] ab;
+    logic signed [SquarePieceW-1:0] bb;
+    logic signed [SquarePieceW-1:0] ac;
+    logic signed [SquarePieceW-1:0] ad;
+    logic signed [SquarePieceW-1:0] bc;
+    logic signed [SquarePieceW-1:0] bd;
+    logic signed [SquarePieceW-1:0] cc;
+    logic signed [SquarePieceW-1:0] cd;
+    logic signed [SquarePieceW-1:0] dd;
+  } q_pieces_t;
 
   // Parts of one product, by the halves that form them
   typedef struct packed {
@@ -91,113 +132,155 @@ module pxt_track_rot_sums
     logic signed [CrossJoinW-1:0] low;
   } cross_join_t;
 
-  logic         [      Stages-1:0] valid_q;
+  logic          [      Stages-1:0] valid_q;
 
   // Input stage
-  logic signed  [      QFineW-1:0] qx_s1;
-  logic signed  [      QFineW-1:0] qy_s1;
-  logic signed  [   TrackPosW-1:0] mx_s1;
-  logic signed  [   TrackPosW-1:0] my_s1;
+  logic signed   [      QFineW-1:0] qx_s1;
+  logic signed   [      QFineW-1:0] qy_s1;
+  logic signed   [   TrackPosW-1:0] mx_s1;
+  logic signed   [   TrackPosW-1:0] my_s1;
+
+  // Pieces of the products
+  cross_pieces_t                    qx_my_s2;
+  cross_pieces_t                    qy_mx_s2;
+  cross_pieces_t                    qx_mx_s2;
+  cross_pieces_t                    qy_my_s2;
+  q_pieces_t                        qx_qx_s2;
+  q_pieces_t                        qy_qy_s2;
+  m_square_t                        mx_mx_s2;
+  m_square_t                        my_my_s2;
 
   // Partial products
-  cross_t                          qx_my_s2;
-  cross_t                          qy_mx_s2;
-  cross_t                          qx_mx_s2;
-  cross_t                          qy_my_s2;
-  q_square_t                       qx_qx_s2;
-  q_square_t                       qy_qy_s2;
-  m_square_t                       mx_mx_s2;
-  m_square_t                       my_my_s2;
+  cross_t                           qx_my_s3;
+  cross_t                           qy_mx_s3;
+  cross_t                           qx_mx_s3;
+  cross_t                           qy_my_s3;
+  q_square_t                        qx_qx_s3;
+  q_square_t                        qy_qy_s3;
+  m_square_t                        mx_mx_s3;
+  m_square_t                        my_my_s3;
 
   // Parts summed over the two axes
-  cross_group_t                    sx_s3;
-  cross_group_t                    sd_s3;
-  logic signed  [     QGroupW-1:0] q2_hh_s3;
-  logic signed  [     QGroupW-1:0] q2_hl_s3;
-  logic signed  [     QGroupW-1:0] q2_ll_s3;
-  logic signed  [     MGroupW-1:0] m2_hh_s3;
-  logic signed  [     MGroupW-1:0] m2_hl_s3;
-  logic signed  [     MGroupW-1:0] m2_ll_s3;
+  cross_group_t                     sx_s4;
+  cross_group_t                     sd_s4;
+  logic signed   [     QGroupW-1:0] q2_hh_s4;
+  logic signed   [     QGroupW-1:0] q2_hl_s4;
+  logic signed   [     QGroupW-1:0] q2_ll_s4;
+  logic signed   [     MGroupW-1:0] m2_hh_s4;
+  logic signed   [     MGroupW-1:0] m2_hl_s4;
+  logic signed   [     MGroupW-1:0] m2_ll_s4;
 
   // Parts joined in pairs
-  cross_join_t                     sx_s4;
-  cross_join_t                     sd_s4;
-  logic signed  [     QGroupW-1:0] q2_high_s4;
-  logic signed  [      QJoinW-1:0] q2_low_s4;
-  logic signed  [     MGroupW-1:0] m2_high_s4;
-  logic signed  [      MJoinW-1:0] m2_low_s4;
+  cross_join_t                      sx_s5;
+  cross_join_t                      sd_s5;
+  logic signed   [     QGroupW-1:0] q2_high_s5;
+  logic signed   [      QJoinW-1:0] q2_low_s5;
+  logic signed   [     MGroupW-1:0] m2_high_s5;
+  logic signed   [      MJoinW-1:0] m2_low_s5;
 
   // Terms of one site
-  logic signed  [       TermW-1:0] sx_s5;
-  logic signed  [       TermW-1:0] sd_s5;
-  logic signed  [      QTermW-1:0] q2_s5;
-  logic signed  [      MTermW-1:0] m2_s5;
+  logic signed   [       TermW-1:0] sx_s6;
+  logic signed   [       TermW-1:0] sd_s6;
+  logic signed   [      QTermW-1:0] q2_s6;
+  logic signed   [      MTermW-1:0] m2_s6;
 
   // Upper halves of the terms and the carries of the lower halves
-  logic         [    SumHighW-1:0] sx_high_s6;
-  logic         [    SumHighW-1:0] sd_high_s6;
-  logic         [     Q2HighW-1:0] q2_high_s6;
-  logic         [     M2HighW-1:0] m2_high_s6;
-  logic                            sx_carry_s6;
-  logic                            sd_carry_s6;
-  logic                            q2_carry_s6;
-  logic                            m2_carry_s6;
+  logic          [    SumHighW-1:0] sx_high_s7;
+  logic          [    SumHighW-1:0] sd_high_s7;
+  logic          [     Q2HighW-1:0] q2_high_s7;
+  logic          [     M2HighW-1:0] m2_high_s7;
+  logic                             sx_carry_s7;
+  logic                             sd_carry_s7;
+  logic                             q2_carry_s7;
+  logic                             m2_carry_s7;
 
-  logic         [     SumLowW-1:0] sx_low_q;
-  logic         [     SumLowW-1:0] sd_low_q;
-  logic         [      Q2LowW-1:0] q2_low_q;
-  logic         [      M2LowW-1:0] m2_low_q;
-  logic         [    SumHighW-1:0] sx_high_q;
-  logic         [    SumHighW-1:0] sd_high_q;
-  logic         [     Q2HighW-1:0] q2_high_q;
-  logic         [     M2HighW-1:0] m2_high_q;
-  logic         [     IonCntW-1:0] count_q;
+  logic          [     SumLowW-1:0] sx_low_q;
+  logic          [     SumLowW-1:0] sd_low_q;
+  logic          [      Q2LowW-1:0] q2_low_q;
+  logic          [      M2LowW-1:0] m2_low_q;
+  logic          [    SumHighW-1:0] sx_high_q;
+  logic          [    SumHighW-1:0] sd_high_q;
+  logic          [     Q2HighW-1:0] q2_high_q;
+  logic          [     M2HighW-1:0] m2_high_q;
+  logic          [     IonCntW-1:0] count_q;
 
-  logic         [       SumLowW:0] sx_low_sum;
-  logic         [       SumLowW:0] sd_low_sum;
-  logic         [        Q2LowW:0] q2_low_sum;
-  logic         [        M2LowW:0] m2_low_sum;
-  logic signed  [     RotSumW-1:0] sx_wide;
-  logic signed  [     RotSumW-1:0] sd_wide;
+  logic          [       SumLowW:0] sx_low_sum;
+  logic          [       SumLowW:0] sd_low_sum;
+  logic          [        Q2LowW:0] q2_low_sum;
+  logic          [        M2LowW:0] m2_low_sum;
+  logic signed   [     RotSumW-1:0] sx_wide;
+  logic signed   [     RotSumW-1:0] sd_wide;
 
-  logic         [   ResStages-1:0] resid_stage_q;
-  logic                            resid_done_q;
-  logic         [     RotMagW-1:0] mag_q;
-  logic         [RotResidualW-1:0] limit_q;
-  logic         [      RotQ2W-1:0] res_q2_q;
-  logic         [      RotM2W-1:0] res_m2_q;
-  logic         [     IonCntW-1:0] res_count_q;
-  logic signed  [    ResPartW-1:0] res_low_q;
-  logic signed  [    ResPartW-1:0] res_high_q;
-  logic         [      BoundW-1:0] bound_q;
-  logic         [     RotResW-1:0] value_q;
-  logic                            ok_q;
-  logic         [     RotResW-1:0] value;
+  logic          [   ResStages-1:0] resid_stage_q;
+  logic                             resid_done_q;
+  logic          [     RotMagW-1:0] mag_q;
+  logic          [RotResidualW-1:0] limit_q;
+  logic          [      RotQ2W-1:0] res_q2_q;
+  logic          [      RotM2W-1:0] res_m2_q;
+  logic          [     IonCntW-1:0] res_count_q;
+  logic signed   [    ResPartW-1:0] res_low_q;
+  logic signed   [    ResPartW-1:0] res_high_q;
+  logic          [      BoundW-1:0] bound_q;
+  logic          [     RotResW-1:0] value_q;
+  logic                             ok_q;
+  logic          [     RotResW-1:0] value;
 
-  function automatic cross_t cross_parts(logic signed [QFineW-1:0] q,
-                                         logic signed [TrackPosW-1:0] m);
-    logic signed [QFineW-QLowW-1:0] q_high;
-    logic signed [QLowW:0] q_low;
-    logic signed [TrackPosW-MLowW-1:0] m_high;
-    logic signed [MLowW:0] m_low;
-    q_high = q[QFineW-1:QLowW];
-    q_low = {1'b0, q[QLowW-1:0]};
-    m_high = m[TrackPosW-1:MLowW];
-    m_low = {1'b0, m[MLowW-1:0]};
-    cross_parts.hh = q_high * m_high;
-    cross_parts.hl = q_high * m_low;
-    cross_parts.lh = q_low * m_high;
-    cross_parts.ll = q_low * m_low;
+  function automatic q_slices_t q_slices(logic signed [QFineW-1:0] q);
+    q_slices.a = SliceW'(signed'(q[QFineW-1:QLowW+BW]));
+    q_slices.b = {{(SliceW - BW) {1'b0}}, q[QLowW+BW-1:QLowW]};
+    q_slices.c = {{(SliceW - BW) {1'b0}}, q[QLowW-1:DW]};
+    q_slices.d = {{(SliceW - DW) {1'b0}}, q[DW-1:0]};
   endfunction
 
-  function automatic q_square_t q_square_parts(logic signed [QFineW-1:0] q);
-    logic signed [QFineW-QLowW-1:0] q_high;
-    logic signed [QLowW:0] q_low;
-    q_high = q[QFineW-1:QLowW];
-    q_low = {1'b0, q[QLowW-1:0]};
-    q_square_parts.hh = q_high * q_high;
-    q_square_parts.hl = q_high * q_low;
-    q_square_parts.ll = q_low * q_low;
+  function automatic cross_pieces_t cross_pieces(logic signed [QFineW-1:0] q,
+                                                 logic signed [TrackPosW-1:0] m);
+    q_slices_t slices;
+    logic signed [TrackPosW-MLowW-1:0] m_high;
+    logic signed [MLowW:0] m_low;
+    slices = q_slices(q);
+    m_high = m[TrackPosW-1:MLowW];
+    m_low = {1'b0, m[MLowW-1:0]};
+    cross_pieces.a_mh = slices.a * m_high;
+    cross_pieces.b_mh = slices.b * m_high;
+    cross_pieces.a_ml = slices.a * m_low;
+    cross_pieces.b_ml = slices.b * m_low;
+    cross_pieces.c_mh = slices.c * m_high;
+    cross_pieces.d_mh = slices.d * m_high;
+    cross_pieces.c_ml = slices.c * m_low;
+    cross_pieces.d_ml = slices.d * m_low;
+  endfunction
+
+  function automatic q_pieces_t q_pieces(logic signed [QFineW-1:0] q);
+    q_slices_t slices;
+    slices = q_slices(q);
+    q_pieces.aa = slices.a * slices.a;
+    q_pieces.ab = slices.a * slices.b;
+    q_pieces.bb = slices.b * slices.b;
+    q_pieces.ac = slices.a * slices.c;
+    q_pieces.ad = slices.a * slices.d;
+    q_pieces.bc = slices.b * slices.c;
+    q_pieces.bd = slices.b * slices.d;
+    q_pieces.cc = slices.c * slices.c;
+    q_pieces.cd = slices.c * slices.d;
+    q_pieces.dd = slices.d * slices.d;
+  endfunction
+
+  // Join the pieces of a cross product into its parts
+  function automatic cross_t cross_join(cross_pieces_t pieces);
+    cross_join.hh = (CrossPartW'(pieces.a_mh) <<< BW) + CrossPartW'(pieces.b_mh);
+    cross_join.hl = (CrossPartW'(pieces.a_ml) <<< BW) + CrossPartW'(pieces.b_ml);
+    cross_join.lh = (CrossPartW'(pieces.c_mh) <<< DW) + CrossPartW'(pieces.d_mh);
+    cross_join.ll = (CrossPartW'(pieces.c_ml) <<< DW) + CrossPartW'(pieces.d_ml);
+  endfunction
+
+  // Join the pieces of a square; its cross pieces count twice
+  function automatic q_square_t q_square_join(q_pieces_t pieces);
+    q_square_join.hh = (QPartW'(pieces.aa) <<< (2 * BW)) + (QPartW'(pieces.ab) <<< (BW + 1)) +
+        QPartW'(pieces.bb);
+    q_square_join.hl = (QPartW'(pieces.ac) <<< (BW + DW)) + (QPartW'(pieces.ad) <<< BW) +
+        (QPartW'(pieces.bc) <<< DW) + QPartW'(pieces.bd);
+    q_square_join.ll = (QPartW'(pieces.cc) <<< (2 * DW)) + (QPartW'(pieces.cd) <<< (DW + 1)) +
+        QPartW'(pieces.dd);
   endfunction
 
   function automatic m_square_t m_square_parts(logic signed [TrackPosW-1:0] m);
@@ -231,82 +314,96 @@ module pxt_track_rot_sums
     end
   end
 
-  // Form the partial products
+  // Form the pieces of the products
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      qx_my_s2 <= cross_parts(qx_s1, my_s1);
-      qy_mx_s2 <= cross_parts(qy_s1, mx_s1);
-      qx_mx_s2 <= cross_parts(qx_s1, mx_s1);
-      qy_my_s2 <= cross_parts(qy_s1, my_s1);
-      qx_qx_s2 <= q_square_parts(qx_s1);
-      qy_qy_s2 <= q_square_parts(qy_s1);
+      qx_my_s2 <= cross_pieces(qx_s1, my_s1);
+      qy_mx_s2 <= cross_pieces(qy_s1, mx_s1);
+      qx_mx_s2 <= cross_pieces(qx_s1, mx_s1);
+      qy_my_s2 <= cross_pieces(qy_s1, my_s1);
+      qx_qx_s2 <= q_pieces(qx_s1);
+      qy_qy_s2 <= q_pieces(qy_s1);
       mx_mx_s2 <= m_square_parts(mx_s1);
       my_my_s2 <= m_square_parts(my_s1);
     end
   end
 
-  // Sum the parts of equal weight over the two axes
+  // Join the pieces into the partial products
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      sx_s3.hh <= CrossGroupW'(qx_my_s2.hh) - CrossGroupW'(qy_mx_s2.hh);
-      sx_s3.hl <= CrossGroupW'(qx_my_s2.hl) - CrossGroupW'(qy_mx_s2.hl);
-      sx_s3.lh <= CrossGroupW'(qx_my_s2.lh) - CrossGroupW'(qy_mx_s2.lh);
-      sx_s3.ll <= CrossGroupW'(qx_my_s2.ll) - CrossGroupW'(qy_mx_s2.ll);
-      sd_s3.hh <= CrossGroupW'(qx_mx_s2.hh) + CrossGroupW'(qy_my_s2.hh);
-      sd_s3.hl <= CrossGroupW'(qx_mx_s2.hl) + CrossGroupW'(qy_my_s2.hl);
-      sd_s3.lh <= CrossGroupW'(qx_mx_s2.lh) + CrossGroupW'(qy_my_s2.lh);
-      sd_s3.ll <= CrossGroupW'(qx_mx_s2.ll) + CrossGroupW'(qy_my_s2.ll);
-      q2_hh_s3 <= QGroupW'(qx_qx_s2.hh) + QGroupW'(qy_qy_s2.hh);
-      q2_hl_s3 <= QGroupW'(qx_qx_s2.hl) + QGroupW'(qy_qy_s2.hl);
-      q2_ll_s3 <= QGroupW'(qx_qx_s2.ll) + QGroupW'(qy_qy_s2.ll);
-      m2_hh_s3 <= MGroupW'(mx_mx_s2.hh) + MGroupW'(my_my_s2.hh);
-      m2_hl_s3 <= MGroupW'(mx_mx_s2.hl) + MGroupW'(my_my_s2.hl);
-      m2_ll_s3 <= MGroupW'(mx_mx_s2.ll) + MGroupW'(my_my_s2.ll);
+      qx_my_s3 <= cross_join(qx_my_s2);
+      qy_mx_s3 <= cross_join(qy_mx_s2);
+      qx_mx_s3 <= cross_join(qx_mx_s2);
+      qy_my_s3 <= cross_join(qy_my_s2);
+      qx_qx_s3 <= q_square_join(qx_qx_s2);
+      qy_qy_s3 <= q_square_join(qy_qy_s2);
+      mx_mx_s3 <= mx_mx_s2;
+      my_my_s3 <= my_my_s2;
+    end
+  end
+
+  // Sum the parts of equal weight over the two axes
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      sx_s4.hh <= CrossGroupW'(qx_my_s3.hh) - CrossGroupW'(qy_mx_s3.hh);
+      sx_s4.hl <= CrossGroupW'(qx_my_s3.hl) - CrossGroupW'(qy_mx_s3.hl);
+      sx_s4.lh <= CrossGroupW'(qx_my_s3.lh) - CrossGroupW'(qy_mx_s3.lh);
+      sx_s4.ll <= CrossGroupW'(qx_my_s3.ll) - CrossGroupW'(qy_mx_s3.ll);
+      sd_s4.hh <= CrossGroupW'(qx_mx_s3.hh) + CrossGroupW'(qy_my_s3.hh);
+      sd_s4.hl <= CrossGroupW'(qx_mx_s3.hl) + CrossGroupW'(qy_my_s3.hl);
+      sd_s4.lh <= CrossGroupW'(qx_mx_s3.lh) + CrossGroupW'(qy_my_s3.lh);
+      sd_s4.ll <= CrossGroupW'(qx_mx_s3.ll) + CrossGroupW'(qy_my_s3.ll);
+      q2_hh_s4 <= QGroupW'(qx_qx_s3.hh) + QGroupW'(qy_qy_s3.hh);
+      q2_hl_s4 <= QGroupW'(qx_qx_s3.hl) + QGroupW'(qy_qy_s3.hl);
+      q2_ll_s4 <= QGroupW'(qx_qx_s3.ll) + QGroupW'(qy_qy_s3.ll);
+      m2_hh_s4 <= MGroupW'(mx_mx_s3.hh) + MGroupW'(my_my_s3.hh);
+      m2_hl_s4 <= MGroupW'(mx_mx_s3.hl) + MGroupW'(my_my_s3.hl);
+      m2_ll_s4 <= MGroupW'(mx_mx_s3.ll) + MGroupW'(my_my_s3.ll);
     end
   end
 
   // Join the parts in pairs; a square counts its cross part twice
   always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
-      sx_s4.high <= (CrossJoinW'(sx_s3.hh) <<< MLowW) + CrossJoinW'(sx_s3.hl);
-      sx_s4.low  <= (CrossJoinW'(sx_s3.lh) <<< MLowW) + CrossJoinW'(sx_s3.ll);
-      sd_s4.high <= (CrossJoinW'(sd_s3.hh) <<< MLowW) + CrossJoinW'(sd_s3.hl);
-      sd_s4.low  <= (CrossJoinW'(sd_s3.lh) <<< MLowW) + CrossJoinW'(sd_s3.ll);
-      q2_high_s4 <= q2_hh_s3;
-      q2_low_s4  <= (QJoinW'(q2_hl_s3) <<< (QLowW + 1)) + QJoinW'(q2_ll_s3);
-      m2_high_s4 <= m2_hh_s3;
-      m2_low_s4  <= (MJoinW'(m2_hl_s3) <<< (MLowW + 1)) + MJoinW'(m2_ll_s3);
+    if (valid_q[3]) begin
+      sx_s5.high <= (CrossJoinW'(sx_s4.hh) <<< MLowW) + CrossJoinW'(sx_s4.hl);
+      sx_s5.low  <= (CrossJoinW'(sx_s4.lh) <<< MLowW) + CrossJoinW'(sx_s4.ll);
+      sd_s5.high <= (CrossJoinW'(sd_s4.hh) <<< MLowW) + CrossJoinW'(sd_s4.hl);
+      sd_s5.low  <= (CrossJoinW'(sd_s4.lh) <<< MLowW) + CrossJoinW'(sd_s4.ll);
+      q2_high_s5 <= q2_hh_s4;
+      q2_low_s5  <= (QJoinW'(q2_hl_s4) <<< (QLowW + 1)) + QJoinW'(q2_ll_s4);
+      m2_high_s5 <= m2_hh_s4;
+      m2_low_s5  <= (MJoinW'(m2_hl_s4) <<< (MLowW + 1)) + MJoinW'(m2_ll_s4);
     end
   end
 
   // Form the terms of the site
   always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
-      sx_s5 <= (TermW'(sx_s4.high) <<< QLowW) + TermW'(sx_s4.low);
-      sd_s5 <= (TermW'(sd_s4.high) <<< QLowW) + TermW'(sd_s4.low);
-      q2_s5 <= (QTermW'(q2_high_s4) <<< (2 * QLowW)) + QTermW'(q2_low_s4);
-      m2_s5 <= (MTermW'(m2_high_s4) <<< (2 * MLowW)) + MTermW'(m2_low_s4);
+    if (valid_q[4]) begin
+      sx_s6 <= (TermW'(sx_s5.high) <<< QLowW) + TermW'(sx_s5.low);
+      sd_s6 <= (TermW'(sd_s5.high) <<< QLowW) + TermW'(sd_s5.low);
+      q2_s6 <= (QTermW'(q2_high_s5) <<< (2 * QLowW)) + QTermW'(q2_low_s5);
+      m2_s6 <= (MTermW'(m2_high_s5) <<< (2 * MLowW)) + MTermW'(m2_low_s5);
     end
   end
 
   // Accumulate the lower halves, then the upper halves with the carries
-  assign sx_wide    = RotSumW'(sx_s5);
-  assign sd_wide    = RotSumW'(sd_s5);
+  assign sx_wide    = RotSumW'(sx_s6);
+  assign sd_wide    = RotSumW'(sd_s6);
   assign sx_low_sum = {1'b0, sx_low_q} + {1'b0, sx_wide[SumLowW-1:0]};
   assign sd_low_sum = {1'b0, sd_low_q} + {1'b0, sd_wide[SumLowW-1:0]};
-  assign q2_low_sum = {1'b0, q2_low_q} + {1'b0, q2_s5[Q2LowW-1:0]};
-  assign m2_low_sum = {1'b0, m2_low_q} + {1'b0, m2_s5[M2LowW-1:0]};
+  assign q2_low_sum = {1'b0, q2_low_q} + {1'b0, q2_s6[Q2LowW-1:0]};
+  assign m2_low_sum = {1'b0, m2_low_q} + {1'b0, m2_s6[M2LowW-1:0]};
 
   always_ff @(posedge clk) begin
-    if (valid_q[4]) begin
-      sx_high_s6  <= sx_wide[RotSumW-1:SumLowW];
-      sd_high_s6  <= sd_wide[RotSumW-1:SumLowW];
-      q2_high_s6  <= Q2HighW'(q2_s5 >>> Q2LowW);
-      m2_high_s6  <= M2HighW'(m2_s5 >>> M2LowW);
-      sx_carry_s6 <= sx_low_sum[SumLowW];
-      sd_carry_s6 <= sd_low_sum[SumLowW];
-      q2_carry_s6 <= q2_low_sum[Q2LowW];
-      m2_carry_s6 <= m2_low_sum[M2LowW];
+    if (valid_q[5]) begin
+      sx_high_s7  <= sx_wide[RotSumW-1:SumLowW];
+      sd_high_s7  <= sd_wide[RotSumW-1:SumLowW];
+      q2_high_s7  <= Q2HighW'(q2_s6 >>> Q2LowW);
+      m2_high_s7  <= M2HighW'(m2_s6 >>> M2LowW);
+      sx_carry_s7 <= sx_low_sum[SumLowW];
+      sd_carry_s7 <= sd_low_sum[SumLowW];
+      q2_carry_s7 <= q2_low_sum[Q2LowW];
+      m2_carry_s7 <= m2_low_sum[M2LowW];
     end
   end
 
@@ -332,17 +429,17 @@ module pxt_track_rot_sums
       m2_high_q <= '0;
       count_q   <= '0;
     end else begin
-      if (valid_q[4]) begin
+      if (valid_q[5]) begin
         sx_low_q <= sx_low_sum[SumLowW-1:0];
         sd_low_q <= sd_low_sum[SumLowW-1:0];
         q2_low_q <= q2_low_sum[Q2LowW-1:0];
         m2_low_q <= m2_low_sum[M2LowW-1:0];
       end
-      if (valid_q[5]) begin
-        sx_high_q <= sx_high_q + sx_high_s6 + SumHighW'(sx_carry_s6);
-        sd_high_q <= sd_high_q + sd_high_s6 + SumHighW'(sd_carry_s6);
-        q2_high_q <= q2_high_q + q2_high_s6 + Q2HighW'(q2_carry_s6);
-        m2_high_q <= m2_high_q + m2_high_s6 + M2HighW'(m2_carry_s6);
+      if (valid_q[6]) begin
+        sx_high_q <= sx_high_q + sx_high_s7 + SumHighW'(sx_carry_s7);
+        sd_high_q <= sd_high_q + sd_high_s7 + SumHighW'(sd_carry_s7);
+        q2_high_q <= q2_high_q + q2_high_s7 + Q2HighW'(q2_carry_s7);
+        m2_high_q <= m2_high_q + m2_high_s7 + M2HighW'(m2_carry_s7);
         count_q   <= count_q + 1'b1;
       end
     end

@@ -3,7 +3,7 @@
 bind pxt_track_cordic pxt_track_rot_chk #(
     .Kind   ("run"),
     .ResultW($bits({cordic_sin, cordic_cos, cordic_delta, cordic_mag})),
-    .Cycles (40)
+    .Cycles (80)
 ) u_pxt_track_rot_chk (
     .clk   (clk),
     .rst_n (rst_n),

@@ -9,9 +9,9 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 import rot_arith
 
 CLK_NS = 3
-CORDIC_LIMIT = 40
+CORDIC_LIMIT = 80
 TURN_LATENCY = 5
-SUMS_LATENCY = 7
+SUMS_LATENCY = 8
 RESID_LATENCY = 4
 TURN = 1 << 24
 QUARTER = 1 << 22

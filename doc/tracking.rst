@@ -625,8 +625,9 @@ Timing
 The turns share one pipeline at one track a cycle: the predictions of step
 3, the turn of the matched sites for the sums as their match beats arrive,
 the turn back of the kept ions, and the two output turns of step 8. Sine,
-cosine, angle and magnitude come from one iterative CORDIC unit of one
-iteration a cycle, which runs at most four times a frame (``theta_p``, the
+cosine, angle and magnitude come from one iterative CORDIC unit, which
+takes two cycles an iteration (65 cycles a run) and runs at most four times
+a frame (``theta_p``, the
 sums, ``theta``, ``theta + omega``). The match beats are held in the track
 table until the lock decision, and the update then reads them back. In
 rotating mode a frame therefore spends about ``3 * S + 2 * N`` cycles in

@@ -71,6 +71,7 @@ module pxt_top_cov
   logic [  SpeciesW-1:0]                rec_species      [MaxIons];
   logic [   MaxIons-1:0]                rec_held;
   logic [   MaxIons-1:0]                rec_coasting;
+  // Set for a record of 2D or rotating mode
   logic                                 rec_mode;
   logic                                 rec_done;
   logic [ FrameNumW-1:0]                rec_frame;
@@ -213,7 +214,7 @@ module pxt_top_cov
       if (state_result_rec_valid && state_result_rec_ready) begin
         rec_word <= state_result_rec.last ? 8'd0 : rec_word + 8'd1;
         if (rec_word == 8'd0) begin
-          rec_mode <= state_result_rec.data[FlagMode];
+          rec_mode <= |state_result_rec.data[FlagMode+1:FlagMode];
           rec_ions <= state_result_rec.data[RecIonsLsb+:IonCntW];
         end
         if (rec_word == 8'd2) begin

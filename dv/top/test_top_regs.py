@@ -23,10 +23,13 @@ STATE_REGISTERS = ("STATE_ENABLE", "STATE_APERTURE", "STATE_WEIGHT", "STATE_RATE
 
 def all_addresses():
     addresses = {name: getattr(REGS, name) for name in REGISTERS}
-    addresses.update(name_address for name_address in REGS.counters() if name_address[0] != "CNT_STATE_DROPPED")
+    # The state and rotation counters stand with their own registers, so the
+    # random accesses below keep their order
+    addresses.update(name_address for name_address in REGS.counters()
+                     if name_address[0] != "CNT_STATE_DROPPED" and not name_address[0].startswith("CNT_ROT_"))
     for site in (0, 1, 31, 63):
         addresses[f"GATE{site}"] = REGS.GATE(site)
-    for offset, name in ((0x018, "HOLE_A"), (0x0D0, "HOLE_B"), (0x14C, "HOLE_C"), (0x500, "HOLE_D")):
+    for offset, name in ((0x018, "HOLE_A"), (0x0D0, "HOLE_B"), (0x158, "HOLE_C"), (0x500, "HOLE_D")):
         addresses[name] = offset
     addresses["TMPL_FIRST"] = REGS.TMPL_BASE
     addresses["TMPL_LAST"] = REGS.TMPL_END & ~3
@@ -43,7 +46,7 @@ def state_addresses():
         addresses[f"STATE_BRIGHT{species}"] = REGS.STATE_BRIGHT(species)
         addresses[f"STATE_BAND{species}"] = REGS.STATE_BAND(species)
     addresses["HOLE_E"] = 0x17C
-    addresses["HOLE_F"] = 0x1F0
+    addresses["HOLE_F"] = 0x20C
     return addresses
 
 
@@ -151,10 +154,10 @@ async def register_access(dut):
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def version_reads_release(dut):
-    """VERSION reads release 1.2 (micromotion estimator) through the header's fields, and writes to it are refused"""
+    """VERSION reads release 1.3 (rotating-frame tracking) through the header's fields, and writes to it are refused"""
     tb = PxtTb(dut, seed_from_env(1102))
     await tb.start()
-    release = (1, 2)
+    release = (1, 3)
     value = await tb.read_ok(REGS.VERSION)
     major = REGS.field(value, REGS.VERSION_MAJOR_MASK)
     minor = REGS.field(value, REGS.VERSION_MINOR_MASK)

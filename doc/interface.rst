@@ -1157,7 +1157,8 @@ that finds the event queue (eight entries) full is dropped and counted. Every
 other kind changes the sequencer's picture of the crystal and is never lost.
 When the queue is full such an event is merged into a pending register of its
 kind, which keeps the frame number and payload of the latest event and counts
-the merges. Events leave in the order in which they were raised, except that
+the merges. A rotation pending register keeps the OR of the payloads it
+collected instead, so a loss followed by a lock shows both bits. Events leave in the order in which they were raised, except that
 the events merged into one pending register leave as one message at the
 position of the first of them. A frame-done event raised while any pending
 register is occupied is dropped and counted.

@@ -242,7 +242,13 @@ module pxt_result_events
             end
             order_cnt_d = order_cnt_d + 1'b1;
           end else begin
-            pend_d[p].payload   = raise_event[i].payload;
+            // A merged rotation event keeps every outcome it collected, so a
+            // loss followed by a lock still shows the loss
+            if (raise_event[i].kind == EvRotation) begin
+              pend_d[p].payload = pend_d[p].payload | raise_event[i].payload;
+            end else begin
+              pend_d[p].payload = raise_event[i].payload;
+            end
             pend_d[p].frame_num = raise_event[i].frame_num;
             if (pend_d[p].merged != MergeMax) begin
               pend_d[p].merged = pend_d[p].merged + 1'b1;

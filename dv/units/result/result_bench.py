@@ -102,7 +102,9 @@ class EventModel:
                     if kind in self.pending:
                         entry = self.pending[kind]
                         entry[0] = min(entry[0] + 1, MERGE_MAX)
-                        entry[1], entry[2] = payload, frame
+                        # A merged rotation event keeps every outcome it collected
+                        entry[1] = payload | entry[1] if kind == EV_ROTATION else payload
+                        entry[2] = frame
                         entry[3] += 1
                     else:
                         self.pending[kind] = [1, payload, frame, 1]

@@ -138,7 +138,8 @@ async def test_rotation_order(dut):
     await bench.run_until_idle()
     got = kinds_of(bench)
     want = [(EV_ERROR, 0, ERR_LONG_LINE, 90 + n) for n in range(QUEUE_DEPTH)]
-    want += [(EV_ROTATION, 3, 0, 105), (EV_ION_LOST, 1, 33, 101), (EV_REORDER, 1, 0x000555, 101),
+    # The rotation register keeps the OR of the payloads it collected
+    want += [(EV_ROTATION, 3, LOST | LOCKED, 105), (EV_ION_LOST, 1, 33, 101), (EV_REORDER, 1, 0x000555, 101),
              (EV_MOTION, 1, 12 | RISE, 102), (EV_ERROR, 1, ERR_LONG_LINE, 102),
              (EV_ORDER_ACQUIRED, 1, 0x000101, 103)]
     dut._log.info("events %s", got[QUEUE_DEPTH:])

@@ -6,6 +6,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 import cal_model
+import rot_arith
 import state_model
 
 MASK32 = 0xFFFFFFFF
@@ -22,11 +23,17 @@ SH_TMPL = 0x044
 SH_PSF = 0x048
 SH_WIN_ORIGIN = 0x04C
 SH_WIN_SIZE = 0x050
+SH_ROT_CENTER_X = 0x054
+SH_ROT_CENTER_Y = 0x058
+SH_ROT_STEP = 0x05C
 ACT_MODE = 0x060
 ACT_TMPL = 0x064
 ACT_PSF = 0x068
 ACT_WIN_ORIGIN = 0x06C
 ACT_WIN_SIZE = 0x070
+ACT_ROT_CENTER_X = 0x074
+ACT_ROT_CENTER_Y = 0x078
+ACT_ROT_STEP = 0x07C
 CAL_CTRL = 0x080
 CAL_OFFSET = 0x084
 CAL_GAIN = 0x088
@@ -61,6 +68,13 @@ MOTION_CTRL = 0x1D0
 MOTION_RATE = 0x1D4
 MOTION_CONVERGE = 0x1D8
 MOTION_LIMIT_BASE = 0x1E0
+ROT_GAIN = 0x1F0
+ROT_MIN = 0x1F4
+ROT_LIMIT = 0x1F8
+ROT_RESIDUAL = 0x1FC
+ROT_COAST = 0x200
+ROT_ANGLE = 0x204
+ROT_RATE = 0x208
 GATE_BASE = 0x400
 GATE_COUNT = 64
 TMPL_BASE = 0x1000
@@ -72,7 +86,7 @@ MAX_SPECIES = 4
 
 ID_VALUE = 0x50585431
 VERSION_MAJOR = 1
-VERSION_MINOR = 2
+VERSION_MINOR = 3
 VERSION_VALUE = VERSION_MAJOR << 16 | VERSION_MINOR
 CTRL_ENABLE = 1 << 0
 CTRL_COMMIT = 1 << 1
@@ -101,6 +115,9 @@ COUNTER_NAMES = [
     "CNT_REORDERS",
     "CNT_TMPL_REFUSED",
     "CNT_STATE_DROPPED",
+    "CNT_ROT_COASTED",
+    "CNT_ROT_REJECTED",
+    "CNT_ROT_LOST",
 ]
 COUNTER_BASE = 0x100
 COUNTER_ADDRESSES = {COUNTER_BASE + 4 * k: name for k, name in enumerate(COUNTER_NAMES)}
@@ -128,6 +145,11 @@ EV_ERROR = 4
 EV_ORDER_REPORT = 5
 EV_STATE_REPORT = 6
 EV_MOTION = 7
+EV_ROTATION = 8
+
+# Rotation event payload
+ROT_EVENT_LOCKED = 1 << 0
+ROT_EVENT_LOST = 1 << 1
 
 ERR_SHORT_LINE = 0
 ERR_LONG_LINE = 1
@@ -175,6 +197,9 @@ ALARM_RISE = 1 << 6
 
 MAX_CANDIDATES = 128
 MAX_IONS = 64
+MODE_LINEAR = 0
+MODE_2D = 1
+MODE_ROTATING = 2
 COST_FORBIDDEN = 0xFFFF
 EVENT_QUEUE_DEPTH = 8
 
@@ -462,12 +487,24 @@ class Track:
 
 @dataclass
 class TrackConfig:
+    """The frame's active set as the track table uses it.
+
+    rot_center_x and rot_center_y are unsigned Q16.8 sensor coordinates and
+    rot_step a binary angle per frame (2^24 a turn), given as the register
+    value or as a signed integer."""
     mode: int = 0
     ion_count: int = 1
     width: int = 128
     height: int = 64
     x0: int = 0
     y0: int = 0
+    rot_center_x: int = 0
+    rot_center_y: int = 0
+    rot_step: int = 0
+
+    def rot_offset(self):
+        """Lab offset (OX, OY) of the frame, Q.8 window coordinates of the centre."""
+        return self.rot_center_x - 256 * self.x0, self.rot_center_y - 256 * self.y0
 
 
 def coast_limits(value):
@@ -495,6 +532,22 @@ class MotionParams:
 
 
 @dataclass
+class RotationParams:
+    """ROT_GAIN, ROT_MIN, ROT_LIMIT, ROT_RESIDUAL and ROT_COAST as the track table samples them."""
+    gain: int = 0x20
+    min_tracks: int = 3
+    limit: int = 0x040000
+    residual: int = 0x0100
+    coast: int = 3
+
+    @classmethod
+    def from_registers(cls, live):
+        return cls(gain=live[ROT_GAIN] & 0xFF, min_tracks=live[ROT_MIN] & 0x7F,
+                   limit=live[ROT_LIMIT] & 0x7FFFFF, residual=live[ROT_RESIDUAL] & 0xFFFF,
+                   coast=live[ROT_COAST] & 0xF)
+
+
+@dataclass
 class TrackParams:
     alpha: int = 0x80
     beta: int = 0x40
@@ -503,6 +556,7 @@ class TrackParams:
     skip_ion: int = 0x100
     gates: tuple = (0xFFFF,) * GATE_COUNT
     motion: MotionParams = field(default_factory=MotionParams)
+    rotation: RotationParams = field(default_factory=RotationParams)
 
     def limit_of(self, species):
         """Coast limit of a species; an int coast_limit holds for every species."""
@@ -539,8 +593,126 @@ class StateJob:
         return len(self.sites)
 
 
+# Rotation word 1 status bits, from bit 48
+ROT_ACCEPTED = 1 << 0
+ROT_COASTED = 1 << 1
+ROT_REJECTED = 1 << 2
+ROT_LOST = 1 << 3
+ROT_ACQUIRED = 1 << 4
+ROT_LOCKED = 1 << 5
+ROT_REJECTS_MAX = 15
+ROT_RESIDUAL_MAX = (1 << 24) - 1
+
+
+@dataclass
+class RotationState:
+    """Rotating-frame state of the track table between frames."""
+    theta: int = 0
+    omega: int = 0
+    last_frame: int = None
+    rejects: int = 0
+    locked: bool = False
+    lost: bool = False
+
+
+@dataclass
+class RotationSums:
+    """Exact sums of step 5 over the matched sites."""
+    n: int = 0
+    sx: int = 0
+    sd: int = 0
+    q2: int = 0
+    m2: int = 0
+
+    def add(self, q, m):
+        self.n += 1
+        self.sx += q[0] * m[1] - q[1] * m[0]
+        self.sd += q[0] * m[0] + q[1] * m[1]
+        self.q2 += q[0] * q[0] + q[1] * q[1]
+        self.m2 += m[0] * m[0] + m[1] * m[1]
+
+
+@dataclass
+class RotationFrame:
+    """What one rotating-mode frame did to the rotation, with the values behind it.
+
+    Lists per site are in the site order after step 1 (the tracks the
+    frame starts from), lists per ion in sorted order. turned is empty on a
+    rejected frame, whose ions are not turned back."""
+    status: int
+    theta: int
+    omega: int
+    theta_p: int
+    k: int
+    sums: RotationSums
+    delta: int = 0
+    magnitude: int = 0
+    residual: int = 0
+    offset: tuple = (0, 0)
+    tracks_before: list = field(default_factory=list)
+    predictions: list = field(default_factory=list)
+    lab: list = field(default_factory=list)
+    fine: list = field(default_factory=list)
+    relative: list = field(default_factory=list)
+    turned: list = field(default_factory=list)
+    match: list = field(default_factory=list)
+    events: list = field(default_factory=list)
+
+    @property
+    def accepted(self):
+        return bool(self.status & ROT_ACCEPTED)
+
+    @property
+    def coasted(self):
+        return bool(self.status & ROT_COASTED)
+
+    @property
+    def rejected(self):
+        return bool(self.status & ROT_REJECTED)
+
+    @property
+    def lost(self):
+        return bool(self.status & ROT_LOST)
+
+    @property
+    def acquired(self):
+        return bool(self.status & ROT_ACQUIRED)
+
+    @property
+    def locked(self):
+        return bool(self.status & ROT_LOCKED)
+
+    def words(self):
+        """The record's two rotation words."""
+        word0 = (self.theta & 0xFFFFFF | (self.omega & 0xFFFFFF) << 24
+                 | min(self.k, 255) << 48 | (self.sums.n & 0x7F) << 56)
+        word1 = (self.delta & 0xFFFFFF | min(self.residual, ROT_RESIDUAL_MAX) << 24
+                 | (self.status & 0x3F) << 48)
+        return [word0, word1]
+
+
+def decode_rotation_words(word0, word1):
+    """Fields of the two rotation words of a record, as a dict."""
+    return {
+        "theta": word0 & 0xFFFFFF,
+        "omega": rot_arith.signed24(word0 >> 24),
+        "k": word0 >> 48 & 0xFF,
+        "tracks_used": word0 >> 56 & 0x7F,
+        "delta": rot_arith.signed24(word1),
+        "residual": word1 >> 24 & 0xFFFFFF,
+        "status": word1 >> 48 & 0x3F,
+    }
+
+
 @dataclass
 class TrackResult:
+    """One frame of the track table.
+
+    matched and total_cost are the record's header fields, which are 0 on a
+    rejected rotating-mode frame, while match keeps the assignment's answer.
+    events lists (kind, payload) in the order the track table raises them:
+    the rotation event, then ion-lost and motion events. rotation is None
+    outside rotating mode."""
     words: list
     lost_sites: list
     match: list
@@ -552,6 +724,8 @@ class TrackResult:
     answer: object = None
     job: StateJob = None
     motion_events: list = field(default_factory=list)
+    rotation: RotationFrame = None
+    events: list = field(default_factory=list)
 
 
 def ions_from_candidates(candidates):
@@ -574,8 +748,53 @@ class SearchParams:
     reorder_frames: int = 2
 
 
+def rot_turn8(sin, cos, x, y, back=False):
+    """A Q.8 vector turned and rounded to Q.8 per axis."""
+    tx, ty = rot_arith.turn(sin, cos, x, y, back)
+    return rot_arith.round8(tx), rot_arith.round8(ty)
+
+
+def rot_relative(ion, offset):
+    """Position m of an ion relative to the centre."""
+    return rot_arith.sat20(ion.x - offset[0]), rot_arith.sat20(ion.y - offset[1])
+
+
+def rot_lab(sin, cos, x, y, offset):
+    """Rotating-frame position turned into the window, sat20(round8(turn) + O) per axis."""
+    tx, ty = rot_turn8(sin, cos, x, y)
+    return rot_arith.sat20(tx + offset[0]), rot_arith.sat20(ty + offset[1])
+
+
 class Tracker:
-    """Track table with its assignment and permutation search, one call of process() per frame."""
+    """Track table with its assignment and permutation search, one call of process() per frame.
+
+    process(frame_num, config, params, ions, status=0, search=None) runs one
+    frame that was not aborted and returns a TrackResult.
+
+    * frame_num is the frame's number. Aborted frames are never passed in,
+      but their numbers count, so in rotating mode k is the distance from
+      the last frame passed in.
+    * config is a TrackConfig: MODE (0 linear, 1 2D, 2 rotating),
+      ION_COUNT, the window size and origin, and in rotating mode the
+      centre (ROT_CENTER_X, ROT_CENTER_Y) and ROT_STEP.
+    * params is a TrackParams with the live parameters, the five ROT_*
+      registers in params.rotation (RotationParams).
+    * ions is a list of Ion in arrival order: x and y in unsigned Q10.8
+      window coordinates, species, score, margin, scores and the fitter's
+      flags and motion estimate.
+    * status is the end beat's frame status, search a SearchParams.
+
+    The result holds the record words (6 + 3 * ION_COUNT, the two rotation
+    words last), the events in the order raised, the lost sites, the
+    matching and costs, the search's answer and the state job. In rotating
+    mode result.rotation is a RotationFrame: status bits (ROT_ACCEPTED and
+    so on), theta and omega after the frame, theta_p, k, the sums, delta,
+    magnitude and residual, and per site and per ion the predictions, lab
+    predictions, fine predictions, relative and turned-back ion positions.
+    Between frames, tracks holds the tracks (rotating-frame position and
+    velocity in rotating mode) and rotation the RotationState (theta,
+    omega, last frame number, rejects, locked and the pending clear).
+    """
 
     def __init__(self):
         self.reset()
@@ -586,8 +805,11 @@ class Tracker:
         self.tracks = []
         self.previous_key = None
         self.previous_origin = None
+        self.previous_step = None
         self.job = None
         self.search = perm_model.PermSearch()
+        self.rotation = RotationState()
+        self.last_answer = None
 
     def search_frame(self, frame_num, config, search, cleared):
         """Job and site beats of step 9, and the search's answer."""
@@ -610,7 +832,17 @@ class Tracker:
             beats.append(beat)
         return self.search.frame(job, beats)
 
+    def held_answer(self):
+        """Answer shown by a rejected frame: the last one, with the declared and acquired bits cleared."""
+        import dataclasses
+
+        last = self.last_answer
+        return dataclasses.replace(last, word2=last.word2 & ~(3 << 56), events=[], acquired=[],
+                                   declared=False)
+
     def process(self, frame_num, config, params, ions, status=0, search=None):
+        rotating = config.mode == MODE_ROTATING
+        rot = self.rotation
         status &= ~STATUS_TRACKS_CLEARED
         if len(ions) > MAX_IONS:
             status |= STATUS_ION_OVERFLOW
@@ -618,16 +850,22 @@ class Tracker:
         if any(ion.crowded for ion in ions):
             status |= STATUS_CROWDED
 
-        # Clear on a new mode or ion count
+        # Clear on a new mode or ion count, and after a lost rotation
         key = (config.mode, config.ion_count)
-        if key != self.previous_key:
+        if key != self.previous_key or (rotating and rot.lost):
             self.tracks = []
             status |= STATUS_TRACKS_CLEARED
+            if rotating:
+                rot.lost = False
         self.previous_key = key
+        cleared = bool(status & STATUS_TRACKS_CLEARED)
+        step = rot_arith.wrap24(config.rot_step)
+        step_changed = step != self.previous_step
+        self.previous_step = step
 
-        # Shift every track by a move of the window origin
+        # Shift every track by a move of the window origin, not in rotating mode
         origin = (config.x0, config.y0)
-        if self.previous_origin is not None and origin != self.previous_origin:
+        if not rotating and self.previous_origin is not None and origin != self.previous_origin:
             shift_x = (config.x0 - self.previous_origin[0]) * 256
             shift_y = (config.y0 - self.previous_origin[1]) * 256
             for track in self.tracks:
@@ -643,17 +881,42 @@ class Tracker:
         # Sort ions by x, stable
         ions = sorted(ions, key=lambda ion: ion.x)
 
+        # Step and turn the predictions onto the centre
+        frame = None
+        cost_predictions = predictions
+        if rotating:
+            frame = self._rotation_predict(frame_num, config, ions, predictions, cleared,
+                                           step_changed)
+            cost_predictions = frame.lab
+
         # Cost and assignment
         costs = [
             [cost_value(ion, px, py, params.gates[i]) for ion in ions]
-            for i, (px, py) in enumerate(predictions)
+            for i, (px, py) in enumerate(cost_predictions)
         ]
-        if config.mode == 1:
+        if config.mode != MODE_LINEAR:
             match, total_cost = km_assign(costs, params.skip_site, params.skip_ion, len(ions))
         else:
             match, total_cost = dp_assign(costs, params.skip_site, params.skip_ion, len(ions))
         for i, track in enumerate(self.tracks):
             track.origin = i
+        matched = sum(1 for j in match if j is not None)
+
+        # Sums and lock rule
+        measured = [(ion.x, ion.y) for ion in ions]
+        events = []
+        if rotating:
+            frame.match = list(match)
+            if not frame.acquired:
+                self._rotation_lock(frame, params.rotation, len(self.tracks))
+            events += [(EV_ROTATION, payload) for payload in frame.events]
+            if frame.rejected:
+                return self._rejected(frame_num, config, params, ions, status, match, costs,
+                                      frame, events)
+            sin, cos = rot_arith.sincos(frame.theta)
+            frame.turned = [tuple(rot_arith.sat20(v) for v in rot_turn8(sin, cos, mx, my, back=True))
+                            for mx, my in frame.relative]
+            measured = frame.turned
 
         # Update matched sites, coast the others
         survivors = []
@@ -664,9 +927,10 @@ class Tracker:
             track.new = False
             if j is not None:
                 ion = ions[j]
+                mx, my = measured[j]
                 used.add(j)
-                rx = ion.x - px
-                ry = ion.y - py
+                rx = mx - px
+                ry = my - py
                 track.x = _saturate(px + ((params.alpha * rx + 128) >> 8), 20)
                 track.y = _saturate(py + ((params.alpha * ry + 128) >> 8), 20)
                 track.vx = _saturate(track.vx + ((params.beta * rx + 128) >> 8), 16)
@@ -686,6 +950,7 @@ class Tracker:
                 lost_sites.append(i)
             else:
                 survivors.append(track)
+        events += [(EV_ION_LOST, site) for site in lost_sites]
 
         # Start new tracks from unmatched ions
         fresh = []
@@ -694,7 +959,8 @@ class Tracker:
                 continue
             if len(survivors) + len(fresh) >= config.ion_count:
                 break
-            fresh.append(Track(x=ion.x, y=ion.y, species=ion.species, new=True, ion=ion))
+            mx, my = measured[j]
+            fresh.append(Track(x=mx, y=my, species=ion.species, new=True, ion=ion))
 
         # Merge survivors and new tracks by x, survivors first on a tie
         merged = []
@@ -714,23 +980,138 @@ class Tracker:
             change = motion_update(track, params.motion)
             if change is not None:
                 motion_events.append(site | (ALARM_RISE if change else 0))
+        events += [(EV_MOTION, payload) for payload in motion_events]
 
-        matched = sum(1 for j in match if j is not None)
-        answer = self.search_frame(frame_num, config, search or SearchParams(),
-                                   bool(status & STATUS_TRACKS_CLEARED))
+        answer = self.search_frame(frame_num, config, search or SearchParams(), cleared)
+        self.last_answer = answer
+        positions = rotation_words = None
+        if rotating:
+            positions = self._rotation_positions(config, frame.theta)
+            rotation_words = frame.words()
         words = self.record_words(frame_num, config, status, len(ions), matched, total_cost, answer,
-                                  params.motion)
-        self.job = self.state_job(frame_num, config, bool(status & STATUS_TRACKS_CLEARED), answer)
+                                  params.motion, positions, rotation_words)
+        self.job = self.state_job(frame_num, config, cleared, answer,
+                                  self._rotation_job_predictions(config, frame) if rotating else None)
         return TrackResult(words=words, lost_sites=lost_sites, match=match,
                            total_cost=total_cost, matched=matched, status=status,
                            ions=ions, costs=costs, answer=answer, job=self.job,
-                           motion_events=motion_events)
+                           motion_events=motion_events, rotation=frame, events=events)
 
-    def state_job(self, frame_num, config, cleared, answer=None):
-        """Job and site beats that the track table sends the state discriminator."""
+    # Rotating mode
+
+    def _rotation_predict(self, frame_num, config, ions, predictions, cleared, step_changed):
+        """Steps 1 to 3 of rotating mode: acquire, or step theta and turn the predictions."""
+        rot = self.rotation
+        offset = config.rot_offset()
+        relative = [rot_relative(ion, offset) for ion in ions]
+        tracks_before = [(t.x, t.y, t.vx, t.vy) for t in self.tracks]
+        if cleared:
+            rot.theta = 0
+            rot.omega = rot_arith.signed24(config.rot_step)
+            rot.rejects = 0
+            rot.locked = False
+            rot.last_frame = frame_num
+            return RotationFrame(status=ROT_ACQUIRED, theta=0, omega=rot.omega, theta_p=0, k=0,
+                                 sums=RotationSums(), offset=offset, relative=relative)
+        if step_changed:
+            rot.omega = rot_arith.signed24(config.rot_step)
+        k = (frame_num - rot.last_frame) & MASK32
+        theta_p = rot_arith.wrap24(rot.theta + (k % rot_arith.TURN) * rot.omega)
+        rot.last_frame = frame_num
+        sin, cos = rot_arith.sincos(theta_p)
+        lab = []
+        fine = []
+        for px, py in predictions:
+            tx, ty = rot_arith.turn(sin, cos, px, py)
+            lab.append((rot_arith.sat20(rot_arith.round8(tx) + offset[0]),
+                        rot_arith.sat20(rot_arith.round8(ty) + offset[1])))
+            fine.append((rot_arith.round16(tx), rot_arith.round16(ty)))
+        return RotationFrame(status=0, theta=theta_p, omega=rot.omega, theta_p=theta_p, k=k,
+                             sums=RotationSums(), offset=offset, tracks_before=tracks_before,
+                             predictions=list(predictions), lab=lab, fine=fine, relative=relative)
+
+    def _rotation_lock(self, frame, params, held):
+        """Steps 5 and 6: the sums over the matched sites and the lock rule."""
+        rot = self.rotation
+        sums = frame.sums
+        for i, j in enumerate(frame.match):
+            if j is not None:
+                sums.add(frame.fine[i], frame.relative[j])
+        n = sums.n
+        if n < params.min_tracks or 2 * n < held:
+            frame.status = ROT_COASTED
+            rot.theta = frame.theta_p
+            frame.theta, frame.omega = rot.theta, rot.omega
+            return
+        delta, magnitude = rot_arith.vector(sums.sd, sums.sx)
+        residual = rot_arith.residual(sums.q2, sums.m2, magnitude)
+        frame.delta, frame.magnitude, frame.residual = delta, magnitude, residual
+        if abs(delta) <= params.limit and residual <= params.residual * n:
+            rot.theta = rot_arith.wrap24(frame.theta_p + delta)
+            rot.omega = rot_arith.signed24(rot.omega + ((params.gain * delta + 128) >> 8))
+            rot.rejects = 0
+            frame.status = ROT_ACCEPTED
+            if not rot.locked:
+                rot.locked = True
+                frame.status |= ROT_LOCKED
+                frame.events.append(ROT_EVENT_LOCKED)
+        else:
+            rot.theta = frame.theta_p
+            rot.rejects = min(rot.rejects + 1, ROT_REJECTS_MAX)
+            frame.status = ROT_REJECTED
+            # Declare the loss once the count reaches the limit, also a limit lowered below it
+            if rot.rejects >= params.coast:
+                rot.rejects = 0
+                rot.lost = True
+                frame.status |= ROT_LOST
+                frame.events.append(ROT_EVENT_LOST)
+        frame.theta, frame.omega = rot.theta, rot.omega
+
+    def _rotation_positions(self, config, theta):
+        """Record positions of the held tracks, turned by theta into the window."""
+        sin, cos = rot_arith.sincos(theta)
+        offset = config.rot_offset()
+        positions = []
+        for track in self.tracks:
+            tx, ty = rot_turn8(sin, cos, track.x, track.y)
+            positions.append((tx + offset[0], ty + offset[1]))
+        return positions
+
+    def _rotation_job_predictions(self, config, frame):
+        """Predictions of the state job, one step ahead at theta + omega."""
+        sin, cos = rot_arith.sincos(rot_arith.wrap24(frame.theta + frame.omega))
+        offset = config.rot_offset()
+        return [rot_lab(sin, cos, _saturate(t.x + t.vx, 20), _saturate(t.y + t.vy, 20), offset)
+                for t in self.tracks]
+
+    def _rejected(self, frame_num, config, params, ions, status, match, costs, frame, events):
+        """A rejected frame: no track changes, the search is skipped, the record shows the tracks held."""
+        for site, track in enumerate(self.tracks):
+            track.new = False
+            track.ion = None
+            track.origin = site
+        answer = self.held_answer()
+        positions = self._rotation_positions(config, frame.theta)
+        words = self.record_words(frame_num, config, status, len(ions), 0, 0, answer, params.motion,
+                                  positions, frame.words())
+        self.job = self.state_job(frame_num, config, False, answer,
+                                  self._rotation_job_predictions(config, frame))
+        return TrackResult(words=words, lost_sites=[], match=list(match), total_cost=0, matched=0,
+                           status=status, ions=ions, costs=costs, answer=answer, job=self.job,
+                           motion_events=[], rotation=frame, events=events)
+
+    def state_job(self, frame_num, config, cleared, answer=None, predictions=None):
+        """Job and site beats that the track table sends the state discriminator.
+
+        predictions replaces sat20(pos + vel) of every site (rotating mode)."""
         sites = []
         for site, track in enumerate(self.tracks):
             confirmed, conf_species = answer.site_flags(site) if answer else (0, 0)
+            if predictions is not None:
+                pred_x, pred_y = predictions[site]
+            else:
+                pred_x = _saturate(track.x + track.vx, 20)
+                pred_y = _saturate(track.y + track.vy, 20)
             sites.append(StateSite(
                 site=site,
                 origin=0 if track.origin is None else track.origin,
@@ -738,15 +1119,18 @@ class Tracker:
                 species=track.species,
                 confirmed=bool(confirmed),
                 conf_species=conf_species if confirmed else 0,
-                pred_x=_saturate(track.x + track.vx, 20),
-                pred_y=_saturate(track.y + track.vy, 20),
+                pred_x=pred_x,
+                pred_y=pred_y,
             ))
         return StateJob(frame_num=frame_num, mode=config.mode, ion_count=config.ion_count,
                         x0=config.x0, y0=config.y0, cleared=cleared, sites=sites)
 
     def record_words(self, frame_num, config, status, ion_total, matched, total_cost, answer=None,
-                     motion=None):
-        """Record words; answer is the permutation search's answer for the frame."""
+                     motion=None, positions=None, rotation_words=None):
+        """Record words; answer is the permutation search's answer for the frame.
+
+        positions replaces the track positions before the clamp (rotating
+        mode), and rotation_words the two zero words that end the record."""
         motion = motion or MotionParams()
         held = len(self.tracks)
         header = [
@@ -754,7 +1138,7 @@ class Tracker:
             | (config.ion_count & 0xFF) << 32
             | (held & 0xFF) << 40
             | (ion_total & 0xFF) << 48
-            | (config.mode & 1) << 56,
+            | (config.mode & 3) << 56,
             (status & 0xFF) | (matched & 0xFF) << 8 | (total_cost & 0xFFFFFF) << 16,
             answer.word2 if answer else 0,
             answer.word3 if answer else 0,
@@ -767,8 +1151,9 @@ class Tracker:
                 entries += [0, (site & 0x3F) << 32 | FLAG_EMPTY << 40]
                 continue
             track = self.tracks[site]
-            x = min(max(track.x, 0), x_limit)
-            y = min(max(track.y, 0), y_limit)
+            x, y = positions[site] if positions is not None else (track.x, track.y)
+            x = min(max(x, 0), x_limit)
+            y = min(max(y, 0), y_limit)
             flags = 0
             score = margin = 0
             if track.ion is not None:
@@ -796,7 +1181,7 @@ class Tracker:
             ]
         motion_words = [motion_word(self.tracks[site], motion) if site < held else 0
                         for site in range(config.ion_count)]
-        return header + entries + motion_words
+        return header + entries + motion_words + list(rotation_words or [0, 0])
 
 
 def motion_update(track, motion):
@@ -1403,10 +1788,11 @@ def held_stream_events(raised, depth=EVENT_QUEUE_DEPTH):
 # Registers
 
 def _mode_ok(value):
+    mode = value & 0x3
     ion_count = value >> 8 & 0x7F
     species = value >> 16 & 0x7
     fit_iters = value >> 24 & 0x7
-    return 1 <= ion_count <= 64 and 1 <= species <= 4 and 1 <= fit_iters <= 4
+    return mode <= MODE_ROTATING and 1 <= ion_count <= 64 and 1 <= species <= 4 and 1 <= fit_iters <= 4
 
 
 def _tmpl_ok(value):
@@ -1434,13 +1820,24 @@ def _motion_rate_ok(value):
     return all((value >> (4 * n) & 0xF) <= 7 for n in range(MAX_SPECIES))
 
 
+def _rot_min_ok(value):
+    return 1 <= (value & 0x7F) <= MAX_IONS
+
+
+def _rot_coast_ok(value):
+    return value & 0xF != 0
+
+
 # address: (reset, mask, check)
 SHADOW_REGISTERS = {
-    SH_MODE: (0x01010100, 0x07077F01, _mode_ok),
+    SH_MODE: (0x01010100, 0x07077F03, _mode_ok),
     SH_TMPL: (0x00009999, 0x0000FFFF, _tmpl_ok),
     SH_PSF: (0x18181818, MASK32, None),
     SH_WIN_ORIGIN: (0x00000000, MASK32, None),
     SH_WIN_SIZE: (0x00400080, 0x00FF03FF, _win_size_ok),
+    SH_ROT_CENTER_X: (0, 0xFFFFFF, None),
+    SH_ROT_CENTER_Y: (0, 0xFFFFFF, None),
+    SH_ROT_STEP: (0, 0xFFFFFF, None),
 }
 LIVE_REGISTERS = {
     CAL_CTRL: (0, 0x1, None),
@@ -1467,6 +1864,11 @@ LIVE_REGISTERS.update({
     MOTION_CTRL: (0, 0xF03, _motion_ctrl_ok),
     MOTION_RATE: (0x3333, 0xFFFF, _motion_rate_ok),
     MOTION_CONVERGE: (0x0040, 0xFFFF, None),
+    ROT_GAIN: (0x20, 0xFF, None),
+    ROT_MIN: (3, 0x7F, _rot_min_ok),
+    ROT_LIMIT: (0x040000, 0x7FFFFF, None),
+    ROT_RESIDUAL: (0x0100, 0xFFFF, None),
+    ROT_COAST: (3, 0xF, _rot_coast_ok),
 })
 for _species in range(MAX_SPECIES):
     LIVE_REGISTERS[MOTION_BASE_BASE + 4 * _species] = (0, 0xFFFF, None)
@@ -1512,6 +1914,9 @@ class FrameContext:
     motion_ctrl: int = 0
     motion_base: tuple = (0,) * MAX_SPECIES
     motion_converge: int = 0x40
+    rot_center_x: int = 0
+    rot_center_y: int = 0
+    rot_step: int = 0
 
 
 def template_location(addr):
@@ -1719,7 +2124,7 @@ class PxtModel:
                 return 0, True
             species, row, col = where
             return int(self.templates[self.tmpl_set ^ 1, species, row, col]) & MASK32, False
-        if addr in COUNTER_ADDRESSES or addr == IRQ_STATUS:
+        if addr in COUNTER_ADDRESSES or addr in (IRQ_STATUS, ROT_ANGLE, ROT_RATE):
             self.flush()
         if addr in SHADOW_REGISTERS:
             return self.shadow[addr], False
@@ -1742,6 +2147,8 @@ class PxtModel:
             RING_SLOTS: self.ring_slots,
             RING_HEAD: self.ring_head,
             RING_TAIL: self.ring_tail,
+            ROT_ANGLE: self.tracker.rotation.theta,
+            ROT_RATE: self.tracker.rotation.omega & MASK32,
         }
         if addr in simple:
             return simple[addr], False
@@ -1816,12 +2223,13 @@ class PxtModel:
             skip_ion=skip >> 16 & 0xFFFF,
             gates=tuple(self.gates),
             motion=MotionParams.from_registers(live),
+            rotation=RotationParams.from_registers(live),
         )
         tmpl = self.active[SH_TMPL]
         psf = self.active[SH_PSF]
         self.context = FrameContext(
             frame_num=self.next_frame_num,
-            mode=mode & 1,
+            mode=mode & 3,
             ion_count=mode >> 8 & 0x7F,
             width=width,
             height=height,
@@ -1850,6 +2258,9 @@ class PxtModel:
             motion_ctrl=live[MOTION_CTRL],
             motion_base=tuple(live[MOTION_BASE_BASE + 4 * s] for s in range(MAX_SPECIES)),
             motion_converge=live[MOTION_CONVERGE],
+            rot_center_x=self.active[SH_ROT_CENTER_X],
+            rot_center_y=self.active[SH_ROT_CENTER_Y],
+            rot_step=self.active[SH_ROT_STEP],
         )
         self.next_frame_num = (self.next_frame_num + 1) & MASK32
         self._bump("CNT_FRAMES_SEEN")
@@ -1991,7 +2402,8 @@ class PxtModel:
             self._bump("CNT_ION_OVERFLOW")
         config = TrackConfig(mode=context.mode, ion_count=context.ion_count,
                              width=context.width, height=context.height,
-                             x0=context.x0, y0=context.y0)
+                             x0=context.x0, y0=context.y0, rot_center_x=context.rot_center_x,
+                             rot_center_y=context.rot_center_y, rot_step=context.rot_step)
         search = SearchParams(acquire_margin=context.acquire_margin,
                               acquire_frames=context.acquire_frames,
                               reorder_margin=context.reorder_margin,
@@ -2010,6 +2422,14 @@ class PxtModel:
         # The state report goes ahead of the frame's other events
         for number, payload in enumerate(state.report or []):
             self._event(EV_STATE_REPORT, payload, context.frame_num, key=(base, sequence, 0, number))
+        rotation = result.rotation
+        if rotation is not None:
+            for name, bit in (("CNT_ROT_COASTED", ROT_COASTED), ("CNT_ROT_REJECTED", ROT_REJECTED),
+                              ("CNT_ROT_LOST", ROT_LOST)):
+                if rotation.status & bit:
+                    self._bump(name)
+            for number, payload in enumerate(rotation.events):
+                self._event(EV_ROTATION, payload, context.frame_num, key=(base, sequence, 0, 100 + number))
         for number, site in enumerate(result.lost_sites):
             self._bump("CNT_IONS_LOST")
             self._raise_irq(IRQ_ION_LOST)

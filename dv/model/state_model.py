@@ -11,6 +11,8 @@ CODE_MAX = 32767
 CODE_MIN = -32768
 TRACKS_PER_REPORT = 10
 EV_STATE_REPORT = 6
+MODE_ROTATING = 2
+FRAME_MASK = 0xFFFFFFFF
 
 # Register addresses and reset values
 STATE_ENABLE = 0x180
@@ -251,6 +253,11 @@ def decode_report(payload):
     return payload >> 20 & 0x7, payload >> 23 & 1, pairs
 
 
+def stale_job(job, mode, frame_num):
+    """True in rotating mode when the job is not that of the frame just before."""
+    return mode == MODE_ROTATING and (job.frame_num + 1) & FRAME_MASK != frame_num & FRAME_MASK
+
+
 # Levels across frames
 
 @dataclass
@@ -312,7 +319,7 @@ class StateDiscriminator:
             species = site_species(site)
             result = TrackState(species=species)
             tracks.append(result)
-            if not params.enabled(species):
+            if not params.enabled(species) or stale_job(job, mode, frame_num):
                 continue
             cx, cy = aperture_centre(site.pred_x, site.pred_y, dx0, dy0)
             count, clipped, saturated = aperture_sum(codes[:height, :width], cx, cy, params.aperture[species])

@@ -349,7 +349,7 @@ def test_scenes_deterministic_and_in_range():
 def test_register_resets():
     model = pm.PxtModel()
     expected = {
-        pm.ID: 0x50585431, pm.VERSION: 0x00010002, pm.CTRL: 0, pm.STATUS: 0,
+        pm.ID: 0x50585431, pm.VERSION: 0x00010003, pm.CTRL: 0, pm.STATUS: 0,
         pm.SH_MODE: 0x01010100, pm.SH_TMPL: 0x9999, pm.SH_PSF: 0x18181818,
         pm.SH_WIN_SIZE: 0x00400080, pm.ACT_MODE: 0x01010100, pm.ACT_WIN_SIZE: 0x00400080,
         pm.CAL_GAIN: 0x1000, pm.DET_BOX: 15, pm.DET_TAPS: 0x060F1B22,
@@ -360,10 +360,15 @@ def test_register_resets():
         pm.MOTION_BASE_BASE: 0, pm.MOTION_BASE_BASE + 12: 0, pm.MOTION_CTRL: 0,
         pm.MOTION_RATE: 0x3333, pm.MOTION_CONVERGE: 0x40, pm.MOTION_LIMIT_BASE: 0x40,
         pm.MOTION_LIMIT_BASE + 12: 0x40,
+        pm.SH_ROT_CENTER_X: 0, pm.SH_ROT_CENTER_Y: 0, pm.SH_ROT_STEP: 0, pm.ACT_ROT_CENTER_X: 0,
+        pm.ACT_ROT_CENTER_Y: 0, pm.ACT_ROT_STEP: 0, pm.ROT_GAIN: 0x20, pm.ROT_MIN: 3,
+        pm.ROT_LIMIT: 0x040000, pm.ROT_RESIDUAL: 0x0100, pm.ROT_COAST: 3, pm.ROT_ANGLE: 0,
+        pm.ROT_RATE: 0, 0x14C: 0, 0x150: 0, 0x154: 0,
     }
     for addr, value in expected.items():
         assert model.read(addr) == (value, False), hex(addr)
-    for addr in (0x018, 0x054, 0x074, 0x14C, 0x1DC, 0x1F0, 0x500, 0x1240, 0x1024, 0x1FFC, 0x2000, 0x002):
+    for addr in (0x018, 0x03C, 0x158, 0x1DC, 0x20C, 0x3FC, 0x500, 0x1240, 0x1024, 0x1FFC, 0x2000,
+                 0x002):
         assert model.read(addr) == (0, True), hex(addr)
     assert model.read(0x1000) == (0, False)
 
@@ -378,6 +383,9 @@ def test_register_refusals():
         (pm.RING_TAIL, 2), (pm.ID, 0), (pm.STATUS, 0), (pm.ACT_MODE, 0x01010100),
         (pm.RING_HEAD, 0), (0x100, 0), (0x1240, 0), (0x018, 0),
         (pm.MOTION_CTRL, 0x0F03), (pm.MOTION_RATE, 0x3833), (pm.MOTION_RATE, 0xF333),
+        (pm.SH_MODE, 0x01010103), (pm.ROT_MIN, 0), (pm.ROT_MIN, 65), (pm.ROT_MIN, 0x7F),
+        (pm.ROT_MIN, 0x80), (pm.ROT_COAST, 0), (pm.ROT_COAST, 0x30), (pm.ROT_ANGLE, 1),
+        (pm.ROT_RATE, 1), (pm.ACT_ROT_STEP, 1), (0x14C, 0), (0x154, 0),
     ]
     for addr, value in refused:
         before = model.read(addr)
@@ -393,6 +401,21 @@ def test_register_refusals():
     assert model.read(pm.MOTION_RATE)[0] == 0x7707
     assert not model.write(pm.MOTION_LIMIT_BASE + 8, 0xFFFF_FFFF)
     assert model.read(pm.MOTION_LIMIT_BASE + 8)[0] == 0x7FFF
+    assert not model.write(pm.SH_MODE, 0x01010102)
+    assert not model.write(pm.ROT_MIN, 0xFFFF_FF40)
+    assert model.read(pm.ROT_MIN)[0] == 64
+    assert not model.write(pm.ROT_COAST, 0xFFFF_FFF1)
+    assert model.read(pm.ROT_COAST)[0] == 1
+    assert not model.write(pm.ROT_GAIN, 0xFFFF_FFFF)
+    assert model.read(pm.ROT_GAIN)[0] == 0xFF
+    assert not model.write(pm.ROT_LIMIT, 0xFFFF_FFFF)
+    assert model.read(pm.ROT_LIMIT)[0] == 0x7FFFFF
+    assert not model.write(pm.ROT_RESIDUAL, 0xFFFF_FFFF)
+    assert model.read(pm.ROT_RESIDUAL)[0] == 0xFFFF
+    for addr in (pm.SH_ROT_CENTER_X, pm.SH_ROT_CENTER_Y, pm.SH_ROT_STEP):
+        assert not model.write(addr, 0xFFFF_FFFF)
+        assert model.read(addr)[0] == 0xFFFFFF
+        assert model.read(addr + pm.ACTIVE_OFFSET)[0] == 0
 
     # Ring geometry is refused while enabled
     assert not model.write(pm.CTRL, pm.CTRL_ENABLE)
@@ -424,8 +447,13 @@ def test_register_header_addresses():
                  "ASSIGN_SKIP", "ACQUIRE", "REORDER", "FIT_CONVERGE", "RING_BASE",
                  "RING_SLOTS", "RING_HEAD", "RING_TAIL", "GATE_BASE", "TMPL_BASE",
                  "TMPL_END", "ID_VALUE", "VERSION_VALUE", "MOTION_CTRL", "MOTION_RATE",
-                 "MOTION_CONVERGE"):
+                 "MOTION_CONVERGE", "SH_ROT_CENTER_X", "SH_ROT_CENTER_Y", "SH_ROT_STEP",
+                 "ACT_ROT_CENTER_X", "ACT_ROT_CENTER_Y", "ACT_ROT_STEP", "ROT_GAIN", "ROT_MIN",
+                 "ROT_LIMIT", "ROT_RESIDUAL", "ROT_COAST", "ROT_ANGLE", "ROT_RATE"):
         assert int(defined[name], 16) == getattr(pm, name), name
+    for name in ("ROT_GAIN", "ROT_MIN", "ROT_LIMIT", "ROT_RESIDUAL", "ROT_COAST"):
+        reset, mask, _ = pm.LIVE_REGISTERS[getattr(pm, name)]
+        assert (int(defined[name + "_RESET"], 16), int(defined[name + "_MASK"], 16)) == (reset, mask), name
     for name, addr in zip(pm.COUNTER_NAMES, sorted(pm.COUNTER_ADDRESSES)):
         assert int(defined[name], 16) == addr, name
 
@@ -438,7 +466,7 @@ def test_version_and_status_fields_follow_the_header():
     version = pm.PxtModel().read(pm.VERSION)[0]
     major = (version & defined["VERSION_MAJOR_MASK"]) >> defined["VERSION_MAJOR_SHIFT"]
     minor = (version & defined["VERSION_MINOR_MASK"]) >> defined["VERSION_MINOR_SHIFT"]
-    assert (major, minor) == (1, 2)
+    assert (major, minor) == (1, 3)
 
 
 def test_ring_busy_while_a_frame_is_received():
@@ -587,8 +615,8 @@ def test_chain_records_follow_truth():
     for raw in raw_frames:
         model.push_frame(raw)
     for (slot, frame_num, words), truth in zip(model.records(), truths):
-        assert len(words) == 4 + 3 * 8
-        assert words[4 + 2 * 8:] == [0] * 8
+        assert len(words) == 6 + 3 * 8
+        assert words[4 + 2 * 8:] == [0] * 10
         assert words[0] & pm.MASK32 == frame_num
         x = np.array([(words[4 + 2 * n] & 0x3FFFF) / 256 for n in range(8)])
         assert np.max(np.abs(x - np.sort(truth.x))) < 1.0
@@ -636,7 +664,7 @@ def test_clear_on_ion_count_change():
     model.push_frame(flat_frame())
     statuses = [words[1] & 0xFF for _, _, words in model.records()]
     assert statuses == [pm.STATUS_TRACKS_CLEARED, 0, pm.STATUS_TRACKS_CLEARED]
-    assert [len(words) for _, _, words in model.records()] == [16, 16, 22]
+    assert [len(words) for _, _, words in model.records()] == [18, 18, 24]
     assert model.records()[2][2][0] >> 32 & 0xFF == 6
 
 
@@ -1337,7 +1365,7 @@ def test_motion_events_in_site_order_after_ion_lost():
     assert order == [(pm.EV_MOTION, 0, 1 | pm.ALARM_RISE), (pm.EV_MOTION, 0, 2 | pm.ALARM_RISE),
                      (pm.EV_ION_LOST, 0, 0), (pm.EV_MOTION, 0, 0), (pm.EV_MOTION, 0, 1)]
     records = model.records()
-    assert [len(words) for _, _, words in records] == [16, 16]
+    assert [len(words) for _, _, words in records] == [18, 18]
     assert records[1][2][4 + 8 + 3] == 0
 
 
@@ -1369,7 +1397,7 @@ def test_clear_drops_the_alarm_without_an_event():
     assert result.status & pm.STATUS_TRACKS_CLEARED
     assert result.motion_events == [] and not tracker.tracks[0].alarm
     assert motion_fields(result.words[4 + 6]) == (0, 0, 0, 0, 0, 0, 0)
-    assert len(result.words) == 4 + 3 * 3
+    assert len(result.words) == 6 + 3 * 3
 
 
 def motion_model(raw_frames, seen=None, **options):
@@ -1483,7 +1511,7 @@ def test_motion_judged_on_the_tied_placement():
     assert not taken.ion_mismatches
     assert [frame for frame, _ in taken.ion_notes] == [0]
     assert f"tied placement at offset {other[0][1:]}" in taken.ion_notes[0][1]
-    fields = motion_fields(taken.records()[0][2][-1])
+    fields = motion_fields(taken.records()[0][2][-3])
     assert fields[:4] == (motion.vx_code, motion.vy_code, motion.vx_code, motion.vy_code), fields
 
     # An estimate that matches neither placement is reported against the model's own

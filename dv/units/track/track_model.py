@@ -4,14 +4,32 @@ import os
 import sys
 from dataclasses import dataclass, field
 
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "assign"))
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "assign"))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
 from assign_model import dp_reference
+from km_model import procedure_answer
+import rot_arith
 
 FORBIDDEN = 0xFFFF
 MAX_IONS = 64
 MAX_SPECIES = 4
+EV_ION_LOST = 3
 EV_MOTION = 7
+EV_ROTATION = 8
+MODE_LINEAR = 0
+MODE_ROTATING = 2
+
+# Rotation event payload and the status bits of rotation word 1 from bit 48
+ROT_LOCKED_EVENT = 1
+ROT_LOST_EVENT = 2
+ROT_ACCEPTED = 0x01
+ROT_COASTED = 0x02
+ROT_REJECTED = 0x04
+ROT_LOST = 0x08
+ROT_ACQUIRED = 0x10
+ROT_LOCKED = 0x20
 
 # Motion flags of an ion, as the fitter sends them
 EST_SATURATED = 0x01
@@ -69,6 +87,11 @@ class Live:
     enable: int = 0  # MOTION_CTRL.ENABLE, one bit per species
     rate: object = 3  # MOTION_RATE, one k for every species or one per species
     limit: object = 0x40  # MOTION_LIMIT, one for every species or one per species
+    rot_gain: int = 0x20
+    rot_min: int = 3
+    rot_limit: int = 0x040000
+    rot_residual: int = 0x0100
+    rot_coast: int = 3
 
     def limits(self):
         if isinstance(self.coast_limit, int):
@@ -99,6 +122,28 @@ class Frame:
     status: int = 0  # [0] aborted, [1] cal error, [2] cand overflow, [3] ion overflow, [5] reserved
     x0: int = 0
     y0: int = 0
+    rot_center_x: int = 0  # unsigned Q16.8 sensor coordinates
+    rot_center_y: int = 0
+    rot_step: int = 0  # binary angle per frame, register value or signed
+
+
+@dataclass
+class Rotation:
+    """What a rotating-mode frame did to the rotation; the record's rotation words."""
+    status: int = 0
+    theta: int = 0
+    omega: int = 0
+    theta_p: int = 0
+    k: int = 0
+    used: int = 0
+    delta: int = 0
+    residual: int = 0
+
+    def words(self):
+        return [
+            self.theta | ((self.omega & 0xFFFFFF) << 24) | (min(self.k, 255) << 48) | (self.used << 56),
+            (self.delta & 0xFFFFFF) | (min(self.residual, 0xFFFFFF) << 24) | (self.status << 48),
+        ]
 
 
 @dataclass
@@ -139,7 +184,7 @@ def motion_step(track, live):
         return 0
     k = live.rates()[track.species]
     limit = live.alarm_limits()[track.species]
-    ion = track.ion if track.kind != "coast" else None
+    ion = track.ion if track.kind in ("match", "new") else None
     if ion is not None and ion.est & EST_ESTIMATED and not ion.est & EST_REFUSED:
         shift = min(k, track.count.bit_length())
         track.mean_x += (ion.vx * 128 - track.mean_x) >> shift
@@ -160,10 +205,17 @@ def motion_word(track, live):
     if not live.motion_on(track.species):
         return 0
     word = ((track.mean_x >> 7) & 0x3FFF) | (((track.mean_y >> 7) & 0x3FFF) << 14)
-    if track.kind != "coast":
+    if track.kind in ("match", "new"):
         ion = track.ion
         word |= ((ion.vx & 0x3FFF) << 28) | ((ion.vy & 0x3FFF) << 42) | ((ion.est & 0x1F) << 56)
     return word | (int(track.alarm) << 61)
+
+
+def turn_round(angle, x, y, back=False):
+    """(x, y) turned by a binary angle, rounded to Q.8."""
+    sin, cos = rot_arith.sincos(angle)
+    tx, ty = rot_arith.turn(sin, cos, x, y, back)
+    return rot_arith.round8(tx), rot_arith.round8(ty)
 
 
 class TrackModel:
@@ -172,27 +224,51 @@ class TrackModel:
         self.first = True
         self.prev = None
         self.prev_origin = None
+        self.prev_step = None
         self.job = None
+        self.theta = 0
+        self.omega = 0
+        self.last_frame = 0
+        self.rejects = 0
+        self.locked = False
+        self.lost = False
+        self.rotation = None
+        self.events = []
+        self.searched = True
 
     def frame(self, frame, live):
         """Process one frame; return (record words, lost sites, motion events) or None if discarded.
 
-        A motion event is (site, rising).
-
-        The job sent to the state discriminator is left in self.job."""
+        A motion event is (site, rising). The job sent to the state
+        discriminator is left in self.job, every event of the frame as
+        (kind, payload) in the order raised in self.events, and in rotating
+        mode the frame's Rotation in self.rotation (None otherwise).
+        self.searched is False for a rejected rotating-mode frame, which
+        sends the search nothing: its words 2 and 3 repeat the last answer
+        with bits 56 and 57 clear, and its entries keep their confirmed
+        species."""
         if frame.status & 1:
             return None
         kept = frame.ions[:MAX_IONS]
         overflow = len(frame.ions) > MAX_IONS or bool(frame.status & 0x8)
+        rotating = frame.mode == MODE_ROTATING
+        self.rotation = None
+        self.events = []
+        self.searched = True
 
-        cleared = self.first or self.prev != (frame.mode, frame.ion_count)
+        cleared = self.first or self.prev != (frame.mode, frame.ion_count) or (rotating and self.lost)
         self.first = False
         self.prev = (frame.mode, frame.ion_count)
         if cleared:
             self.tracks = []
+            if rotating:
+                self.lost = False
+        step = frame.rot_step & 0xFFFFFF
+        step_changed = step != self.prev_step
+        self.prev_step = step
 
         # Shift tracks by a move of the window origin
-        if self.prev_origin is not None and (frame.x0, frame.y0) != self.prev_origin:
+        if not rotating and self.prev_origin is not None and (frame.x0, frame.y0) != self.prev_origin:
             dx = (frame.x0 - self.prev_origin[0]) << 8
             dy = (frame.y0 - self.prev_origin[1]) << 8
             for t in self.tracks:
@@ -203,8 +279,85 @@ class TrackModel:
         preds = [(sat(t.x + t.vx, 20), sat(t.y + t.vy, 20)) for t in self.tracks]
         ions = sorted(kept, key=lambda ion: ion.x)  # stable
         sites, count = len(self.tracks), len(ions)
-        cost = [[cost_of(preds[i], ions[j], live.gate[i]) for j in range(count)] for i in range(sites)]
-        total, match = dp_reference(cost, sites, count, live.skip_site, live.skip_ion)
+        ox = frame.rot_center_x - (frame.x0 << 8)
+        oy = frame.rot_center_y - (frame.y0 << 8)
+        rel = [(sat(ion.x - ox, 20), sat(ion.y - oy, 20)) for ion in ions]
+
+        # Rotating mode: acquire, or step theta and turn the predictions into the window
+        gated = preds
+        fine = []
+        rot = None
+        if rotating:
+            rot = Rotation()
+            if cleared:
+                self.theta, self.omega = 0, rot_arith.signed24(step)
+                self.rejects, self.locked = 0, False
+                rot.status = ROT_ACQUIRED
+            else:
+                if step_changed:
+                    self.omega = rot_arith.signed24(step)
+                rot.k = (frame.frame_num - self.last_frame) & 0xFFFFFFFF
+                rot.theta_p = (self.theta + (rot.k & 0xFFFFFF) * self.omega) & 0xFFFFFF
+                sin, cos = rot_arith.sincos(rot.theta_p)
+                gated = []
+                for px, py in preds:
+                    tx, ty = rot_arith.turn(sin, cos, px, py)
+                    gated.append((sat(rot_arith.round8(tx) + ox, 20), sat(rot_arith.round8(ty) + oy, 20)))
+                    fine.append((rot_arith.round16(tx), rot_arith.round16(ty)))
+            self.last_frame = frame.frame_num
+
+        cost = [[cost_of(gated[i], ions[j], live.gate[i]) for j in range(count)] for i in range(sites)]
+        if frame.mode == MODE_LINEAR:
+            total, match = dp_reference(cost, sites, count, live.skip_site, live.skip_ion)
+        else:
+            match, _ = procedure_answer(cost, sites, count, live.skip_site, live.skip_ion)
+            used_ions = sum(1 for j in match if j is not None)
+            total = (sum(cost[i][j] for i, j in enumerate(match) if j is not None)
+                     + live.skip_site * (sites - used_ions) + live.skip_ion * (count - used_ions))
+        meas = [(ion.x, ion.y) for ion in ions]
+
+        # Sums over the matched sites and the lock rule
+        if rot is not None and not cleared:
+            n = sx = sd = q2 = m2 = 0
+            for i, j in enumerate(match):
+                if j is None:
+                    continue
+                (qx, qy), (mx, my) = fine[i], rel[j]
+                n += 1
+                sx += qx * my - qy * mx
+                sd += qx * mx + qy * my
+                q2 += qx * qx + qy * qy
+                m2 += mx * mx + my * my
+            rot.used = n
+            self.theta = rot.theta_p
+            if n < live.rot_min or 2 * n < sites:
+                rot.status = ROT_COASTED
+            else:
+                rot.delta, mag = rot_arith.vector(sd, sx)
+                rot.residual = rot_arith.residual(q2, m2, mag)
+                if abs(rot.delta) <= live.rot_limit and rot.residual <= live.rot_residual * n:
+                    rot.status = ROT_ACCEPTED
+                    self.theta = (rot.theta_p + rot.delta) & 0xFFFFFF
+                    self.omega = rot_arith.signed24(self.omega + ((live.rot_gain * rot.delta + 128) >> 8))
+                    self.rejects = 0
+                    if not self.locked:
+                        self.locked = True
+                        rot.status |= ROT_LOCKED
+                        self.events.append((EV_ROTATION, ROT_LOCKED_EVENT))
+                else:
+                    rot.status = ROT_REJECTED
+                    self.rejects = min(self.rejects + 1, 15)
+                    if self.rejects >= live.rot_coast:
+                        rot.status |= ROT_LOST
+                        self.rejects = 0
+                        self.lost = True
+                        self.events.append((EV_ROTATION, ROT_LOST_EVENT))
+        if rot is not None:
+            rot.theta, rot.omega = self.theta, self.omega
+            self.rotation = rot
+            if rot.status & ROT_REJECTED:
+                return self.hold(frame, live, kept, overflow)
+            meas = [tuple(sat(v, 20) for v in turn_round(self.theta, mx, my, back=True)) for mx, my in rel]
 
         survivors = []
         lost = []
@@ -219,7 +372,7 @@ class TrackModel:
                 ion = ions[j]
                 used.add(j)
                 matched += 1
-                rx, ry = ion.x - px, ion.y - py
+                rx, ry = meas[j][0] - px, meas[j][1] - py
                 t.x = sat(px + ((live.alpha * rx + 128) >> 8), 20)
                 t.y = sat(py + ((live.alpha * ry + 128) >> 8), 20)
                 t.vx = sat(t.vx + ((live.beta * rx + 128) >> 8), 16)
@@ -243,7 +396,7 @@ class TrackModel:
         fresh = []
         for j, ion in enumerate(ions):
             if j not in used and len(survivors) + len(fresh) < frame.ion_count:
-                fresh.append(Track(x=ion.x, y=ion.y, species=ion.species, kind="new", ion=ion))
+                fresh.append(Track(x=meas[j][0], y=meas[j][1], species=ion.species, kind="new", ion=ion))
 
         merged = []
         a, b = 0, 0
@@ -257,20 +410,48 @@ class TrackModel:
         self.tracks = merged
         changes = [motion_step(t, live) for t in merged]
         motion_events = [(n, change > 0) for n, change in enumerate(changes) if change]
-        self.job = Job(
-            frame_num=frame.frame_num, mode=frame.mode, ion_count=frame.ion_count, x0=frame.x0,
-            y0=frame.y0, cleared=cleared,
-            sites=[Site(site=n, origin=t.origin or 0, fresh=t.origin is None, species=t.species,
-                        confirmed=False, conf_species=0, pred_x=sat(t.x + t.vx, 20),
-                        pred_y=sat(t.y + t.vy, 20))
-                   for n, t in enumerate(merged)])
-
+        self.events += [(EV_ION_LOST, site) for site in lost]
+        self.events += [(EV_MOTION, n | (int(rising) << 6)) for n, rising in motion_events]
+        self.job = self.make_job(frame, cleared)
         status = (frame.status & 0x6) | (0x8 if overflow else 0) | (0x10 if cleared else 0)
+        words = self.record(frame, live, len(kept), status, matched, total)
+        return words, lost, motion_events
+
+    def hold(self, frame, live, kept, overflow):
+        """A rejected frame: every track held unchanged and shown coasting."""
+        for n, t in enumerate(self.tracks):
+            t.origin = n
+            t.kind = "held"
+            t.ion = None
+        self.searched = False
+        self.job = self.make_job(frame, False)
+        status = (frame.status & 0x6) | (0x8 if overflow else 0)
+        return self.record(frame, live, len(kept), status, 0, 0), [], []
+
+    def lab_position(self, frame, angle, x, y):
+        """A rotating-frame position turned by angle and placed in the window (before any clamp)."""
+        tx, ty = turn_round(angle, x, y)
+        return tx + frame.rot_center_x - (frame.x0 << 8), ty + frame.rot_center_y - (frame.y0 << 8)
+
+    def make_job(self, frame, cleared):
+        sites = []
+        for n, t in enumerate(self.tracks):
+            pred = (sat(t.x + t.vx, 20), sat(t.y + t.vy, 20))
+            if frame.mode == MODE_ROTATING:
+                ahead = (self.theta + self.omega) & 0xFFFFFF
+                pred = tuple(sat(v, 20) for v in self.lab_position(frame, ahead, *pred))
+            sites.append(Site(site=n, origin=t.origin or 0, fresh=t.origin is None, species=t.species,
+                              confirmed=False, conf_species=0, pred_x=pred[0], pred_y=pred[1]))
+        return Job(frame_num=frame.frame_num, mode=frame.mode, ion_count=frame.ion_count, x0=frame.x0,
+                   y0=frame.y0, cleared=cleared, sites=sites)
+
+    def record(self, frame, live, received, status, matched, total):
+        held = self.tracks
         words = [
             frame.frame_num
             | (frame.ion_count << 32)
-            | (len(merged) << 40)
-            | (len(kept) << 48)
+            | (len(held) << 40)
+            | (received << 48)
             | (frame.mode << 56),
             status | (matched << 8) | (total << 16),
             0,
@@ -279,13 +460,16 @@ class TrackModel:
         max_x = frame.width * 256 - 1
         max_y = frame.height * 256 - 1
         for n in range(frame.ion_count):
-            if n >= len(merged):
+            if n >= len(held):
                 words += [0, (n << 32) | (1 << 46)]
                 continue
-            t = merged[n]
-            x = max(0, min(max_x, t.x))
-            y = max(0, min(max_y, t.y))
-            seen = t.kind != "coast"
+            t = held[n]
+            x, y = t.x, t.y
+            if frame.mode == MODE_ROTATING:
+                x, y = self.lab_position(frame, self.theta, x, y)
+            x = max(0, min(max_x, x))
+            y = max(0, min(max_y, y))
+            seen = t.kind in ("match", "new")
             flags = (1 if seen else 2) | (4 if t.kind == "new" else 0)
             best = margin = 0
             if seen:
@@ -298,8 +482,9 @@ class TrackModel:
                 best | (margin << 16) | (n << 32) | (t.species << 38) | (flags << 40) | (t.coast << 48),
             ]
         for n in range(frame.ion_count):
-            words.append(motion_word(merged[n], live) if n < len(merged) else 0)
-        return words, lost, motion_events
+            words.append(motion_word(held[n], live) if n < len(held) else 0)
+        words += self.rotation.words() if self.rotation is not None else [0, 0]
+        return words
 
 
 @dataclass
@@ -341,7 +526,7 @@ class SearchStub:
             word2 = code | (1 << 27) | (streak << 28) | ((gain & 0xFFFFFF) << 32) | (1 << 56)
         acquired = False
         for n, track in enumerate(tracks):
-            if not self.entries[n][0] and track.kind != "coast":
+            if not self.entries[n][0] and track.kind in ("match", "new"):
                 self.entries[n] = (True, track.species)
                 acquired = True
         if acquired:

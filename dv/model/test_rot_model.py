@@ -479,3 +479,22 @@ def test_rejected_frame_deep_copy_of_tracks():
     tracker.process(3, config, params, lab_ions(points, 1.8))
     assert [(t.x, t.y, t.vx, t.vy, t.average_x, t.estimates, t.alarm) for t in tracker.tracks] == [
         (t.x, t.y, t.vx, t.vy, t.average_x, t.estimates, t.alarm) for t in saved]
+
+
+def test_float_tracker_follows_the_exact_model():
+    rng = random.Random(31)
+    worst = 0.0
+    for sequence in range(8):
+        exact = pm.Tracker()
+        free = rot_float.FloatTracker()
+        params = pm.TrackParams()
+        for frame_num, config, ions in random_sequence(rng, 20):
+            result = exact.process(frame_num, config, params, ions)
+            other = free.process(frame_num, config, params, ions)
+            assert other.status == result.rotation.status, (sequence, frame_num)
+            if result.rotation.acquired:
+                continue
+            error = abs(rot_float.wrap_pi(rot_float.radians(result.rotation.theta) - other.theta))
+            worst = max(worst, error)
+            assert error < 1e-2, (sequence, frame_num, error)
+    print(f"float64 tracker within {worst:.2e} rad of the exact model")

@@ -1685,8 +1685,11 @@ class EventQueue:
         if room and not self.pending:
             self.queue.append(event)
             return True
-        for k, (pending_kind, count, _) in enumerate(self.pending):
+        for k, (pending_kind, count, held) in enumerate(self.pending):
             if pending_kind == kind:
+                if kind == EV_ROTATION:
+                    # A merged rotation event keeps every outcome it collected
+                    event |= held & (0xFFFFFF << 32)
                 self.pending[k] = (kind, count + 1, event)
                 return True
         self.pending.append((kind, 1, event))

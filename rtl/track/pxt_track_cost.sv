@@ -13,6 +13,8 @@ module pxt_track_cost
     input  pxt_track_state_t [MaxIons-1:0]            cost_track_state,
     input  pxt_track_ion_t   [MaxIons-1:0]            cost_ion,
     input  logic             [MaxIons-1:0][CostW-1:0] cost_gate,
+    input  logic                                      cost_rotating,
+    input  pxt_track_pos_t   [MaxIons-1:0]            cost_lab_pred,
     output logic                                      track_assign_cost_valid,
     input  logic                                      track_assign_cost_ready,
     output pxt_cost_row_t                             track_assign_cost
@@ -137,12 +139,20 @@ module pxt_track_cost
     end
   end
 
+  // Take the lab prediction with no velocity in rotating mode, which the
+  // predict stage then passes through unchanged
   always_ff @(posedge clk) begin
     if (tag_a.valid) begin
-      pos_a_q   <= cost_track_pos[tag_a.site];
-      vel_x_a_q <= cost_track_state[tag_a.site].vel_x;
-      vel_y_a_q <= cost_track_state[tag_a.site].vel_y;
-      gate_a_q  <= cost_gate[tag_a.site];
+      if (cost_rotating) begin
+        pos_a_q   <= cost_lab_pred[tag_a.site];
+        vel_x_a_q <= '0;
+        vel_y_a_q <= '0;
+      end else begin
+        pos_a_q   <= cost_track_pos[tag_a.site];
+        vel_x_a_q <= cost_track_state[tag_a.site].vel_x;
+        vel_y_a_q <= cost_track_state[tag_a.site].vel_y;
+      end
+      gate_a_q <= cost_gate[tag_a.site];
     end
   end
 

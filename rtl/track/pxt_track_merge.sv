@@ -15,6 +15,8 @@ module pxt_track_merge
     input  pxt_track_state_t [MaxIons-1:0] merge_track_state,
     input  pxt_track_ion_t   [MaxIons-1:0] merge_ion,
     input  pxt_track_attr_t  [MaxIons-1:0] merge_attr,
+    input  logic                           merge_rotating,
+    input  pxt_track_pos_t   [MaxIons-1:0] merge_turned,
     output logic                           merge_write,
     output logic             [IonIdxW-1:0] merge_write_idx,
     output pxt_track_pos_t                 merge_write_pos,
@@ -45,7 +47,9 @@ module pxt_track_merge
 
   pxt_track_pos_t                                    old_pos;
   pxt_track_state_t                                  old_state;
-  pxt_track_ion_t                                    new_ion;
+  logic                   [IonIdxW-1:0]              new_arrival;
+  pxt_track_pos_t         [MaxIons-1:0]              start_pos;
+  pxt_track_pos_t                                    new_pos;
   logic                                              take_new;
   logic                                              merge_end;
 
@@ -74,11 +78,25 @@ module pxt_track_merge
 
   assign old_pos = merge_track_pos[IonIdxW'(old_ptr_q)];
   assign old_state = merge_track_state[IonIdxW'(old_ptr_q)];
-  assign new_ion = merge_ion[fresh_q[IonIdxW'(new_ptr_q)]];
+  assign new_arrival = merge_ion[fresh_q[IonIdxW'(new_ptr_q)]].arrival;
+
+  // Pick each ion's start before the index, off the path of the fresh index
+  always_comb begin
+    for (int unsigned j = 0; j < MaxIons; j++) begin
+      if (merge_rotating) begin
+        start_pos[j] = merge_turned[j];
+      end else begin
+        start_pos[j].x = TrackPosW'(merge_ion[j].x);
+        start_pos[j].y = TrackPosW'(merge_ion[j].y);
+      end
+    end
+  end
+
+  assign new_pos = start_pos[fresh_q[IonIdxW'(new_ptr_q)]];
 
   // Take a new track when it lies strictly left of the next survivor
   assign take_new = (old_ptr_q == survivors_q) ||
-      ((new_ptr_q != fresh_count_q) && (signed'(TrackPosW'(new_ion.x)) < old_pos.x));
+      ((new_ptr_q != fresh_count_q) && (new_pos.x < old_pos.x));
   assign merge_end = (out_ptr_q == survivors_q + fresh_count_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -152,12 +170,11 @@ module pxt_track_merge
     write_pos   = old_pos;
     write_state = old_state;
     if (take_new) begin
-      write_pos.x         = TrackPosW'(new_ion.x);
-      write_pos.y         = TrackPosW'(new_ion.y);
+      write_pos           = new_pos;
       write_state         = '0;
-      write_state.species = merge_attr[new_ion.arrival].species;
+      write_state.species = merge_attr[new_arrival].species;
       write_state.kind    = KindNew;
-      write_state.ion     = new_ion.arrival;
+      write_state.ion     = new_arrival;
     end
   end
 

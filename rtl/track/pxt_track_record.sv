@@ -13,6 +13,11 @@ module pxt_track_record
     input  pxt_track_attr_t  [MaxIons-1:0] record_attr,
     input  pxt_perm_answer_t               record_answer,
     input  logic             [MaxSpecies-1:0] record_motion_on,
+    input  logic                           record_rotating,
+    input  pxt_track_pos_t   [MaxIons-1:0] record_lab_pos,
+    input  logic                           record_hold,
+    input  pxt_rot_word0_t                 record_rot0,
+    input  pxt_rot_word1_t                 record_rot1,
     output logic                           record_done,
     output logic                           track_result_rec_valid,
     input  logic                           track_result_rec_ready,
@@ -32,10 +37,13 @@ module pxt_track_record
   localparam int unsigned FlagConfirmed = 7;
 
   pxt_track_head_t                head_q;
+  pxt_rot_word0_t                 rot0_q;
+  pxt_rot_word1_t                 rot1_q;
   logic                           issuing_q;
   logic            [   WordW-1:0] word_q;
   logic            [   WordW-1:0] word_total;
   logic            [   WordW-1:0] motion_first;
+  logic            [   WordW-1:0] rot_first;
   logic            [ IonCntW-1:0] site_q;
   logic                           motion_q;
   logic                           issue;
@@ -48,11 +56,13 @@ module pxt_track_record
   pxt_track_pos_t                 pos_s1;
   logic            [  CoastW-1:0] coast_s1;
   logic            [SpeciesW-1:0] species_s1;
-  pxt_track_kind_e                kind_s1;
+  logic                           seen_s1;
+  logic                           new_s1;
   logic            [ IonIdxW-1:0] ion_s1;
   logic                           conf_s1;
   logic            [SpeciesW-1:0] conf_species_s1;
   logic                           motion_s1;
+  logic                           rot_s1;
   logic                           on_s1;
   logic signed     [   MeanW-1:0] mean_x_s1;
   logic signed     [   MeanW-1:0] mean_y_s1;
@@ -79,7 +89,8 @@ module pxt_track_record
   logic            [ IonIdxW-1:0] site_next;
   assign site_next = IonIdxW'(site_q);
   assign motion_first = WordW'(RecHeaderWords) + WordW'({head_q.ion_count, 1'b0});
-  assign word_total = motion_first + WordW'(head_q.ion_count);
+  assign rot_first = motion_first + WordW'(head_q.ion_count);
+  assign word_total = rot_first + WordW'(RecRotWords);
 
   // Issue a word when the FIFO has room for it and the words under way
   assign issue = issuing_q &&
@@ -88,6 +99,8 @@ module pxt_track_record
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_q    <= '0;
+      rot0_q    <= '0;
+      rot1_q    <= '0;
       issuing_q <= 1'b0;
       word_q    <= '0;
       site_q    <= '0;
@@ -101,6 +114,8 @@ module pxt_track_record
       valid_s2 <= valid_s1;
       if (record_start) begin
         head_q    <= record_head;
+        rot0_q    <= record_rot0;
+        rot1_q    <= record_rot1;
         issuing_q <= 1'b1;
         word_q    <= '0;
         site_q    <= '0;
@@ -130,14 +145,17 @@ module pxt_track_record
       word_s1    <= word_q;
       site_s1    <= site_next;
       held_s1    <= (word_q >= WordW'(RecHeaderWords)) && (IonCntW'(site_next) < head_q.held);
-      pos_s1     <= record_track_pos[site_next];
+      pos_s1     <= record_rotating ? record_lab_pos[site_next] : record_track_pos[site_next];
       coast_s1   <= record_track_state[site_next].coast;
       species_s1 <= record_track_state[site_next].species;
-      kind_s1    <= record_track_state[site_next].kind;
+      // A held frame shows every track coasting, without its stale ion
+      seen_s1    <= !record_hold && (record_track_state[site_next].kind != KindCoast);
+      new_s1     <= !record_hold && (record_track_state[site_next].kind == KindNew);
       ion_s1     <= record_track_state[site_next].ion;
       conf_s1    <= record_answer.conf[site_next];
       conf_species_s1 <= record_answer.species[site_next];
       motion_s1  <= motion_q;
+      rot_s1     <= (word_q >= rot_first);
       on_s1      <= record_motion_on[record_track_state[site_next].species];
       mean_x_s1  <= record_track_state[site_next].motion.mean_x;
       mean_y_s1  <= record_track_state[site_next].motion.mean_y;
@@ -169,13 +187,13 @@ module pxt_track_record
 
   // Compose the word
   always_comb begin
-    seen = (kind_s1 != KindCoast);
+    seen = seen_s1;
     score = seen ? record_attr[ion_s1].best_score : '0;
     margin = seen ? record_attr[ion_s1].margin : '0;
     flags = '0;
     flags[FlagPresent] = seen;
     flags[FlagCoasting] = !seen;
-    flags[FlagNew] = (kind_s1 == KindNew);
+    flags[FlagNew] = new_s1;
     flags[FlagUnfitted] = seen && record_attr[ion_s1].unfitted;
     flags[FlagConverged] = seen && record_attr[ion_s1].converged;
     flags[FlagClipped] = seen && record_attr[ion_s1].clipped;
@@ -203,7 +221,7 @@ module pxt_track_record
         rec_compose.data[39:32] = 8'(head_q.ion_count);
         rec_compose.data[47:40] = 8'(head_q.held);
         rec_compose.data[55:48] = 8'(head_q.kept);
-        rec_compose.data[56]    = (head_q.mode == Mode2d);
+        rec_compose.data[57:56] = head_q.mode;
       end
       WordW'(1): begin
         rec_compose.data[7:0]   = 8'(head_q.status);
@@ -217,7 +235,9 @@ module pxt_track_record
         rec_compose.data = record_answer.word3;
       end
       default: begin
-        if (motion_s1) begin
+        if (rot_s1) begin
+          rec_compose.data = rec_compose.last ? rot1_q : rot0_q;
+        end else if (motion_s1) begin
           if (held_s1) begin
             rec_compose.data = motion_word;
           end

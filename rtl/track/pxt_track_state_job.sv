@@ -12,6 +12,9 @@ module pxt_track_state_job
     input  pxt_track_state_t [MaxIons-1:0]               job_track_state,
     input  logic             [MaxIons-1:0]               job_conf,
     input  logic             [MaxIons-1:0][SpeciesW-1:0] job_conf_species,
+    input  logic                                         job_rotating,
+    input  pxt_track_pos_t   [MaxIons-1:0]               job_lab_pred,
+    input  logic                                         job_hold,
     output logic                                         job_done,
     output logic                                         track_state_job_valid,
     input  logic                                         track_state_job_ready,
@@ -87,12 +90,19 @@ module pxt_track_state_job
     end
   end
 
-  // Fetch the site and its answer
+  // Fetch the site and its answer. In rotating mode take the lab prediction
+  // with no velocity, which the predict stage passes through unchanged.
   always_ff @(posedge clk) begin
     if (issue) begin
       site_s1         <= issue_site;
-      pos_s1          <= job_track_pos[issue_site];
       state_s1        <= job_track_state[issue_site];
+      if (job_rotating) begin
+        pos_s1         <= job_lab_pred[issue_site];
+        state_s1.vel_x <= '0;
+        state_s1.vel_y <= '0;
+      end else begin
+        pos_s1 <= job_track_pos[issue_site];
+      end
       conf_s1         <= job_conf[issue_site];
       conf_species_s1 <= job_conf_species[issue_site];
       last_s1         <= issue_last;
@@ -103,8 +113,13 @@ module pxt_track_state_job
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       beat_s2.site         <= site_s1;
-      beat_s2.origin       <= (state_s1.kind == KindNew) ? '0 : state_s1.origin;
-      beat_s2.fresh        <= (state_s1.kind == KindNew);
+      if (job_hold) begin
+        beat_s2.origin <= site_s1;
+        beat_s2.fresh  <= 1'b0;
+      end else begin
+        beat_s2.origin <= (state_s1.kind == KindNew) ? '0 : state_s1.origin;
+        beat_s2.fresh  <= (state_s1.kind == KindNew);
+      end
       beat_s2.species      <= state_s1.species;
       beat_s2.confirmed    <= conf_s1;
       beat_s2.conf_species <= conf_s1 ? conf_species_s1 : '0;

@@ -17,6 +17,9 @@ module pxt_track_update
     input  pxt_track_state_t [   MaxIons-1:0]             update_track_state,
     input  pxt_track_ion_t   [   MaxIons-1:0]             update_ion,
     input  pxt_track_attr_t  [   MaxIons-1:0]             update_attr,
+    input  logic                                          update_rotating,
+    input  pxt_track_pos_t   [   MaxIons-1:0]             update_turned,
+    input  pxt_track_pos_t   [   MaxIons-1:0]             update_lab_pred,
     input  logic                                          assign_track_match_valid,
     output logic                                          assign_track_match_ready,
     input  pxt_match_t                                    assign_track_match,
@@ -65,11 +68,15 @@ module pxt_track_update
   pxt_track_pos_t                        pos_s0;
   pxt_track_state_t                      state_s0;
 
-  // Stage 1: prediction and measurement
+  // Stage 1: prediction and measurement, and the lab pair for the cost
   logic signed           [TrackPosW-1:0] pred_x_s1;
   logic signed           [TrackPosW-1:0] pred_y_s1;
-  logic                  [     PosW-1:0] meas_x_s1;
-  logic                  [     PosW-1:0] meas_y_s1;
+  logic signed           [TrackPosW-1:0] meas_x_s1;
+  logic signed           [TrackPosW-1:0] meas_y_s1;
+  logic signed           [TrackPosW-1:0] lab_pred_x_s1;
+  logic signed           [TrackPosW-1:0] lab_pred_y_s1;
+  logic                  [     PosW-1:0] lab_x_s1;
+  logic                  [     PosW-1:0] lab_y_s1;
   pxt_track_state_t                      state_s1;
   logic                                  lost_s1;
 
@@ -105,6 +112,8 @@ module pxt_track_update
   logic                                  dist_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                  [    CostW-1:0] dist_cost;
+  logic signed           [TrackPosW-1:0] dist_pred_x;
+  logic signed           [TrackPosW-1:0] dist_pred_y;
 
   logic                  [  IonCntW-1:0] survivors_q;
   logic                  [  IonCntW-1:0] matched_q;
@@ -171,8 +180,17 @@ module pxt_track_update
       logic [CoastW-1:0] coast_next;
       pred_x_s1 <= predict(pos_s0.x, state_s0.vel_x);
       pred_y_s1 <= predict(pos_s0.y, state_s0.vel_y);
-      meas_x_s1 <= update_ion[tag_q[0].ion].x;
-      meas_y_s1 <= update_ion[tag_q[0].ion].y;
+      if (update_rotating) begin
+        meas_x_s1 <= update_turned[tag_q[0].ion].x;
+        meas_y_s1 <= update_turned[tag_q[0].ion].y;
+      end else begin
+        meas_x_s1 <= TrackPosW'(update_ion[tag_q[0].ion].x);
+        meas_y_s1 <= TrackPosW'(update_ion[tag_q[0].ion].y);
+      end
+      lab_pred_x_s1 <= update_lab_pred[tag_q[0].site].x;
+      lab_pred_y_s1 <= update_lab_pred[tag_q[0].site].y;
+      lab_x_s1      <= update_ion[tag_q[0].ion].x;
+      lab_y_s1      <= update_ion[tag_q[0].ion].y;
       state_s1 <= state_s0;
       state_s1.origin <= tag_q[0].site;
       // Judge the loss on the saturated count, so a limit of 255 never loses a track
@@ -194,8 +212,8 @@ module pxt_track_update
   // Residuals
   always_ff @(posedge clk) begin
     if (tag_q[1].valid) begin
-      resid_x_s2 <= DiffW'(signed'({1'b0, meas_x_s1})) - DiffW'(pred_x_s1);
-      resid_y_s2 <= DiffW'(signed'({1'b0, meas_y_s1})) - DiffW'(pred_y_s1);
+      resid_x_s2 <= DiffW'(meas_x_s1) - DiffW'(pred_x_s1);
+      resid_y_s2 <= DiffW'(meas_y_s1) - DiffW'(pred_y_s1);
       pred_x_s2  <= pred_x_s1;
       pred_y_s2  <= pred_y_s1;
       state_s2   <= state_s1;
@@ -250,15 +268,20 @@ module pxt_track_update
     end
   end
 
-  // Cost of the matched pair, for the total
+  // Cost of the matched pair, for the total. In rotating mode the assignment
+  // costed the lab prediction against the ion in the window, so take that pair
+  // and not the turned one, which rounds differently.
+  assign dist_pred_x = update_rotating ? lab_pred_x_s1 : pred_x_s1;
+  assign dist_pred_y = update_rotating ? lab_pred_y_s1 : pred_y_s1;
+
   pxt_track_dist u_dist (
       .clk            (clk),
       .rst_n          (rst_n),
       .dist_valid     (tag_q[1].valid),
-      .dist_pred_x    (pred_x_s1),
-      .dist_pred_y    (pred_y_s1),
-      .dist_meas_x    (meas_x_s1),
-      .dist_meas_y    (meas_y_s1),
+      .dist_pred_x    (dist_pred_x),
+      .dist_pred_y    (dist_pred_y),
+      .dist_meas_x    (lab_x_s1),
+      .dist_meas_y    (lab_y_s1),
       .dist_gate      (CostForbidden),
       .dist_cost_valid(dist_valid),
       .dist_cost      (dist_cost)

@@ -347,8 +347,9 @@ module pxt_track_chk
   end
 
   // Record framing: four header words, two words a site, one motion word a
-  // site, last on the final one. A motion word past the sites held is 0, and a
-  // held site's word carries the alarm that its events left.
+  // site, two rotation words, last on the final one. A motion word past the
+  // sites held is 0, and a held site's word carries the alarm that its events
+  // left.
   int unsigned rec_ions;
   int unsigned rec_held;
 
@@ -360,7 +361,8 @@ module pxt_track_chk
       if (words_seen == 0) begin
         rec_ions <= int'(track_result_rec.data[39:32]);
         rec_held <= int'(track_result_rec.data[47:40]);
-      end else if (words_seen >= RecHeaderWords + RecEntryWords * rec_ions) begin
+      end else if (words_seen >= RecHeaderWords + RecEntryWords * rec_ions &&
+                   words_seen < RecHeaderWords + (RecEntryWords + RecMotionWords) * rec_ions) begin
         int unsigned site;
         site = words_seen - RecHeaderWords - RecEntryWords * rec_ions;
         if (site >= rec_held && track_result_rec.data != '0) begin
@@ -384,7 +386,7 @@ module pxt_track_chk
     end else if (rec_fire) begin
       if (words_seen == 0) begin
         words_due <= RecHeaderWords + (RecEntryWords + RecMotionWords) *
-            int'(track_result_rec.data[39:32]);
+            int'(track_result_rec.data[39:32]) + RecRotWords;
         rec_frame <= track_result_rec.frame_num;
         if (track_result_rec.frame_num != track_result_rec.data[31:0]) begin
           $error("pxt_track_chk %m: header frame number %0d on a word of frame %0d",
@@ -401,7 +403,7 @@ module pxt_track_chk
       end
       if (words_seen == 0) begin
         if (track_result_rec.last != (RecHeaderWords + (RecEntryWords + RecMotionWords) *
-            int'(track_result_rec.data[39:32]) == 1)) begin
+            int'(track_result_rec.data[39:32]) + RecRotWords == 1)) begin
           $error("pxt_track_chk %m: last wrong on word 0");
         end
       end else if (track_result_rec.last != (words_seen + 1 == words_due)) begin

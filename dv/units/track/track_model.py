@@ -299,6 +299,8 @@ class TrackModel:
             ]
         for n in range(frame.ion_count):
             words.append(motion_word(merged[n], live) if n < len(merged) else 0)
+        # Rotation words, 0 outside rotating mode
+        words += [0, 0]
         return words, lost, motion_events
 
 

@@ -36,6 +36,11 @@ module pxt_track
     output pxt_event_t                                track_result_event,
     output logic                                      track_count_ion_lost,
     output logic                                      track_count_ion_overflow,
+    output logic                                      track_count_rot_coasted,
+    output logic                                      track_count_rot_rejected,
+    output logic                                      track_count_rot_lost,
+    output logic             [ AngleW-1:0]            track_regs_rot_angle,
+    output logic signed      [ AngleW-1:0]            track_regs_rot_rate,
     output logic                                      track_perm_job_valid,
     input  logic                                      track_perm_job_ready,
     output pxt_perm_job_t                             track_perm_job,
@@ -52,6 +57,7 @@ module pxt_track
     StCollect,
     StStart,
     StShift,
+    StRotPredict,
     StJob,
     StAssign,
     StTotal,
@@ -69,6 +75,9 @@ module pxt_track
     logic [OriginW-1:0]   win_y0;
     logic [WidthW-1:0]    win_width;
     logic [HeightW-1:0]   win_height;
+    logic [CenterW-1:0]   rot_center_x;
+    logic [CenterW-1:0]   rot_center_y;
+    logic [AngleW-1:0]    rot_step;
   } pxt_track_frame_t;
 
   typedef struct packed {
@@ -82,6 +91,7 @@ module pxt_track
     logic [ScoreW-1:0]                 reorder_margin;
     logic [3:0]                        reorder_frames;
     pxt_track_motion_live_t            motion;
+    pxt_rot_live_t                     rot;
   } pxt_track_live_t;
 
   pxt_track_state_e                          state_q;
@@ -113,6 +123,7 @@ module pxt_track
   logic                                      cleared_q;
   logic             [IonCntW-1:0]            held_q;
   logic                                      bank_q;
+  logic             [ AngleW-1:0]            prev_step_q;
 
   // Two banks of the table: the frame reads one and merges into the other
   pxt_track_pos_t   [MaxIons-1:0]            pos0_q;
@@ -175,6 +186,7 @@ module pxt_track
   logic                                      shift_done;
 
   logic                                      search_start_q;
+  logic                                      search_wait_q;
   logic                                      search_done;
   pxt_perm_job_t                             search_job;
   pxt_perm_answer_t                          search_answer;
@@ -184,6 +196,31 @@ module pxt_track
   logic                                      record_start_q;
   logic                                      record_done;
   pxt_track_head_t                           head;
+  pxt_perm_answer_t                          record_answer;
+
+  // Rotating mode
+  logic                                      rotating;
+  logic                                      rot_start;
+  logic                                      rot_predict_done;
+  logic                                      rot_update_start;
+  logic                                      rot_replay_valid;
+  pxt_match_t                                rot_replay;
+  logic                                      rot_reject;
+  logic                                      rot_out_start_q;
+  logic                                      rot_out_wait_q;
+  logic                                      rot_out_done;
+  logic                                      rot_pending_clear;
+  logic                                      rot_event_valid;
+  pxt_event_t                                rot_event;
+  logic                                      hold_q;
+  pxt_track_pos_t   [MaxIons-1:0]            rot_lab;
+  pxt_track_pos_t   [MaxIons-1:0]            rot_turned;
+  pxt_rot_word0_t                            rot_word0;
+  pxt_rot_word1_t                            rot_word1;
+  logic                                      update_start;
+  logic                                      update_match_valid;
+  pxt_match_t                                update_match;
+  logic                                      update_match_ready;
 
   assign fit_track_ready = (state_q == StIdle) || (state_q == StCollect);
   assign beat_fire = fit_track_valid && fit_track_ready;
@@ -193,7 +230,10 @@ module pxt_track
   assign job_fire = track_assign_job_valid && track_assign_job_ready;
   assign assign_start = job_fire;
 
-  assign clear = first_q || (frame_q.mode != prev_mode_q) || (frame_q.ion_count != prev_count_q);
+  assign rotating = (frame_q.mode == ModeRotate);
+  assign clear = first_q || (frame_q.mode != prev_mode_q) || (frame_q.ion_count != prev_count_q) ||
+      (rotating && rot_pending_clear);
+  assign rot_start = (state_q == StStart) && rotating;
   assign moved = (frame_q.win_x0 != prev_x0_q) || (frame_q.win_y0 != prev_y0_q);
 
   assign cur_pos = bank_q ? pos1_q : pos0_q;
@@ -216,6 +256,7 @@ module pxt_track
       prev_count_q    <= '0;
       prev_x0_q       <= '0;
       prev_y0_q       <= '0;
+      prev_step_q     <= '0;
       shift_dx_q      <= '0;
       shift_dy_q      <= '0;
       shift_start_q   <= 1'b0;
@@ -231,6 +272,10 @@ module pxt_track
       survivors_q     <= '0;
       merge_start     <= 1'b0;
       search_start_q  <= 1'b0;
+      search_wait_q   <= 1'b0;
+      rot_out_start_q <= 1'b0;
+      rot_out_wait_q  <= 1'b0;
+      hold_q          <= 1'b0;
       record_start_q  <= 1'b0;
     end else begin
       insert_valid_q <= item_fire && (kept_q < IonCntW'(MaxIons));
@@ -239,6 +284,13 @@ module pxt_track
       search_start_q <= 1'b0;
       state_start_q  <= 1'b0;
       record_start_q <= 1'b0;
+      rot_out_start_q <= 1'b0;
+      if (search_done) begin
+        search_wait_q <= 1'b0;
+      end
+      if (rot_out_done) begin
+        rot_out_wait_q <= 1'b0;
+      end
 
       if (sof_fire) begin
         frame_q.frame_num     <= fit_track_beat.ctx.frame_num;
@@ -248,6 +300,9 @@ module pxt_track
         frame_q.win_y0        <= fit_track_beat.ctx.cfg.win_y0;
         frame_q.win_width     <= fit_track_beat.ctx.cfg.win_width;
         frame_q.win_height    <= fit_track_beat.ctx.cfg.win_height;
+        frame_q.rot_center_x  <= fit_track_beat.ctx.cfg.rot_center_x;
+        frame_q.rot_center_y  <= fit_track_beat.ctx.cfg.rot_center_y;
+        frame_q.rot_step      <= fit_track_beat.ctx.cfg.rot_step;
         live_q.alpha          <= regs_track_live.track_alpha;
         live_q.beta           <= regs_track_live.track_beta;
         live_q.coast_limit    <= regs_track_live.coast_limit;
@@ -263,6 +318,7 @@ module pxt_track
         end
         live_q.motion.rate    <= regs_track_live.motion.rate;
         live_q.motion.limit   <= regs_track_live.motion.limit;
+        live_q.rot            <= regs_track_live.rot;
         kept_q                <= '0;
         overflow_q            <= 1'b0;
         state_q               <= StCollect;
@@ -293,16 +349,27 @@ module pxt_track
           prev_count_q <= frame_q.ion_count;
           prev_x0_q    <= frame_q.win_x0;
           prev_y0_q    <= frame_q.win_y0;
+          prev_step_q  <= frame_q.rot_step;
+          hold_q       <= 1'b0;
           shift_dx_q   <= signed'({1'b0, frame_q.win_x0}) - signed'({1'b0, prev_x0_q});
           shift_dy_q   <= signed'({1'b0, frame_q.win_y0}) - signed'({1'b0, prev_y0_q});
           if (clear) begin
             held_q <= '0;
           end
-          // Shift the tracks only when some are kept across the move
-          if (!clear && moved && held_q != '0) begin
+          // Shift the tracks only when some are kept across the move. Rotating
+          // mode keeps them relative to the centre and turns them first.
+          if (rotating) begin
+            state_q <= StRotPredict;
+          end else if (!clear && moved && held_q != '0) begin
             shift_start_q <= 1'b1;
             state_q       <= StShift;
           end else begin
+            state_q <= StJob;
+          end
+        end
+
+        StRotPredict: begin
+          if (rot_predict_done) begin
             state_q <= StJob;
           end
         end
@@ -320,6 +387,15 @@ module pxt_track
         end
 
         StAssign: begin
+          // A rejected frame changes no track and skips to its outputs
+          if (rot_reject) begin
+            matched_q       <= '0;
+            total_q         <= '0;
+            hold_q          <= 1'b1;
+            rot_out_start_q <= 1'b1;
+            rot_out_wait_q  <= 1'b1;
+            state_q         <= StSearch;
+          end
           if (update_done) begin
             unmatched_q   <= kept_q - update_matched;
             matched_q     <= update_matched;
@@ -345,12 +421,18 @@ module pxt_track
             held_q         <= merge_held;
             bank_q         <= !bank_q;
             search_start_q <= 1'b1;
-            state_q        <= StSearch;
+            search_wait_q  <= 1'b1;
+            if (rotating) begin
+              rot_out_start_q <= 1'b1;
+              rot_out_wait_q  <= 1'b1;
+            end
+            state_q <= StSearch;
           end
         end
 
+        // Wait for the search and, in rotating mode, the output turns
         StSearch: begin
-          if (search_done) begin
+          if ((search_done || !search_wait_q) && (rot_out_done || !rot_out_wait_q)) begin
             state_start_q <= 1'b1;
             state_q       <= StState;
           end
@@ -426,8 +508,8 @@ module pxt_track
       .cost_track_state       (cur_state),
       .cost_ion               (sorted),
       .cost_gate              (gate_q),
-      .cost_rotating          (1'b0),
-      .cost_lab_pred          ('0),
+      .cost_rotating          (rotating),
+      .cost_lab_pred          (rot_lab),
       .track_assign_cost_valid(track_assign_cost_valid),
       .track_assign_cost_ready(track_assign_cost_ready),
       .track_assign_cost      (track_assign_cost)
@@ -436,7 +518,7 @@ module pxt_track
   pxt_track_update u_update (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .update_start            (assign_start),
+      .update_start            (update_start),
       .update_sites            (held_q),
       .update_alpha            (live_q.alpha),
       .update_beta             (live_q.beta),
@@ -447,12 +529,12 @@ module pxt_track
       .update_track_state      (cur_state),
       .update_ion              (sorted),
       .update_attr             (attr_q),
-      .update_rotating         (1'b0),
-      .update_turned           ('0),
-      .update_lab_pred         ('0),
-      .assign_track_match_valid(assign_track_match_valid),
-      .assign_track_match_ready(assign_track_match_ready),
-      .assign_track_match      (assign_track_match),
+      .update_rotating         (rotating),
+      .update_turned           (rot_turned),
+      .update_lab_pred         (rot_lab),
+      .assign_track_match_valid(update_match_valid),
+      .assign_track_match_ready(update_match_ready),
+      .assign_track_match      (update_match),
       .update_write            (update_write),
       .update_write_idx        (update_write_idx),
       .update_write_pos        (update_write_pos),
@@ -479,8 +561,8 @@ module pxt_track
       .merge_track_state(cur_state),
       .merge_ion        (sorted),
       .merge_attr       (attr_q),
-      .merge_rotating   (1'b0),
-      .merge_turned     ('0),
+      .merge_rotating   (rotating),
+      .merge_turned     (rot_turned),
       .merge_write      (merge_write),
       .merge_write_idx  (merge_write_idx),
       .merge_write_pos  (merge_write_pos),
@@ -507,8 +589,17 @@ module pxt_track
       .track_result_event      (motion_event)
   );
 
-  assign track_result_event_valid = lost_event_valid || motion_event_valid;
-  assign track_result_event       = motion_event_valid ? motion_event : lost_event;
+  // Rotation, ion-lost and motion events come in separate phases of a frame
+  assign track_result_event_valid = rot_event_valid || lost_event_valid || motion_event_valid;
+  always_comb begin
+    if (rot_event_valid) begin
+      track_result_event = rot_event;
+    end else if (motion_event_valid) begin
+      track_result_event = motion_event;
+    end else begin
+      track_result_event = lost_event;
+    end
+  end
 
   pxt_track_shift u_shift (
       .clk            (clk),
@@ -585,7 +676,8 @@ module pxt_track
   always_comb begin
     search_job                = '0;
     search_job.frame_num      = frame_q.frame_num;
-    search_job.mode           = frame_q.mode;
+    // The search treats rotating mode as 2D
+    search_job.mode           = rotating ? Mode2d : frame_q.mode;
     search_job.clear          = cleared_q;
     search_job.sites          = held_q;
     search_job.acquire_margin = live_q.acquire_margin;
@@ -636,9 +728,9 @@ module pxt_track
       .job_track_state       (cur_state),
       .job_conf              (search_answer.conf),
       .job_conf_species      (search_answer.species),
-      .job_rotating          (1'b0),
-      .job_lab_pred          ('0),
-      .job_hold              (1'b0),
+      .job_rotating          (rotating),
+      .job_lab_pred          (rot_turned),
+      .job_hold              (hold_q),
       .job_done              (state_done),
       .track_state_job_valid (track_state_job_valid),
       .track_state_job_ready (track_state_job_ready),
@@ -656,17 +748,73 @@ module pxt_track
       .record_track_pos      (cur_pos),
       .record_track_state    (cur_state),
       .record_attr           (attr_q),
-      .record_answer         (search_answer),
+      .record_answer         (record_answer),
       .record_motion_on      (live_q.motion.on),
-      .record_rotating       (1'b0),
-      .record_lab_pos        ('0),
-      .record_hold           (1'b0),
-      .record_rot0           ('0),
-      .record_rot1           ('0),
+      .record_rotating       (rotating),
+      .record_lab_pos        (rot_lab),
+      .record_hold           (hold_q),
+      .record_rot0           (rotating ? rot_word0 : '0),
+      .record_rot1           (rotating ? rot_word1 : '0),
       .record_done           (record_done),
       .track_result_rec_valid(track_result_rec_valid),
       .track_result_rec_ready(track_result_rec_ready),
       .track_result_rec      (track_result_rec)
+  );
+
+  // A rejected frame repeats the last answer without its reorder and acquired flags
+  always_comb begin
+    record_answer = search_answer;
+    if (hold_q) begin
+      record_answer.word2[57:56] = '0;
+    end
+  end
+
+  // Match beats reach the update directly, or in rotating mode held until the lock decision
+  assign update_start             = rotating ? rot_update_start : assign_start;
+  assign update_match_valid       = rotating ? rot_replay_valid : assign_track_match_valid;
+  assign update_match             = rotating ? rot_replay : assign_track_match;
+  assign assign_track_match_ready = rotating || update_match_ready;
+
+  pxt_track_rotate u_rotate (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rot_start         (rot_start),
+      .rot_acquire       (clear),
+      .rot_frame_num     (frame_q.frame_num),
+      .rot_step          (frame_q.rot_step),
+      .rot_step_changed  (frame_q.rot_step != prev_step_q),
+      .rot_center_x      (frame_q.rot_center_x),
+      .rot_center_y      (frame_q.rot_center_y),
+      .rot_win_x0        (frame_q.win_x0),
+      .rot_win_y0        (frame_q.win_y0),
+      .rot_live          (live_q.rot),
+      .rot_sites         (clear ? '0 : held_q),
+      .rot_ions          (kept_q),
+      .rot_track_pos     (cur_pos),
+      .rot_track_state   (cur_state),
+      .rot_ion           (sorted),
+      .rot_match_valid   (rotating && assign_track_match_valid),
+      .rot_match         (assign_track_match),
+      .rot_predict_done  (rot_predict_done),
+      .rot_update_start  (rot_update_start),
+      .rot_replay_valid  (rot_replay_valid),
+      .rot_replay        (rot_replay),
+      .rot_reject        (rot_reject),
+      .rot_out_start     (rot_out_start_q),
+      .rot_out_sites     (held_q),
+      .rot_out_done      (rot_out_done),
+      .rot_lab           (rot_lab),
+      .rot_turned        (rot_turned),
+      .rot_pending_clear (rot_pending_clear),
+      .rot_event_valid   (rot_event_valid),
+      .rot_event         (rot_event),
+      .rot_count_coasted (track_count_rot_coasted),
+      .rot_count_rejected(track_count_rot_rejected),
+      .rot_count_lost    (track_count_rot_lost),
+      .rot_angle         (track_regs_rot_angle),
+      .rot_rate          (track_regs_rot_rate),
+      .rot_word0         (rot_word0),
+      .rot_word1         (rot_word1)
   );
 
   // Count frames with more than 64 ions

@@ -86,6 +86,15 @@ package pxt_track_pkg;
     logic [RotM2W-1:0]         m2;
   } pxt_track_rot_sums_t;
 
+  // Vectors of the rotating-mode turn passes
+  typedef enum logic [2:0] {
+    PassPredict = 3'd0,
+    PassSum     = 3'd1,
+    PassBack    = 3'd2,
+    PassLab     = 3'd3,
+    PassNext    = 3'd4
+  } pxt_track_pass_e;
+
   // Sorted ion: position and arrival index
   typedef struct packed {
     logic [PosW-1:0]    x;

@@ -9,13 +9,16 @@ module pxt_track_unit
     output logic                             beat_ready,
     input  logic [           1:0]            beat_kind,
     input  logic [ FrameNumW-1:0]            beat_frame_num,
-    input  logic                             beat_mode,
+    input  logic [           1:0]            beat_mode,
     input  logic [   IonCntW-1:0]            beat_ion_count,
     input  logic [    WidthW-1:0]            beat_win_width,
     input  logic [   HeightW-1:0]            beat_win_height,
     input  logic [   OriginW-1:0]            beat_win_x0,
     input  logic [   OriginW-1:0]            beat_win_y0,
     input  logic [           5:0]            beat_status,
+    input  logic [   CenterW-1:0]            beat_rot_center_x,
+    input  logic [   CenterW-1:0]            beat_rot_center_y,
+    input  logic [    AngleW-1:0]            beat_rot_step,
     input  logic [      PosW-1:0]            beat_x,
     input  logic [      PosW-1:0]            beat_y,
     input  logic [  SpeciesW-1:0]            beat_species,
@@ -35,10 +38,16 @@ module pxt_track_unit
     input  logic [MaxSpecies-1:0]            live_motion_enable,
     input  logic [MaxSpecies-1:0][MotionRateW-1:0] live_motion_rate,
     input  logic [MaxSpecies-1:0][MotionLimitW-1:0] live_motion_limit,
+    input  logic [  RotGainW-1:0]            live_rot_gain,
+    input  logic [   IonCntW-1:0]            live_rot_min,
+    input  logic [ RotLimitW-1:0]            live_rot_limit,
+    input  logic [RotResidualW-1:0]          live_rot_residual,
+    input  logic [ RotCoastW-1:0]            live_rot_coast,
     input  logic                             site_ready,
     output logic                             perm_job_valid,
     output logic [ FrameNumW-1:0]            perm_job_frame_num,
     output logic                             perm_job_clear,
+    output logic [           1:0]            perm_job_mode,
     output logic [   IonCntW-1:0]            perm_job_sites,
     output logic                             perm_site_valid,
     output logic [   IonIdxW-1:0]            perm_site_site,
@@ -56,7 +65,7 @@ module pxt_track_unit
     output logic                             job_valid,
     input  logic                             job_ready,
     output logic [ FrameNumW-1:0]            job_frame_num,
-    output logic                             job_mode,
+    output logic [           1:0]            job_mode,
     output logic [   IonCntW-1:0]            job_ion_count,
     output logic [   OriginW-1:0]            job_win_x0,
     output logic [   OriginW-1:0]            job_win_y0,
@@ -84,7 +93,12 @@ module pxt_track_unit
     output logic [  EvMergeW-1:0]            event_merged,
     output logic [EvPayloadW-1:0]            event_payload,
     output logic [ FrameNumW-1:0]            event_frame_num,
-    output logic                             count_ion_lost
+    output logic                             count_ion_lost,
+    output logic                             count_rot_coasted,
+    output logic                             count_rot_rejected,
+    output logic                             count_rot_lost,
+    output logic [    AngleW-1:0]            rot_angle,
+    output logic [    AngleW-1:0]            rot_rate
 );
 
   pxt_ion_beat_t   beat;
@@ -130,6 +144,9 @@ module pxt_track_unit
     beat.ctx.cfg.win_x0     = beat_win_x0;
     beat.ctx.cfg.win_y0     = beat_win_y0;
     beat.ctx.status         = beat_status;
+    beat.ctx.cfg.rot_center_x = beat_rot_center_x;
+    beat.ctx.cfg.rot_center_y = beat_rot_center_y;
+    beat.ctx.cfg.rot_step   = beat_rot_step;
     beat.ion.x              = beat_x;
     beat.ion.y              = beat_y;
     beat.ion.species        = beat_species;
@@ -149,6 +166,11 @@ module pxt_track_unit
     live.motion.enable      = live_motion_enable;
     live.motion.rate        = live_motion_rate;
     live.motion.limit       = live_motion_limit;
+    live.rot.gain           = live_rot_gain;
+    live.rot.min_tracks     = live_rot_min;
+    live.rot.limit          = live_rot_limit;
+    live.rot.residual       = live_rot_residual;
+    live.rot.coast          = live_rot_coast;
   end
 
   // Owe the answer after the last site beat
@@ -204,6 +226,11 @@ module pxt_track_unit
       .track_result_event      (event_beat),
       .track_count_ion_lost    (count_ion_lost),
       .track_count_ion_overflow(),
+      .track_count_rot_coasted (count_rot_coasted),
+      .track_count_rot_rejected(count_rot_rejected),
+      .track_count_rot_lost    (count_rot_lost),
+      .track_regs_rot_angle    (rot_angle),
+      .track_regs_rot_rate     (rot_rate),
       .track_perm_job_valid    (stub_job_valid),
       .track_perm_job_ready    (1'b1),
       .track_perm_job          (stub_job),
@@ -258,6 +285,7 @@ module pxt_track_unit
   assign perm_job_valid     = stub_job_valid;
   assign perm_job_frame_num = stub_job.frame_num;
   assign perm_job_clear     = stub_job.clear;
+  assign perm_job_mode      = stub_job.mode;
   assign perm_job_sites     = stub_job.sites;
   assign perm_site_valid    = stub_site_valid;
   assign perm_site_site     = stub_site.site;

@@ -8,6 +8,8 @@ rtl/track/pxt_track_pkg.sv
 rtl/track/pxt_track_cordic.sv
 rtl/track/pxt_track_turn.sv
 rtl/track/pxt_track_rot_sums.sv
+rtl/track/pxt_track_rot_pass.sv
+rtl/track/pxt_track_rotate.sv
 rtl/track/pxt_track_sort.sv
 rtl/track/pxt_track_dist.sv
 rtl/track/pxt_track_cost.sv

@@ -38,7 +38,30 @@ module pxt_track_chk
     input logic            state_site_push,
     input logic            state_site_push_ready,
     input logic            rec_push,
-    input logic            rec_push_ready
+    input logic            rec_push_ready,
+    input pxt_rec_word_t   rec_push_data,
+    // Rotating mode
+    input logic            track_count_rot_coasted,
+    input logic            track_count_rot_rejected,
+    input logic            track_count_rot_lost,
+    input logic [AngleW-1:0] track_regs_rot_angle,
+    input logic [AngleW-1:0] track_regs_rot_rate,
+    input logic            rotating,
+    input logic            rot_hold,
+    input logic            rot_match_valid,
+    input logic            update_open,
+    input logic            update_start,
+    input logic            update_match_valid,
+    input pxt_match_t      update_match,
+    input logic [IonCntW-1:0] rot_sites,
+    input logic            merge_start,
+    input logic            search_start,
+    input logic            shift_start,
+    input logic            cordic_start,
+    input logic            cordic_busy,
+    input logic            pass_start,
+    input logic            pass_issuing,
+    input logic [3:0]      pass_flight
 );
 
   localparam int unsigned RisingBit = IonIdxW;
@@ -135,10 +158,71 @@ module pxt_track_chk
 
   a_event_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_result_event_valid && track_result_event.kind != EvMotion |->
-      track_result_event.kind == EvIonLost && track_result_event.merged == '0 &&
+      track_result_event_valid |-> track_result_event.kind inside {EvIonLost, EvMotion, EvRotation})
+  else $error("pxt_track_chk %m: event of kind %0d", track_result_event.kind);
+
+  a_lost_event_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_result_event_valid && track_result_event.kind == EvIonLost |->
+      track_result_event.merged == '0 &&
       track_result_event.payload[EvPayloadW-1:IonIdxW] == '0)
   else $error("pxt_track_chk %m: malformed ion-lost event");
+
+  // A rotation event carries locked or lost, never both, and only in rotating mode
+  a_rot_event_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_result_event_valid && track_result_event.kind == EvRotation |->
+      rotating && track_result_event.merged == '0 &&
+      (track_result_event.payload == EvPayloadW'(1 << EvRotLocked) ||
+       track_result_event.payload == EvPayloadW'(1 << EvRotLost)))
+  else $error("pxt_track_chk %m: malformed rotation event");
+
+  a_rot_lost_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_count_rot_lost == (track_result_event_valid &&
+      track_result_event.kind == EvRotation && track_result_event.payload[EvRotLost]))
+  else $error("pxt_track_chk %m: rotation-lost counter pulse without its event");
+
+  a_rot_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(track_count_rot_coasted && track_count_rot_rejected) &&
+      (track_count_rot_lost -> track_count_rot_rejected) &&
+      ((track_count_rot_coasted || track_count_rot_rejected) -> rotating))
+  else $error("pxt_track_chk %m: rotation counter pulses %0b%0b%0b", track_count_rot_coasted,
+               track_count_rot_rejected, track_count_rot_lost);
+
+  // ROT_ANGLE and ROT_RATE move only in rotating mode
+  a_rot_regs_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$stable({track_regs_rot_angle, track_regs_rot_rate}) |-> rotating)
+  else $error("pxt_track_chk %m: ROT_ANGLE or ROT_RATE changed outside rotating mode");
+
+  // Rotating mode holds the assignment's beats and replays them after the lock decision
+  a_rot_beats_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rot_match_valid |-> !update_open)
+  else $error("pxt_track_chk %m: match beat reached the update before the lock decision");
+
+  // A rejected frame moves no track and asks no search
+  a_rot_hold_skips :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rot_hold |-> !update_start && !merge_start && !search_start)
+  else $error("pxt_track_chk %m: rejected frame started the update, merge or search");
+
+  a_rot_no_shift :
+  assert property (@(posedge clk) disable iff (!rst_n) rotating |-> !shift_start)
+  else $error("pxt_track_chk %m: origin shift in rotating mode");
+
+  a_cordic_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cordic_start |-> !cordic_busy)
+  else $error("pxt_track_chk %m: CORDIC started while busy");
+
+  a_pass_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> !pass_issuing)
+  else $error("pxt_track_chk %m: turn pass started over one still issuing");
+
+  a_pass_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_flight != 4'hf)
+  else $error("pxt_track_chk %m: turn pass in-flight count at its limit");
 
   a_motion_event_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -152,12 +236,13 @@ module pxt_track_chk
       track_count_ion_lost == (track_result_event_valid && track_result_event.kind == EvIonLost))
   else $error("pxt_track_chk %m: lost counter pulse without its event");
 
-  // Keep the ion-lost and motion events apart
-  // Both share the event output and the motion event wins its mux, so an
-  // ion-lost event beside one would be lost.
+  // Keep the rotation, ion-lost and motion events apart
+  // They share the event output, so an event beside another would be lost.
   a_events_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(lost_event_valid && motion_event_valid))
-  else $error("pxt_track_chk %m: ion-lost and motion events in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({lost_event_valid, motion_event_valid,
+                track_result_event_valid && track_result_event.kind == EvRotation}))
+  else $error("pxt_track_chk %m: two event kinds in one cycle");
 
   // Accept every push into the site and record FIFOs
   // Their producers issue against the FIFO count and leave in_ready unused.
@@ -232,21 +317,33 @@ module pxt_track_chk
   // Event order of a frame: ion-lost events, then motion events in site order,
   // all before the frame's first record word
   logic                        motion_seen;
+  logic                        other_seen;
+  logic                        rot_seen;
   int unsigned                 motion_last_site;
   logic                        rec_frame_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       motion_seen      <= 1'b0;
+      other_seen       <= 1'b0;
+      rot_seen         <= 1'b0;
       motion_last_site <= 0;
       rec_frame_valid  <= 1'b0;
     end else begin
+      if (track_result_event_valid) begin
+        other_seen <= other_seen || (track_result_event.kind != EvRotation);
+        rot_seen   <= rot_seen || (track_result_event.kind == EvRotation);
+      end
       if (track_result_event_valid) begin
         if (rec_frame_valid && track_result_event.frame_num == rec_frame) begin
           $error("pxt_track_chk %m: event of frame %0d after its first record word",
                  track_result_event.frame_num);
         end
-        if (track_result_event.kind == EvMotion) begin
+        if (track_result_event.kind == EvRotation) begin
+          if (motion_seen || other_seen || rot_seen) begin
+            $error("pxt_track_chk %m: rotation event after another event of its frame");
+          end
+        end else if (track_result_event.kind == EvMotion) begin
           if (motion_seen && int'(track_result_event.payload[IonIdxW-1:0]) <= motion_last_site) begin
             $error("pxt_track_chk %m: motion event of site %0d after site %0d",
                    track_result_event.payload[IonIdxW-1:0], motion_last_site);
@@ -259,6 +356,8 @@ module pxt_track_chk
       end
       if (state_job_fire) begin
         motion_seen <= 1'b0;
+        other_seen  <= 1'b0;
+        rot_seen    <= 1'b0;
       end
       if (rec_fire && words_seen == 0) begin
         rec_frame_valid <= 1'b1;
@@ -411,6 +510,87 @@ module pxt_track_chk
                words_due);
       end
       words_seen <= track_result_rec.last ? 0 : words_seen + 1;
+    end
+  end
+
+  // Rotation words, checked as they enter the record FIFO while the frame is
+  // still the table's own: zero outside rotating mode, and in it the angle and
+  // rate that ROT_ANGLE and ROT_RATE show. Exactly one of accepted, coasted,
+  // rejected and acquired is set, lost only with rejected, locked only with
+  // accepted, and a frame without an angle estimate has no delta or residual.
+  pxt_rec_word_t rec_push_last;
+  int unsigned   rec_push_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_push_last  <= '0;
+      rec_push_count <= 0;
+    end else if (rec_push) begin
+      pxt_rot_word0_t word0;
+      pxt_rot_word1_t word1;
+      rec_push_last  <= rec_push_data;
+      rec_push_count <= rec_push_data.last ? 0 : rec_push_count + 1;
+      if (rec_push_count == 1 && rot_hold && rec_push_data.data[39:8] != '0) begin
+        $error("pxt_track_chk %m: rejected frame reports %0d matched, cost %0d",
+               rec_push_data.data[15:8], rec_push_data.data[39:16]);
+      end
+      if (rec_push_count == 2 && rot_hold && rec_push_data.data[57:56] != '0) begin
+        $error("pxt_track_chk %m: rejected frame repeats the reorder or acquired flag");
+      end
+      if (rec_push_data.last) begin
+        word0 = rec_push_last.data;
+        word1 = rec_push_data.data;
+        if (!rotating && (word0 != '0 || word1 != '0)) begin
+          $error("pxt_track_chk %m: rotation words are not 0 outside rotating mode");
+        end
+        if (rotating) begin
+          if (word0.theta != track_regs_rot_angle || word0.omega != track_regs_rot_rate) begin
+            $error("pxt_track_chk %m: rotation word 0 shows theta %0h omega %0h, ROT_ANGLE %0h ROT_RATE %0h",
+                   word0.theta, word0.omega, track_regs_rot_angle, track_regs_rot_rate);
+          end
+          if (!$onehot({word1.status.accepted, word1.status.coasted, word1.status.rejected,
+                        word1.status.acquired}) ||
+              (word1.status.lost && !word1.status.rejected) ||
+              (word1.status.locked && !word1.status.accepted) || word1.reserved != '0 ||
+              word0.reserved != '0) begin
+            $error("pxt_track_chk %m: rotation status %06b", word1.status);
+          end
+          if ((word1.status.coasted || word1.status.acquired) &&
+              (word1.delta != '0 || word1.residual != '0)) begin
+            $error("pxt_track_chk %m: delta or residual on a frame without an angle estimate");
+          end
+          if (word1.status.acquired && (word0.k != '0 || word0.used != '0 || word0.theta != '0))
+          begin
+            $error("pxt_track_chk %m: acquiring frame with k %0d, %0d tracks used, theta %0h",
+                   word0.k, word0.used, word0.theta);
+          end
+          if (word1.status.rejected != rot_hold) begin
+            $error("pxt_track_chk %m: rejected status %0b on a frame held %0b",
+                   word1.status.rejected, rot_hold);
+          end
+        end
+      end
+    end
+  end
+
+  // Replayed match beats: every site once in order, last on the final one
+  int unsigned replay_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_next <= 0;
+    end else if (update_start) begin
+      replay_next <= 0;
+    end else if (rotating && update_match_valid) begin
+      if (int'(update_match.site) != replay_next && rot_sites != '0) begin
+        $error("pxt_track_chk %m: replayed beat of site %0d where %0d is due", update_match.site,
+               replay_next);
+      end
+      if (update_match.last != (replay_next + 1 >= int'(rot_sites))) begin
+        $error("pxt_track_chk %m: last %0b on replayed beat %0d of %0d", update_match.last,
+               replay_next, rot_sites);
+      end
+      replay_next <= replay_next + 1;
     end
   end
 

@@ -16,7 +16,26 @@ module pxt_track_cov
     input logic motion_event_rising,
     input logic alarm_lost,
     input logic estimate_offered,
-    input pxt_motion_flags_t estimate_flags
+    input pxt_motion_flags_t estimate_flags,
+    // Rotating mode
+    input logic rot_start,
+    input logic rot_acquire,
+    input logic rot_step_changed,
+    input logic rot_predict_done,
+    input logic [FrameNumW-1:0] rot_k,
+    input logic rot_coasted,
+    input logic rot_rejected,
+    input logic rot_lost,
+    input logic rot_accepted,
+    input logic rot_locked,
+    input logic rot_count_low,
+    input logic rot_half_low,
+    input logic rot_delta_over,
+    input logic rot_residual_ok,
+    input logic [AngleW-1:0] rot_angle,
+    input logic rot_hold,
+    input logic record_start,
+    input logic rot_sites_full
 );
 
   c_ion_65 :
@@ -56,5 +75,61 @@ module pxt_track_cov
   c_refused_saturated :
   cover property (@(posedge clk) disable iff (!rst_n)
       estimate_offered && estimate_flags.saturated);
+
+  // Lock decisions
+  c_rot_accepted :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(rot_accepted));
+
+  c_rot_coasted :
+  cover property (@(posedge clk) disable iff (!rst_n) rot_coasted);
+
+  c_rot_rejected :
+  cover property (@(posedge clk) disable iff (!rst_n) rot_rejected);
+
+  c_rot_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) rot_lost);
+
+  c_rot_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) rot_locked);
+
+  c_rot_acquired :
+  cover property (@(posedge clk) disable iff (!rst_n) rot_start && rot_acquire);
+
+  // Each test of the lock rule failing alone
+  c_rot_coast_count :
+  cover property (@(posedge clk) disable iff (!rst_n) rot_coasted && rot_count_low && !rot_half_low);
+
+  c_rot_coast_half :
+  cover property (@(posedge clk) disable iff (!rst_n) rot_coasted && !rot_count_low && rot_half_low);
+
+  c_rot_reject_limit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rot_rejected && rot_delta_over && rot_residual_ok);
+
+  c_rot_reject_residual :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rot_rejected && !rot_delta_over && !rot_residual_ok);
+
+  // Frame gaps, a committed step change and a rejected frame's record
+  c_rot_k_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) rot_predict_done && !rot_acquire && rot_k > 1);
+
+  c_rot_step_change :
+  cover property (@(posedge clk) disable iff (!rst_n) rot_start && !rot_acquire && rot_step_changed);
+
+  c_rot_rejected_record :
+  cover property (@(posedge clk) disable iff (!rst_n) record_start && rot_hold);
+
+  c_rot_64_sites :
+  cover property (@(posedge clk) disable iff (!rst_n) rot_start && rot_sites_full);
+
+  // The angle wrapping through a whole turn either way
+  c_rot_wrap_up :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      {1'b0, rot_angle} + 25'(1 << (AngleW - 1)) < {1'b0, $past(rot_angle)});
+
+  c_rot_wrap_down :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      {1'b0, $past(rot_angle)} + 25'(1 << (AngleW - 1)) < {1'b0, rot_angle});
 
 endmodule

@@ -64,6 +64,7 @@ module pxt_track_rotate
     RResidual,
     RJudge,
     RRate,
+    RRateAdd,
     RNextAngle,
     RTheta,
     RBackStart,
@@ -112,6 +113,8 @@ module pxt_track_rotate
   logic signed          [         AngleW-1:0]       delta_q;
   logic                 [        RotResW-1:0]       residual_q;
   logic                                             residual_ok_q;
+  logic                                             delta_over_q;
+  logic signed          [         AngleW-1:0]       rate_step_q;
   logic                                             coast_q;
   pxt_rot_status_t                                  status_q;
 
@@ -183,7 +186,7 @@ module pxt_track_rotate
 
   assign too_few = (sums.n < live_q.min_tracks) || ({sums.n, 1'b0} < {1'b0, sites_q});
   assign delta_size = delta_q[AngleW-1] ? AngleW'(-delta_q) : AngleW'(delta_q);
-  assign accept = (delta_size <= {1'b0, live_q.limit}) && residual_ok_q;
+  assign accept = !delta_over_q && residual_ok_q;
   assign rejects_next = (rejects_q == RejectMax) ? RejectMax : rejects_q + 1'b1;
   assign lost = (rejects_next >= live_q.coast);
   assign pass_beat_valid = rot_match_valid && (state_q == RMatch) && (sites_q != '0);
@@ -216,6 +219,8 @@ module pxt_track_rotate
       delta_q         <= '0;
       residual_q      <= '0;
       residual_ok_q   <= 1'b0;
+      delta_over_q    <= 1'b0;
+      rate_step_q     <= '0;
       coast_q         <= 1'b0;
       status_q        <= '0;
       last_seen_q     <= 1'b0;
@@ -278,6 +283,7 @@ module pxt_track_rotate
             delta_q       <= '0;
             residual_q    <= '0;
             residual_ok_q <= 1'b0;
+            delta_over_q  <= 1'b0;
             coast_q       <= 1'b0;
             status_q      <= '0;
             last_seen_q   <= 1'b0;
@@ -364,6 +370,7 @@ module pxt_track_rotate
             residual_ok_q <= resid_ok;
             state_q       <= RJudge;
           end
+          delta_over_q <= (delta_size > {1'b0, live_q.limit});
         end
 
         // Lock rule
@@ -417,9 +424,15 @@ module pxt_track_rotate
           end
         end
 
+        // omega + ((ROT_GAIN * delta + 128) >>> 8), rounded and added in two steps
         RRate: begin
+          rate_step_q <= AngleW'((gain_prod_q + GainHalf) >>> RotGainW);
+          state_q     <= RRateAdd;
+        end
+
+        RRateAdd: begin
           theta_q <= theta_new_q;
-          omega_q <= omega_frame_q + AngleW'((gain_prod_q + GainHalf) >>> RotGainW);
+          omega_q <= omega_frame_q + rate_step_q;
           state_q <= RNextAngle;
         end
 

@@ -717,6 +717,7 @@ module pxt_track
     state_job.win_y0    = frame_q.win_y0;
     state_job.sites     = held_q;
     state_job.cleared   = cleared_q;
+    state_job.clear_next = rotating && rot_word1.status.lost;
   end
 
   pxt_track_state_job u_state_job (

@@ -71,6 +71,7 @@ module pxt_track_unit
     output logic [   OriginW-1:0]            job_win_y0,
     output logic [   IonCntW-1:0]            job_sites,
     output logic                             job_cleared,
+    output logic                             job_clear_next,
     output logic                             state_site_valid,
     input  logic                             state_site_ready,
     output logic [   IonIdxW-1:0]            state_site_site,
@@ -272,6 +273,7 @@ module pxt_track_unit
   assign job_win_y0              = state_job.win_y0;
   assign job_sites               = state_job.sites;
   assign job_cleared             = state_job.cleared;
+  assign job_clear_next          = state_job.clear_next;
   assign state_site_site         = state_site.site;
   assign state_site_origin       = state_site.origin;
   assign state_site_fresh        = state_site.fresh;

@@ -4,37 +4,37 @@ module pxt_track_rot_pass
   import pxt_pkg::*;
   import pxt_track_pkg::*;
 (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic                                           pass_start,
-    input  pxt_track_pass_e                                pass_kind,
-    input  logic                   [      IonCntW-1:0]     pass_count,
-    input  logic                                           pass_beat_valid,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              pass_start,
+    input  pxt_track_pass_e                   pass_kind,
+    input  logic             [   IonCntW-1:0] pass_count,
+    input  logic                              pass_beat_valid,
     // A beat's last mark does not concern the sums
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pxt_match_t                                     pass_beat,
+    input  pxt_match_t                        pass_beat,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic signed            [        TrigW-1:0]     pass_sin,
-    input  logic signed            [        TrigW-1:0]     pass_cos,
-    input  logic signed            [        TrigW-1:0]     pass_next_sin,
-    input  logic signed            [        TrigW-1:0]     pass_next_cos,
-    input  logic signed            [   RotOffsetW-1:0]     pass_off_x,
-    input  logic signed            [   RotOffsetW-1:0]     pass_off_y,
-    input  pxt_track_pos_t         [      MaxIons-1:0]     pass_track_pos,
+    input  logic signed      [     TrigW-1:0] pass_sin,
+    input  logic signed      [     TrigW-1:0] pass_cos,
+    input  logic signed      [     TrigW-1:0] pass_next_sin,
+    input  logic signed      [     TrigW-1:0] pass_next_cos,
+    input  logic signed      [RotOffsetW-1:0] pass_off_x,
+    input  logic signed      [RotOffsetW-1:0] pass_off_y,
+    input  pxt_track_pos_t   [   MaxIons-1:0] pass_track_pos,
     // Only the velocities of a track are turned
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pxt_track_state_t       [      MaxIons-1:0]     pass_track_state,
+    input  pxt_track_state_t [   MaxIons-1:0] pass_track_state,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  pxt_track_ion_t         [      MaxIons-1:0]     pass_ion,
-    output logic                                           pass_idle,
-    output logic                                           pass_issuing,
-    output pxt_track_pos_t         [      MaxIons-1:0]     pass_lab,
-    output pxt_track_pos_t         [      MaxIons-1:0]     pass_turned,
-    output logic                                           sums_valid,
-    output logic signed            [       QFineW-1:0]     sums_qx,
-    output logic signed            [       QFineW-1:0]     sums_qy,
-    output logic signed            [    TrackPosW-1:0]     sums_mx,
-    output logic signed            [    TrackPosW-1:0]     sums_my
+    input  pxt_track_ion_t   [   MaxIons-1:0] pass_ion,
+    output logic                              pass_idle,
+    output logic                              pass_issuing,
+    output pxt_track_pos_t   [   MaxIons-1:0] pass_lab,
+    output pxt_track_pos_t   [   MaxIons-1:0] pass_turned,
+    output logic                              sums_valid,
+    output logic signed      [    QFineW-1:0] sums_qx,
+    output logic signed      [    QFineW-1:0] sums_qy,
+    output logic signed      [ TrackPosW-1:0] sums_mx,
+    output logic signed      [ TrackPosW-1:0] sums_my
 );
 
   localparam int unsigned KindW = $bits(pxt_track_pass_e);
@@ -56,38 +56,38 @@ module pxt_track_rot_pass
     logic signed [TrackPosW-1:0] my;
   } pxt_track_pass_tag_t;
 
-  logic                                   issuing_q;
-  pxt_track_pass_e                        kind_q;
-  logic                 [  IonCntW-1:0]   count_q;
-  logic                 [  IonCntW-1:0]   next_q;
+  logic                                 issuing_q;
+  pxt_track_pass_e                      kind_q;
+  logic                 [  IonCntW-1:0] count_q;
+  logic                 [  IonCntW-1:0] next_q;
 
-  pxt_track_pass_item_t                   item;
-  pxt_track_pass_item_t                   item_a_q;
+  pxt_track_pass_item_t                 item;
+  pxt_track_pass_item_t                 item_a_q;
   // The ion index is fetched from the first stage only
   /* verilator lint_off UNUSEDSIGNAL */
-  pxt_track_pass_item_t                   item_b_q;
+  pxt_track_pass_item_t                 item_b_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  pxt_track_pos_t                         pos_b_q;
-  logic signed          [     VelW-1:0]   vel_x_b_q;
-  logic signed          [     VelW-1:0]   vel_y_b_q;
-  logic                 [     PosW-1:0]   ion_x_b_q;
-  logic                 [     PosW-1:0]   ion_y_b_q;
+  pxt_track_pos_t                       pos_b_q;
+  logic signed          [     VelW-1:0] vel_x_b_q;
+  logic signed          [     VelW-1:0] vel_y_b_q;
+  logic                 [     PosW-1:0] ion_x_b_q;
+  logic                 [     PosW-1:0] ion_y_b_q;
 
-  logic signed          [TrackPosW-1:0]   meas_x;
-  logic signed          [TrackPosW-1:0]   meas_y;
-  pxt_track_turn_in_t                     turn_in;
-  pxt_track_pass_tag_t                    tag_in;
-  logic                                   turn_in_valid_q;
-  pxt_track_turn_in_t                     turn_in_q;
-  pxt_track_pass_tag_t                    tag_in_q;
-  logic                                   turn_out_valid;
-  pxt_track_turn_out_t                    turn_out;
-  logic                 [     TagW-1:0]   turn_out_bits;
-  pxt_track_pass_tag_t                    tag_out;
-  logic                 [  FlightW-1:0]   flight_q;
+  logic signed          [TrackPosW-1:0] meas_x;
+  logic signed          [TrackPosW-1:0] meas_y;
+  pxt_track_turn_in_t                   turn_in;
+  pxt_track_pass_tag_t                  tag_in;
+  logic                                 turn_in_valid_q;
+  pxt_track_turn_in_t                   turn_in_q;
+  pxt_track_pass_tag_t                  tag_in_q;
+  logic                                 turn_out_valid;
+  pxt_track_turn_out_t                  turn_out;
+  logic                 [     TagW-1:0] turn_out_bits;
+  pxt_track_pass_tag_t                  tag_out;
+  logic                 [  FlightW-1:0] flight_q;
 
-  pxt_track_pos_t       [  MaxIons-1:0]   lab_q;
-  pxt_track_pos_t       [  MaxIons-1:0]   turned_q;
+  pxt_track_pos_t       [  MaxIons-1:0] lab_q;
+  pxt_track_pos_t       [  MaxIons-1:0] turned_q;
 
   // Clamp an exact sum to the track position range
   function automatic logic signed [TrackPosW-1:0] sat_wide(logic signed [MeasW-1:0] value);
@@ -100,8 +100,7 @@ module pxt_track_rot_pass
     return value[TrackPosW-1:0];
   endfunction
 
-  function automatic logic signed [TrackPosW-1:0] sat_coarse(
-      logic signed [TurnCoarseW-1:0] value);
+  function automatic logic signed [TrackPosW-1:0] sat_coarse(logic signed [TurnCoarseW-1:0] value);
     return sat_wide(MeasW'(value));
   endfunction
 
@@ -264,7 +263,7 @@ module pxt_track_rot_pass
       !turn_in_valid_q && (flight_q == '0);
 
   assign pass_issuing = issuing_q;
-  assign pass_lab    = lab_q;
+  assign pass_lab = lab_q;
   assign pass_turned = turned_q;
 
 endmodule

@@ -4,45 +4,45 @@ module pxt_track_rotate
   import pxt_pkg::*;
   import pxt_track_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      rot_start,
-    input  logic                                      rot_acquire,
-    input  logic             [FrameNumW-1:0]          rot_frame_num,
-    input  logic signed      [   AngleW-1:0]          rot_step,
-    input  logic                                      rot_step_changed,
-    input  logic             [  CenterW-1:0]          rot_center_x,
-    input  logic             [  CenterW-1:0]          rot_center_y,
-    input  logic             [  OriginW-1:0]          rot_win_x0,
-    input  logic             [  OriginW-1:0]          rot_win_y0,
-    input  pxt_rot_live_t                             rot_live,
-    input  logic             [  IonCntW-1:0]          rot_sites,
-    input  logic             [  IonCntW-1:0]          rot_ions,
-    input  pxt_track_pos_t   [  MaxIons-1:0]          rot_track_pos,
-    input  pxt_track_state_t [  MaxIons-1:0]          rot_track_state,
-    input  pxt_track_ion_t   [  MaxIons-1:0]          rot_ion,
-    input  logic                                      rot_match_valid,
-    input  pxt_match_t                                rot_match,
-    output logic                                      rot_predict_done,
-    output logic                                      rot_update_start,
-    output logic                                      rot_replay_valid,
-    output pxt_match_t                                rot_replay,
-    output logic                                      rot_reject,
-    input  logic                                      rot_out_start,
-    input  logic             [  IonCntW-1:0]          rot_out_sites,
-    output logic                                      rot_out_done,
-    output pxt_track_pos_t   [  MaxIons-1:0]          rot_lab,
-    output pxt_track_pos_t   [  MaxIons-1:0]          rot_turned,
-    output logic                                      rot_pending_clear,
-    output logic                                      rot_event_valid,
-    output pxt_event_t                                rot_event,
-    output logic                                      rot_count_coasted,
-    output logic                                      rot_count_rejected,
-    output logic                                      rot_count_lost,
-    output logic             [   AngleW-1:0]          rot_angle,
-    output logic signed      [   AngleW-1:0]          rot_rate,
-    output pxt_rot_word0_t                            rot_word0,
-    output pxt_rot_word1_t                            rot_word1
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             rot_start,
+    input  logic                             rot_acquire,
+    input  logic             [FrameNumW-1:0] rot_frame_num,
+    input  logic signed      [   AngleW-1:0] rot_step,
+    input  logic                             rot_step_changed,
+    input  logic             [  CenterW-1:0] rot_center_x,
+    input  logic             [  CenterW-1:0] rot_center_y,
+    input  logic             [  OriginW-1:0] rot_win_x0,
+    input  logic             [  OriginW-1:0] rot_win_y0,
+    input  pxt_rot_live_t                    rot_live,
+    input  logic             [  IonCntW-1:0] rot_sites,
+    input  logic             [  IonCntW-1:0] rot_ions,
+    input  pxt_track_pos_t   [  MaxIons-1:0] rot_track_pos,
+    input  pxt_track_state_t [  MaxIons-1:0] rot_track_state,
+    input  pxt_track_ion_t   [  MaxIons-1:0] rot_ion,
+    input  logic                             rot_match_valid,
+    input  pxt_match_t                       rot_match,
+    output logic                             rot_predict_done,
+    output logic                             rot_update_start,
+    output logic                             rot_replay_valid,
+    output pxt_match_t                       rot_replay,
+    output logic                             rot_reject,
+    input  logic                             rot_out_start,
+    input  logic             [  IonCntW-1:0] rot_out_sites,
+    output logic                             rot_out_done,
+    output pxt_track_pos_t   [  MaxIons-1:0] rot_lab,
+    output pxt_track_pos_t   [  MaxIons-1:0] rot_turned,
+    output logic                             rot_pending_clear,
+    output logic                             rot_event_valid,
+    output pxt_event_t                       rot_event,
+    output logic                             rot_count_coasted,
+    output logic                             rot_count_rejected,
+    output logic                             rot_count_lost,
+    output logic             [   AngleW-1:0] rot_angle,
+    output logic signed      [   AngleW-1:0] rot_rate,
+    output pxt_rot_word0_t                   rot_word0,
+    output pxt_rot_word1_t                   rot_word1
 );
 
   localparam int unsigned HalfW = AngleW / 2;
@@ -80,109 +80,109 @@ module pxt_track_rotate
     logic [IonIdxW-1:0] ion;
   } pxt_track_hold_t;
 
-  pxt_track_rot_state_e                             state_q;
+  pxt_track_rot_state_e                  state_q;
 
   // Rotation state across frames
-  logic                 [         AngleW-1:0]       theta_q;
-  logic signed          [         AngleW-1:0]       omega_q;
-  logic                 [      FrameNumW-1:0]       last_frame_q;
-  logic                 [     RotRejectW-1:0]       rejects_q;
-  logic                                             locked_q;
-  logic                                             pending_q;
+  logic                 [    AngleW-1:0] theta_q;
+  logic signed          [    AngleW-1:0] omega_q;
+  logic                 [ FrameNumW-1:0] last_frame_q;
+  logic                 [RotRejectW-1:0] rejects_q;
+  logic                                  locked_q;
+  logic                                  pending_q;
 
   // Frame in progress
-  logic                                             acquire_q;
-  logic                 [        IonCntW-1:0]       sites_q;
-  logic                 [        IonCntW-1:0]       ions_q;
-  pxt_rot_live_t                                    live_q;
-  logic                 [      FrameNumW-1:0]       frame_num_q;
-  logic signed          [     RotOffsetW-1:0]       off_x_q;
-  logic signed          [     RotOffsetW-1:0]       off_y_q;
-  logic                 [      FrameNumW-1:0]       k_q;
-  logic signed          [         AngleW-1:0]       omega_frame_q;
-  logic                 [         AngleW-1:0]       step_low_q;
-  logic                 [          HalfW-1:0]       step_high_q;
-  logic                 [         AngleW-1:0]       step_q;
-  logic                 [         AngleW-1:0]       theta_p_q;
-  logic                 [         AngleW-1:0]       theta_new_q;
-  logic                 [         AngleW-1:0]       next_angle_q;
-  logic signed          [      RateProdW-1:0]       gain_prod_q;
-  logic signed          [          TrigW-1:0]       sin_q;
-  logic signed          [          TrigW-1:0]       cos_q;
-  logic                 [        IonCntW-1:0]       used_q;
-  logic signed          [         AngleW-1:0]       delta_q;
-  logic                 [        RotResW-1:0]       residual_q;
-  logic                                             residual_ok_q;
-  logic                                             delta_over_q;
-  logic signed          [         AngleW-1:0]       rate_step_q;
-  logic                                             coast_q;
-  pxt_rot_status_t                                  status_q;
+  logic                                  acquire_q;
+  logic                 [   IonCntW-1:0] sites_q;
+  logic                 [   IonCntW-1:0] ions_q;
+  pxt_rot_live_t                         live_q;
+  logic                 [ FrameNumW-1:0] frame_num_q;
+  logic signed          [RotOffsetW-1:0] off_x_q;
+  logic signed          [RotOffsetW-1:0] off_y_q;
+  logic                 [ FrameNumW-1:0] k_q;
+  logic signed          [    AngleW-1:0] omega_frame_q;
+  logic                 [    AngleW-1:0] step_low_q;
+  logic                 [     HalfW-1:0] step_high_q;
+  logic                 [    AngleW-1:0] step_q;
+  logic                 [    AngleW-1:0] theta_p_q;
+  logic                 [    AngleW-1:0] theta_new_q;
+  logic                 [    AngleW-1:0] next_angle_q;
+  logic signed          [ RateProdW-1:0] gain_prod_q;
+  logic signed          [     TrigW-1:0] sin_q;
+  logic signed          [     TrigW-1:0] cos_q;
+  logic                 [   IonCntW-1:0] used_q;
+  logic signed          [    AngleW-1:0] delta_q;
+  logic                 [   RotResW-1:0] residual_q;
+  logic                                  residual_ok_q;
+  logic                                  delta_over_q;
+  logic signed          [    AngleW-1:0] rate_step_q;
+  logic                                  coast_q;
+  pxt_rot_status_t                       status_q;
 
   // Match beats held for the update
-  pxt_track_hold_t      [        MaxIons-1:0]       hold_q;
-  logic                                             last_seen_q;
-  logic                 [        IonCntW-1:0]       replay_next_q;
-  logic                                             replay_active_q;
-  logic                                             replay_valid_q;
-  pxt_match_t                                       replay_q;
+  pxt_track_hold_t      [   MaxIons-1:0] hold_q;
+  logic                                  last_seen_q;
+  logic                 [   IonCntW-1:0] replay_next_q;
+  logic                                  replay_active_q;
+  logic                                  replay_valid_q;
+  pxt_match_t                            replay_q;
 
   // Output passes
-  logic                                             out_wanted_q;
-  logic                 [        IonCntW-1:0]       out_sites_q;
-  logic                                             next_run_q;
-  logic                                             next_ready_q;
+  logic                                  out_wanted_q;
+  logic                 [   IonCntW-1:0] out_sites_q;
+  logic                                  next_run_q;
+  logic                                  next_ready_q;
 
   // Pass engine
-  logic                                             pass_start;
-  pxt_track_pass_e                                  pass_kind;
-  logic                 [        IonCntW-1:0]       pass_count;
-  logic                                             pass_settle_q;
-  logic                                             pass_idle;
-  logic                                             pass_issuing;
-  logic                                             pass_beat_valid;
+  logic                                  pass_start;
+  pxt_track_pass_e                       pass_kind;
+  logic                 [   IonCntW-1:0] pass_count;
+  logic                                  pass_settle_q;
+  logic                                  pass_idle;
+  logic                                  pass_issuing;
+  logic                                  pass_beat_valid;
 
   // Arithmetic units
-  logic                                             cordic_start_q;
-  logic                                             cordic_vector_q;
-  logic                 [         AngleW-1:0]       cordic_angle_q;
+  logic                                  cordic_start_q;
+  logic                                  cordic_vector_q;
+  logic                 [    AngleW-1:0] cordic_angle_q;
   // The sequence starts a run only after the last one is done
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                             cordic_busy;
+  logic                                  cordic_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                             cordic_done;
-  logic signed          [          TrigW-1:0]       cordic_sin;
-  logic signed          [          TrigW-1:0]       cordic_cos;
-  logic signed          [         AngleW-1:0]       cordic_delta;
-  logic                 [        RotMagW-1:0]       cordic_mag;
-  logic                                             sums_valid;
-  logic signed          [         QFineW-1:0]       sums_qx;
-  logic signed          [         QFineW-1:0]       sums_qy;
-  logic signed          [      TrackPosW-1:0]       sums_mx;
-  logic signed          [      TrackPosW-1:0]       sums_my;
+  logic                                  cordic_done;
+  logic signed          [     TrigW-1:0] cordic_sin;
+  logic signed          [     TrigW-1:0] cordic_cos;
+  logic signed          [    AngleW-1:0] cordic_delta;
+  logic                 [   RotMagW-1:0] cordic_mag;
+  logic                                  sums_valid;
+  logic signed          [    QFineW-1:0] sums_qx;
+  logic signed          [    QFineW-1:0] sums_qy;
+  logic signed          [ TrackPosW-1:0] sums_mx;
+  logic signed          [ TrackPosW-1:0] sums_my;
   // The squared sums stay inside the sums unit for the residual
   /* verilator lint_off UNUSEDSIGNAL */
-  pxt_track_rot_sums_t                              sums;
+  pxt_track_rot_sums_t                   sums;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                             sums_busy;
-  logic                                             resid_start_q;
-  logic                                             resid_done;
-  logic                 [        RotResW-1:0]       resid_value;
-  logic                                             resid_ok;
+  logic                                  sums_busy;
+  logic                                  resid_start_q;
+  logic                                  resid_done;
+  logic                 [   RotResW-1:0] resid_value;
+  logic                                  resid_ok;
 
-  logic                                             too_few;
-  logic                 [         AngleW-1:0]       delta_size;
-  logic                                             accept;
-  logic                                             lost;
-  logic                 [     RotRejectW-1:0]       rejects_next;
-  logic                                             event_valid_q;
-  pxt_event_t                                       event_q;
-  logic                                             coasted_q;
-  logic                                             rejected_q;
-  logic                                             lost_q;
-  logic                                             predict_done_q;
-  logic                                             update_start_q;
-  logic                                             reject_q;
-  logic                                             out_done_q;
+  logic                                  too_few;
+  logic                 [    AngleW-1:0] delta_size;
+  logic                                  accept;
+  logic                                  lost;
+  logic                 [RotRejectW-1:0] rejects_next;
+  logic                                  event_valid_q;
+  pxt_event_t                            event_q;
+  logic                                  coasted_q;
+  logic                                  rejected_q;
+  logic                                  lost_q;
+  logic                                  predict_done_q;
+  logic                                  update_start_q;
+  logic                                  reject_q;
+  logic                                  out_done_q;
 
   assign too_few = (sums.n < live_q.min_tracks) || ({sums.n, 1'b0} < {1'b0, sites_q});
   assign delta_size = delta_q[AngleW-1] ? AngleW'(-delta_q) : AngleW'(delta_q);
@@ -605,22 +605,22 @@ module pxt_track_rotate
   );
 
   pxt_track_rot_sums u_sums (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .sums_clear  (rot_start),
-      .sums_valid  (sums_valid),
-      .sums_qx     (sums_qx),
-      .sums_qy     (sums_qy),
-      .sums_mx     (sums_mx),
-      .sums_my     (sums_my),
-      .sums        (sums),
-      .sums_busy   (sums_busy),
-      .resid_start (resid_start_q),
-      .resid_mag   (cordic_mag),
-      .resid_limit (live_q.residual),
-      .resid_done  (resid_done),
-      .resid_value (resid_value),
-      .resid_ok    (resid_ok)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sums_clear (rot_start),
+      .sums_valid (sums_valid),
+      .sums_qx    (sums_qx),
+      .sums_qy    (sums_qy),
+      .sums_mx    (sums_mx),
+      .sums_my    (sums_my),
+      .sums       (sums),
+      .sums_busy  (sums_busy),
+      .resid_start(resid_start_q),
+      .resid_mag  (cordic_mag),
+      .resid_limit(live_q.residual),
+      .resid_done (resid_done),
+      .resid_value(resid_value),
+      .resid_ok   (resid_ok)
   );
 
   pxt_track_cordic u_cordic (
@@ -641,15 +641,15 @@ module pxt_track_rotate
 
   // Rotation words of the record
   always_comb begin
-    rot_word0          = '0;
-    rot_word0.theta    = theta_q;
-    rot_word0.omega    = omega_q;
-    rot_word0.k        = (k_q > FrameNumW'(8'hff)) ? 8'hff : RotKW'(k_q);
-    rot_word0.used     = used_q;
-    rot_word1          = '0;
-    rot_word1.status   = status_q;
+    rot_word0        = '0;
+    rot_word0.theta  = theta_q;
+    rot_word0.omega  = omega_q;
+    rot_word0.k      = (k_q > FrameNumW'(8'hff)) ? 8'hff : RotKW'(k_q);
+    rot_word0.used   = used_q;
+    rot_word1        = '0;
+    rot_word1.status = status_q;
     if (status_q.accepted || status_q.rejected) begin
-      rot_word1.delta    = delta_q;
+      rot_word1.delta = delta_q;
       rot_word1.residual = (residual_q > RotResW'({RotRecResidualW{1'b1}})) ?
           '1 : RotRecResidualW'(residual_q);
     end

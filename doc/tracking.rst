@@ -765,8 +765,8 @@ a pipeline of five stages behind the merge, which writes them beside the
 merged site and raises its motion event. The state job and its site beats take
 ``sites + 6`` cycles ahead of the first record word when the state
 discriminator takes them at once. With 32 sites and 32 ions and every output
-always ready, the first record word leaves 469 cycles after the end beat is
-taken and the last of the 100 words 568 cycles after it (``make
+always ready, the first record word leaves 472 cycles after the end beat is
+taken and the last of the 102 words 573 cycles after it (``make
 test-track.table``, test ``test_latency``).
 
 The track table takes no ion beat from the end beat of a frame until the last

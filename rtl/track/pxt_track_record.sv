@@ -4,24 +4,24 @@ module pxt_track_record
   import pxt_pkg::*;
   import pxt_track_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           record_start,
-    input  pxt_track_head_t                record_head,
-    input  pxt_track_pos_t   [MaxIons-1:0] record_track_pos,
-    input  pxt_track_state_t [MaxIons-1:0] record_track_state,
-    input  pxt_track_attr_t  [MaxIons-1:0] record_attr,
-    input  pxt_perm_answer_t               record_answer,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              record_start,
+    input  pxt_track_head_t                   record_head,
+    input  pxt_track_pos_t   [   MaxIons-1:0] record_track_pos,
+    input  pxt_track_state_t [   MaxIons-1:0] record_track_state,
+    input  pxt_track_attr_t  [   MaxIons-1:0] record_attr,
+    input  pxt_perm_answer_t                  record_answer,
     input  logic             [MaxSpecies-1:0] record_motion_on,
-    input  logic                           record_rotating,
-    input  pxt_track_pos_t   [MaxIons-1:0] record_lab_pos,
-    input  logic                           record_hold,
-    input  pxt_rot_word0_t                 record_rot0,
-    input  pxt_rot_word1_t                 record_rot1,
-    output logic                           record_done,
-    output logic                           track_result_rec_valid,
-    input  logic                           track_result_rec_ready,
-    output pxt_rec_word_t                  track_result_rec
+    input  logic                              record_rotating,
+    input  pxt_track_pos_t   [   MaxIons-1:0] record_lab_pos,
+    input  logic                              record_hold,
+    input  pxt_rot_word0_t                    record_rot0,
+    input  pxt_rot_word1_t                    record_rot1,
+    output logic                              record_done,
+    output logic                              track_result_rec_valid,
+    input  logic                              track_result_rec_ready,
+    output pxt_rec_word_t                     track_result_rec
 );
 
   localparam int unsigned WordW = 8;
@@ -36,57 +36,57 @@ module pxt_track_record
   localparam int unsigned FlagEmpty = 6;
   localparam int unsigned FlagConfirmed = 7;
 
-  pxt_track_head_t                head_q;
-  pxt_rot_word0_t                 rot0_q;
-  pxt_rot_word1_t                 rot1_q;
-  logic                           issuing_q;
-  logic            [   WordW-1:0] word_q;
-  logic            [   WordW-1:0] word_total;
-  logic            [   WordW-1:0] motion_first;
-  logic            [   WordW-1:0] rot_first;
-  logic            [ IonCntW-1:0] site_q;
-  logic                           motion_q;
-  logic                           issue;
-  logic                           done_q;
+  pxt_track_head_t                 head_q;
+  pxt_rot_word0_t                  rot0_q;
+  pxt_rot_word1_t                  rot1_q;
+  logic                            issuing_q;
+  logic             [   WordW-1:0] word_q;
+  logic             [   WordW-1:0] word_total;
+  logic             [   WordW-1:0] motion_first;
+  logic             [   WordW-1:0] rot_first;
+  logic             [ IonCntW-1:0] site_q;
+  logic                            motion_q;
+  logic                            issue;
+  logic                            done_q;
 
-  logic                           valid_s1;
-  logic            [   WordW-1:0] word_s1;
-  logic            [ IonIdxW-1:0] site_s1;
-  logic                           held_s1;
-  pxt_track_pos_t                 pos_s1;
-  logic            [  CoastW-1:0] coast_s1;
-  logic            [SpeciesW-1:0] species_s1;
-  logic                           seen_s1;
-  logic                           new_s1;
-  logic            [ IonIdxW-1:0] ion_s1;
-  logic                           conf_s1;
-  logic            [SpeciesW-1:0] conf_species_s1;
-  logic                           motion_s1;
-  logic                           rot_s1;
-  logic                           on_s1;
-  logic signed     [   MeanW-1:0] mean_x_s1;
-  logic signed     [   MeanW-1:0] mean_y_s1;
-  logic                           alarm_s1;
+  logic                            valid_s1;
+  logic             [   WordW-1:0] word_s1;
+  logic             [ IonIdxW-1:0] site_s1;
+  logic                            held_s1;
+  pxt_track_pos_t                  pos_s1;
+  logic             [  CoastW-1:0] coast_s1;
+  logic             [SpeciesW-1:0] species_s1;
+  logic                            seen_s1;
+  logic                            new_s1;
+  logic             [ IonIdxW-1:0] ion_s1;
+  logic                            conf_s1;
+  logic             [SpeciesW-1:0] conf_species_s1;
+  logic                            motion_s1;
+  logic                            rot_s1;
+  logic                            on_s1;
+  logic signed      [   MeanW-1:0] mean_x_s1;
+  logic signed      [   MeanW-1:0] mean_y_s1;
+  logic                            alarm_s1;
 
-  logic                           valid_s2;
-  pxt_rec_word_t                  rec_s2;
-  pxt_rec_word_t                  rec_compose;
-  logic            [  ScoreW-1:0] score;
-  logic            [  ScoreW-1:0] margin;
-  logic                           seen;
-  logic            [    PosW-1:0] clamp_x;
-  logic            [    PosW-1:0] clamp_y;
-  logic            [         7:0] flags;
-  pxt_motion_word_t               motion_word;
+  logic                            valid_s2;
+  pxt_rec_word_t                   rec_s2;
+  pxt_rec_word_t                   rec_compose;
+  logic             [  ScoreW-1:0] score;
+  logic             [  ScoreW-1:0] margin;
+  logic                            seen;
+  logic             [    PosW-1:0] clamp_x;
+  logic             [    PosW-1:0] clamp_y;
+  logic             [         7:0] flags;
+  pxt_motion_word_t                motion_word;
 
-  logic            [FifoCntW-1:0] fifo_count;
+  logic             [FifoCntW-1:0] fifo_count;
 
   // Words are issued against the FIFO count, so in_ready is high on every push
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                           fifo_in_ready;
+  logic                            fifo_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic            [ IonIdxW-1:0] site_next;
+  logic             [ IonIdxW-1:0] site_next;
   assign site_next = IonIdxW'(site_q);
   assign motion_first = WordW'(RecHeaderWords) + WordW'({head_q.ion_count, 1'b0});
   assign rot_first = motion_first + WordW'(head_q.ion_count);
@@ -142,24 +142,24 @@ module pxt_track_record
   // Fetch the site of an entry word
   always_ff @(posedge clk) begin
     if (issue) begin
-      word_s1    <= word_q;
-      site_s1    <= site_next;
-      held_s1    <= (word_q >= WordW'(RecHeaderWords)) && (IonCntW'(site_next) < head_q.held);
-      pos_s1     <= record_rotating ? record_lab_pos[site_next] : record_track_pos[site_next];
-      coast_s1   <= record_track_state[site_next].coast;
-      species_s1 <= record_track_state[site_next].species;
+      word_s1         <= word_q;
+      site_s1         <= site_next;
+      held_s1         <= (word_q >= WordW'(RecHeaderWords)) && (IonCntW'(site_next) < head_q.held);
+      pos_s1          <= record_rotating ? record_lab_pos[site_next] : record_track_pos[site_next];
+      coast_s1        <= record_track_state[site_next].coast;
+      species_s1      <= record_track_state[site_next].species;
       // A held frame shows every track coasting, without its stale ion
-      seen_s1    <= !record_hold && (record_track_state[site_next].kind != KindCoast);
-      new_s1     <= !record_hold && (record_track_state[site_next].kind == KindNew);
-      ion_s1     <= record_track_state[site_next].ion;
-      conf_s1    <= record_answer.conf[site_next];
+      seen_s1         <= !record_hold && (record_track_state[site_next].kind != KindCoast);
+      new_s1          <= !record_hold && (record_track_state[site_next].kind == KindNew);
+      ion_s1          <= record_track_state[site_next].ion;
+      conf_s1         <= record_answer.conf[site_next];
       conf_species_s1 <= record_answer.species[site_next];
-      motion_s1  <= motion_q;
-      rot_s1     <= (word_q >= rot_first);
-      on_s1      <= record_motion_on[record_track_state[site_next].species];
-      mean_x_s1  <= record_track_state[site_next].motion.mean_x;
-      mean_y_s1  <= record_track_state[site_next].motion.mean_y;
-      alarm_s1   <= record_track_state[site_next].motion.alarm;
+      motion_s1       <= motion_q;
+      rot_s1          <= (word_q >= rot_first);
+      on_s1           <= record_motion_on[record_track_state[site_next].species];
+      mean_x_s1       <= record_track_state[site_next].motion.mean_x;
+      mean_y_s1       <= record_track_state[site_next].motion.mean_y;
+      alarm_s1        <= record_track_state[site_next].motion.alarm;
     end
   end
 

@@ -27,31 +27,31 @@ module pxt_track_state_job
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned FifoCntW = $clog2(FifoDepth + 1);
 
-  pxt_state_job_t                      job_q;
-  logic                                issue;
-  logic                 [ IonIdxW-1:0] issue_site;
-  logic                                issue_last;
-  logic                                issue_sent;
-  logic                                site_fire;
-  logic                                done_q;
+  pxt_state_job_t                  job_q;
+  logic                            issue;
+  logic             [ IonIdxW-1:0] issue_site;
+  logic                            issue_last;
+  logic                            issue_sent;
+  logic                            site_fire;
+  logic                            done_q;
 
-  logic                                valid_s1;
-  logic                 [ IonIdxW-1:0] site_s1;
-  pxt_track_pos_t                      pos_s1;
+  logic                            valid_s1;
+  logic             [ IonIdxW-1:0] site_s1;
+  pxt_track_pos_t                  pos_s1;
   // Only the velocity, species, kind and origin go into a site beat
   /* verilator lint_off UNUSEDSIGNAL */
-  pxt_track_state_t                    state_s1;
+  pxt_track_state_t                state_s1;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                conf_s1;
-  logic                 [SpeciesW-1:0] conf_species_s1;
-  logic                                last_s1;
-  logic                                valid_s2;
-  pxt_state_site_t                     beat_s2;
-  logic                 [FifoCntW-1:0] fifo_count;
+  logic                            conf_s1;
+  logic             [SpeciesW-1:0] conf_species_s1;
+  logic                            last_s1;
+  logic                            valid_s2;
+  pxt_state_site_t                 beat_s2;
+  logic             [FifoCntW-1:0] fifo_count;
 
   // Beats are issued against the FIFO count, so in_ready is high on every push
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                fifo_in_ready;
+  logic                            fifo_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign site_fire = track_state_site_valid && track_state_site_ready;
@@ -94,8 +94,8 @@ module pxt_track_state_job
   // with no velocity, which the predict stage passes through unchanged.
   always_ff @(posedge clk) begin
     if (issue) begin
-      site_s1         <= issue_site;
-      state_s1        <= job_track_state[issue_site];
+      site_s1  <= issue_site;
+      state_s1 <= job_track_state[issue_site];
       if (job_rotating) begin
         pos_s1         <= job_lab_pred[issue_site];
         state_s1.vel_x <= '0;
@@ -112,7 +112,7 @@ module pxt_track_state_job
   // Predict the next frame
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      beat_s2.site         <= site_s1;
+      beat_s2.site <= site_s1;
       if (job_hold) begin
         beat_s2.origin <= site_s1;
         beat_s2.fresh  <= 1'b0;

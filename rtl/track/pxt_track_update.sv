@@ -187,11 +187,11 @@ module pxt_track_update
         meas_x_s1 <= TrackPosW'(update_ion[tag_q[0].ion].x);
         meas_y_s1 <= TrackPosW'(update_ion[tag_q[0].ion].y);
       end
-      lab_pred_x_s1 <= update_lab_pred[tag_q[0].site].x;
-      lab_pred_y_s1 <= update_lab_pred[tag_q[0].site].y;
-      lab_x_s1      <= update_ion[tag_q[0].ion].x;
-      lab_y_s1      <= update_ion[tag_q[0].ion].y;
-      state_s1 <= state_s0;
+      lab_pred_x_s1   <= update_lab_pred[tag_q[0].site].x;
+      lab_pred_y_s1   <= update_lab_pred[tag_q[0].site].y;
+      lab_x_s1        <= update_ion[tag_q[0].ion].x;
+      lab_y_s1        <= update_ion[tag_q[0].ion].y;
+      state_s1        <= state_s0;
       state_s1.origin <= tag_q[0].site;
       // Judge the loss on the saturated count, so a limit of 255 never loses a track
       coast_next = (state_s0.coast == CoastMax) ? CoastMax : state_s0.coast + 1'b1;

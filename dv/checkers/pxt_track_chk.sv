@@ -61,7 +61,9 @@ module pxt_track_chk
     input logic            cordic_busy,
     input logic            pass_start,
     input logic            pass_issuing,
-    input logic [3:0]      pass_flight
+    input logic [3:0]      pass_flight,
+    input logic            lab_write,
+    input logic            merge_write
 );
 
   localparam int unsigned RisingBit = IonIdxW;
@@ -219,6 +221,11 @@ module pxt_track_chk
   a_pass_restart :
   assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> !pass_issuing)
   else $error("pxt_track_chk %m: turn pass started over one still issuing");
+
+  // Lab vectors share the other bank with the merge, in phases apart
+  a_lab_merge_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(lab_write && merge_write))
+  else $error("pxt_track_chk %m: lab vector and merge write the other bank in one cycle");
 
   a_pass_flight :
   assert property (@(posedge clk) disable iff (!rst_n) pass_flight != 4'hf)

@@ -131,6 +131,7 @@ module pxt_track
   pxt_track_state_t [MaxIons-1:0]            state0_q;
   pxt_track_state_t [MaxIons-1:0]            state1_q;
   pxt_track_pos_t   [MaxIons-1:0]            cur_pos;
+  pxt_track_pos_t   [MaxIons-1:0]            other_pos;
   pxt_track_state_t [MaxIons-1:0]            cur_state;
 
   logic                                      beat_fire;
@@ -213,7 +214,9 @@ module pxt_track
   logic                                      rot_event_valid;
   pxt_event_t                                rot_event;
   logic                                      hold_q;
-  pxt_track_pos_t   [MaxIons-1:0]            rot_lab;
+  logic                                      rot_lab_write;
+  logic             [IonIdxW-1:0]            rot_lab_idx;
+  pxt_track_pos_t                            rot_lab_pos;
   pxt_track_pos_t   [MaxIons-1:0]            rot_turned;
   pxt_rot_word0_t                            rot_word0;
   pxt_rot_word1_t                            rot_word1;
@@ -237,6 +240,7 @@ module pxt_track
   assign moved = (frame_q.win_x0 != prev_x0_q) || (frame_q.win_y0 != prev_y0_q);
 
   assign cur_pos = bank_q ? pos1_q : pos0_q;
+  assign other_pos = bank_q ? pos0_q : pos1_q;
   assign cur_state = bank_q ? state1_q : state0_q;
 
   // Frame sequence
@@ -509,7 +513,7 @@ module pxt_track
       .cost_ion               (sorted),
       .cost_gate              (gate_q),
       .cost_rotating          (rotating),
-      .cost_lab_pred          (rot_lab),
+      .cost_lab_pred          (other_pos),
       .track_assign_cost_valid(track_assign_cost_valid),
       .track_assign_cost_ready(track_assign_cost_ready),
       .track_assign_cost      (track_assign_cost)
@@ -531,7 +535,7 @@ module pxt_track
       .update_attr             (attr_q),
       .update_rotating         (rotating),
       .update_turned           (rot_turned),
-      .update_lab_pred         (rot_lab),
+      .update_lab_pred         (other_pos),
       .assign_track_match_valid(update_match_valid),
       .assign_track_match_ready(update_match_ready),
       .assign_track_match      (update_match),
@@ -617,7 +621,9 @@ module pxt_track
 
   // Shift and update write their own bank, the merge writes the other.
   // The averages follow the merge a few cycles later, always to a site that
-  // the merge has already written.
+  // the merge has already written. In rotating mode the other bank's
+  // positions hold the lab predictions until the merge and the lab
+  // positions of the record after it, so the two never meet.
   always_ff @(posedge clk) begin
     if (shift_write) begin
       if (bank_q) begin
@@ -642,6 +648,13 @@ module pxt_track
       end else begin
         pos1_q[merge_write_idx]   <= merge_write_pos;
         state1_q[merge_write_idx] <= merge_write_state;
+      end
+    end
+    if (rot_lab_write) begin
+      if (bank_q) begin
+        pos0_q[rot_lab_idx] <= rot_lab_pos;
+      end else begin
+        pos1_q[rot_lab_idx] <= rot_lab_pos;
       end
     end
     if (motion_write) begin
@@ -752,7 +765,7 @@ module pxt_track
       .record_answer         (record_answer),
       .record_motion_on      (live_q.motion.on),
       .record_rotating       (rotating),
-      .record_lab_pos        (rot_lab),
+      .record_lab_pos        (other_pos),
       .record_hold           (hold_q),
       .record_rot0           (rotating ? rot_word0 : '0),
       .record_rot1           (rotating ? rot_word1 : '0),
@@ -804,7 +817,9 @@ module pxt_track
       .rot_out_start     (rot_out_start_q),
       .rot_out_sites     (held_q),
       .rot_out_done      (rot_out_done),
-      .rot_lab           (rot_lab),
+      .rot_lab_write     (rot_lab_write),
+      .rot_lab_idx       (rot_lab_idx),
+      .rot_lab_pos       (rot_lab_pos),
       .rot_turned        (rot_turned),
       .rot_pending_clear (rot_pending_clear),
       .rot_event_valid   (rot_event_valid),

@@ -28,7 +28,9 @@ module pxt_track_rot_pass
     input  pxt_track_ion_t   [   MaxIons-1:0] pass_ion,
     output logic                              pass_idle,
     output logic                              pass_issuing,
-    output pxt_track_pos_t   [   MaxIons-1:0] pass_lab,
+    output logic                              pass_lab_write,
+    output logic             [   IonIdxW-1:0] pass_lab_idx,
+    output pxt_track_pos_t                    pass_lab_pos,
     output pxt_track_pos_t   [   MaxIons-1:0] pass_turned,
     output logic                              sums_valid,
     output logic signed      [    QFineW-1:0] sums_qx,
@@ -86,7 +88,9 @@ module pxt_track_rot_pass
   pxt_track_pass_tag_t                  tag_out;
   logic                 [  FlightW-1:0] flight_q;
 
-  pxt_track_pos_t       [  MaxIons-1:0] lab_q;
+  logic                                 lab_write_q;
+  logic                 [  IonIdxW-1:0] lab_idx_q;
+  pxt_track_pos_t                       lab_pos_q;
   pxt_track_pos_t       [  MaxIons-1:0] turned_q;
 
   // Clamp an exact sum to the track position range
@@ -226,13 +230,15 @@ module pxt_track_rot_pass
 
   assign tag_out = turn_out_bits;
 
-  // Write the turned vector to its array
+  // Write the turned vector to its array. Lab vectors go to the bank that
+  // the frame does not read, which the track table holds.
   always_ff @(posedge clk) begin
     if (turn_out_valid) begin
       case (tag_out.kind)
         PassPredict, PassLab: begin
-          lab_q[tag_out.idx].x <= sat_coarse(turn_out.coarse_x);
-          lab_q[tag_out.idx].y <= sat_coarse(turn_out.coarse_y);
+          lab_idx_q   <= tag_out.idx;
+          lab_pos_q.x <= sat_coarse(turn_out.coarse_x);
+          lab_pos_q.y <= sat_coarse(turn_out.coarse_y);
         end
         PassBack, PassNext: begin
           turned_q[tag_out.idx].x <= sat_coarse(turn_out.coarse_x);
@@ -241,6 +247,14 @@ module pxt_track_rot_pass
         default: begin
         end
       endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lab_write_q <= 1'b0;
+    end else begin
+      lab_write_q <= turn_out_valid && (tag_out.kind inside {PassPredict, PassLab});
     end
   end
 
@@ -260,10 +274,13 @@ module pxt_track_rot_pass
   end
 
   assign pass_idle = !issuing_q && !item.valid && !item_a_q.valid && !item_b_q.valid &&
-      !turn_in_valid_q && (flight_q == '0);
+      !turn_in_valid_q && (flight_q == '0) &&
+      !lab_write_q;
 
   assign pass_issuing = issuing_q;
-  assign pass_lab = lab_q;
+  assign pass_lab_write = lab_write_q;
+  assign pass_lab_idx = lab_idx_q;
+  assign pass_lab_pos = lab_pos_q;
   assign pass_turned = turned_q;
 
 endmodule

@@ -587,6 +587,7 @@ class StateJob:
     y0: int
     cleared: bool
     sites: list
+    clear_next: bool = False
 
     @property
     def sites_held(self):
@@ -1095,12 +1096,13 @@ class Tracker:
         words = self.record_words(frame_num, config, status, len(ions), 0, 0, answer, params.motion,
                                   positions, frame.words())
         self.job = self.state_job(frame_num, config, False, answer,
-                                  self._rotation_job_predictions(config, frame))
+                                  self._rotation_job_predictions(config, frame),
+                                  clear_next=self.rotation.lost)
         return TrackResult(words=words, lost_sites=[], match=list(match), total_cost=0, matched=0,
                            status=status, ions=ions, costs=costs, answer=answer, job=self.job,
                            motion_events=[], rotation=frame, events=events)
 
-    def state_job(self, frame_num, config, cleared, answer=None, predictions=None):
+    def state_job(self, frame_num, config, cleared, answer=None, predictions=None, clear_next=False):
         """Job and site beats that the track table sends the state discriminator.
 
         predictions replaces sat20(pos + vel) of every site (rotating mode)."""
@@ -1123,7 +1125,7 @@ class Tracker:
                 pred_y=pred_y,
             ))
         return StateJob(frame_num=frame_num, mode=config.mode, ion_count=config.ion_count,
-                        x0=config.x0, y0=config.y0, cleared=cleared, sites=sites)
+                        x0=config.x0, y0=config.y0, cleared=cleared, sites=sites, clear_next=clear_next)
 
     def record_words(self, frame_num, config, status, ion_total, matched, total_cost, answer=None,
                      motion=None, positions=None, rotation_words=None):

@@ -308,7 +308,8 @@ class StateDiscriminator:
         """Classify the tracks of the last job on one accepted frame and update their levels."""
         job = self.job
         held = 0
-        if job is not None and job.mode == mode and job.ion_count == ion_count:
+        # A job whose frame declared the rotation lost leaves no tracks, as a mode change does
+        if job is not None and job.mode == mode and job.ion_count == ion_count and not job.clear_next:
             held = len(job.sites)
         dx0 = x0 - job.x0 if job is not None else 0
         dy0 = y0 - job.y0 if job is not None else 0

@@ -309,7 +309,8 @@ class StateDiscriminator:
         job = self.job
         held = 0
         # A job whose frame declared the rotation lost leaves no tracks, as a mode change does
-        if job is not None and job.mode == mode and job.ion_count == ion_count and not job.clear_next:
+        if job is not None and job.mode == mode and job.ion_count == ion_count \
+                and not getattr(job, "clear_next", False):
             held = len(job.sites)
         dx0 = x0 - job.x0 if job is not None else 0
         dy0 = y0 - job.y0 if job is not None else 0

@@ -50,6 +50,9 @@ module pxt_track_rotate
   localparam int unsigned HalfW = AngleW / 2;
   localparam int unsigned RateProdW = AngleW + RotGainW + 1;
   localparam logic signed [RateProdW-1:0] GainHalf = RateProdW'(1 << (RotGainW - 1));
+  localparam int unsigned DeltaLowW = AngleW / 2;
+  localparam int unsigned GainLowW = RotGainW + DeltaLowW;
+  localparam int unsigned GainHighW = RotGainW + AngleW - DeltaLowW + 1;
   localparam logic signed [TrigW-1:0] TrigOne = TrigW'(1 << TrigFrac);
   localparam logic [RotRejectW-1:0] RejectMax = '1;
 
@@ -108,7 +111,8 @@ module pxt_track_rotate
   logic                 [    AngleW-1:0] theta_p_q;
   logic                 [    AngleW-1:0] theta_new_q;
   logic                 [    AngleW-1:0] next_angle_q;
-  logic signed          [ RateProdW-1:0] gain_prod_q;
+  logic                 [  GainLowW-1:0] gain_low_q;
+  logic signed          [ GainHighW-1:0] gain_high_q;
   logic signed          [     TrigW-1:0] sin_q;
   logic signed          [     TrigW-1:0] cos_q;
   logic                 [   IonCntW-1:0] used_q;
@@ -395,7 +399,8 @@ module pxt_track_rotate
             status_q.accepted <= 1'b1;
             status_q.locked   <= !locked_q;
             theta_new_q       <= theta_p_q + delta_q;
-            gain_prod_q       <= signed'({1'b0, live_q.gain}) * delta_q;
+            gain_low_q        <= live_q.gain * delta_q[DeltaLowW-1:0];
+            gain_high_q       <= signed'({1'b0, live_q.gain}) * signed'(delta_q[AngleW-1:DeltaLowW]);
             rejects_q         <= '0;
             locked_q          <= 1'b1;
             if (!locked_q) begin
@@ -428,7 +433,8 @@ module pxt_track_rotate
 
         // omega + ((ROT_GAIN * delta + 128) >>> 8), rounded and added in two steps
         RRate: begin
-          rate_step_q <= AngleW'((gain_prod_q + GainHalf) >>> RotGainW);
+          rate_step_q <= AngleW'(((RateProdW'(gain_high_q) <<< DeltaLowW) +
+                                  RateProdW'(signed'({1'b0, gain_low_q})) + GainHalf) >>> RotGainW);
           state_q     <= RRateAdd;
         end
 

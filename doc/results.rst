@@ -169,10 +169,9 @@ can wait: order acquired, reorder, ion lost, error, motion and rotation.
 Order reports and state reports never wait in one (see `Order reports`_ and
 `State reports`_). Motion events therefore merge only with motion events,
 and a merged motion message carries the track and direction of the latest
-alarm change it stands for. A merged rotation message carries the locked and
-lost bits of the latest rotation event only, so a lock and a loss merged
-into one message show as the later of the two. Its merged count tells you
-that more than one happened. The track table raises a frame's rotation
+alarm change it stands for. A merged rotation message carries the OR of
+the locked and lost bits of the events it stands for, with the frame number
+of the latest, so a loss followed by a lock shows both bits. The track table raises a frame's rotation
 event before the frame's ion-lost and motion events. The
 queue counts as full when it holds eight events at the start of the cycle,
 and an entry that leaves in a cycle frees its place for the next cycle. Each

@@ -21,7 +21,9 @@ added: a draw whose files already have rows is refused. The catching test
 is the unit's row of dv/units/tests.list or dv/top/tests.list (TESTS).
 Draws after the main one leave reset branches out of the pool (the
 `if (!rst_n)` line and the statements under it), because every test catches
-a fault there.
+a fault there. A draw with a base commit (since) takes only the lines added
+or changed after it, and is refused when a row already lies in a file that
+it adds or on one of those lines; its rows take the draw's catching test.
 
 mutants.tsv: a comment line, then the columns id, kind, file, line, op,
 old, new, test, status, note. status is pending, killed, survived,
@@ -101,6 +103,16 @@ DRAWS = {
     "micromotion": {"files": ["rtl/fit/pxt_fit_motion.sv", "rtl/fit/pxt_fit_rsqrt.sv",
                               "rtl/fit/pxt_fit_out.sv", "rtl/track/pxt_track_motion.sv"],
                     "control": 4, "data": 4, "skip_reset": True},
+    # Lines of the track table added or changed for rotating mode since the
+    # tree before it (since), caught by the rotating-mode test (test)
+    "rotate": {"files": ["rtl/track/pxt_track_rotate.sv", "rtl/track/pxt_track_rot_pass.sv",
+                         "rtl/track/pxt_track_rot_sums.sv", "rtl/track/pxt_track_cordic.sv",
+                         "rtl/track/pxt_track_turn.sv", "rtl/track/pxt_track.sv",
+                         "rtl/track/pxt_track_cost.sv", "rtl/track/pxt_track_update.sv",
+                         "rtl/track/pxt_track_merge.sv", "rtl/track/pxt_track_record.sv",
+                         "rtl/track/pxt_track_state_job.sv"],
+               "since": "4c8f4aa7f860", "test": "track.rotate",
+               "control": 4, "data": 4, "skip_reset": True},
 }
 
 # Catching test of each folder or file (a file entry wins over its folder)
@@ -279,6 +291,25 @@ def candidates(files, root, skip_reset=False):
     return out
 
 
+def changed_lines(files, since, root):
+    """(file, line) of every line added or changed in files after the commit since."""
+    lines = set()
+    for rel in files:
+        diff = subprocess.run(["git", "diff", "-U0", since, "--", rel], cwd=root, check=True,
+                              capture_output=True, text=True).stdout
+        for m in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+            start, count = int(m.group(1)), int(m.group(2) or 1)
+            lines.update((rel, n) for n in range(start, start + count))
+    return lines
+
+
+def added_files(files, since, root):
+    """Files that did not exist at the commit since."""
+    return {rel for rel in files
+            if subprocess.run(["git", "cat-file", "-e", f"{since}:{rel}"], cwd=root,
+                              capture_output=True).returncode != 0}
+
+
 def random_source(path):
     """A fixed byte stream for shuf, made from SEED (same on every machine)."""
     rng = random.Random(SEED)
@@ -332,7 +363,14 @@ def draw(name):
     spec = DRAWS[name]
     files = unit_files(spec["files"], ROOT)
     rows = read_tsv()
-    drawn = sorted({r["file"] for r in rows} & set(files))
+    since = spec.get("since")
+    if since:
+        lines = changed_lines(files, since, ROOT)
+        new_files = added_files(files, since, ROOT)
+        drawn = sorted(r["file"] for r in rows if r["file"] in new_files
+                       or (r["file"], int(r["line"])) in lines)
+    else:
+        drawn = sorted({r["file"] for r in rows} & set(files))
     if drawn:
         raise SystemExit(f"draw {name} was made already (rows for {drawn[0]}): "
                          "rows are only added, never drawn again")
@@ -340,10 +378,13 @@ def draw(name):
     # Check the catching tests before drawing
     ids = unit_test_ids(ROOT)
     for rel in files:
-        if catching_test(rel) not in ids:
-            raise SystemExit(f"{rel}: test {catching_test(rel)} is not in {' or '.join(TEST_LISTS)}")
+        test = spec.get("test") or catching_test(rel)
+        if test not in ids:
+            raise SystemExit(f"{rel}: test {test} is not in {' or '.join(TEST_LISTS)}")
 
     cands = candidates(files, ROOT, spec.get("skip_reset", False))
+    if since:
+        cands = [c for c in cands if (c[1], c[2]) in lines]
     if not cands:
         raise SystemExit("no candidate line: are the unit files in place?")
     os.makedirs(BUILD, exist_ok=True)
@@ -372,7 +413,8 @@ def draw(name):
     first = 1 + max([int(r["id"][1:]) for r in rows] + [LAST_DROPPED], default=0)
     for i, (group, rel, n, op, old, new) in enumerate(picked, first):
         rows.append({"id": f"m{i:02d}", "kind": group, "file": rel, "line": n, "op": op,
-                     "old": old.strip(), "new": new.strip(), "test": catching_test(rel),
+                     "old": old.strip(), "new": new.strip(),
+                     "test": spec.get("test") or catching_test(rel),
                      "status": "pending", "note": ""})
     write_tsv(rows)
     print(f"wrote {os.path.relpath(TSV, ROOT)}: {len(picked)} mutants added "

@@ -33,6 +33,7 @@ dv/checkers/pxt_assign_chk.sv
 dv/checkers/pxt_track_chk.sv
 dv/checkers/pxt_track_cov.sv
 dv/checkers/pxt_track_rot_chk.sv
+dv/checkers/pxt_track_rotate_chk.sv
 dv/checkers/pxt_fifo_chk.sv
 dv/checkers/pxt_skid_chk.sv
 dv/checkers/pxt_ram_1r1w_chk.sv
@@ -42,3 +43,4 @@ dv/checkers/binds/pxt_assign_binds.sv
 dv/checkers/binds/pxt_track_binds.sv
 dv/checkers/binds/pxt_track_cov_binds.sv
 dv/checkers/binds/pxt_track_rot_binds.sv
+dv/checkers/binds/pxt_track_rotate_binds.sv

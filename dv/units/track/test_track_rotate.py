@@ -414,3 +414,41 @@ async def test_backpressure(dut):
     frame = await turn_through(bench, crystal, 6, true, step, live, first=frame, label="jump")
     assert bench.counts["lost"] == 1 and bench.seen_status(ROT_LOCKED) == 2, (
         f"{bench.counts}, statuses {[hex(s) for s in bench.statuses]}")
+
+
+@cocotb.test()
+async def test_reject_runs(dut):
+    """Rejected frames in a row: an accepted frame resets the run, a coasted frame neither
+    counts nor resets it, and the loss comes on the ROT_COAST-th rejected frame."""
+    bench = RotBench(dut, 116)
+    await bench.start()
+    rng = random.Random(116)
+    crystal = Crystal(rng, 10, spacing=7.0)
+    live = live_for()
+    true = 0.5
+    step = binary_angle(true)
+    frame = await turn_through(bench, crystal, 3, true, step, live, first=0, label="locked")
+
+    async def jumped(count, label, dark=()):
+        nonlocal frame
+        crystal.angle += 0.3
+        frame = await turn_through(bench, crystal, count, true, step, live, first=frame,
+                                   label=label, dark=dark)
+        crystal.angle -= 0.3
+
+    # Two runs of two rejected frames, each ended by an accepted frame
+    await jumped(2, "run of two")
+    frame = await turn_through(bench, crystal, 1, true, step, live, first=frame, label="back")
+    await jumped(2, "second run of two")
+    frame = await turn_through(bench, crystal, 1, true, step, live, first=frame, label="back")
+    assert bench.statuses[-6:] == [ROT_REJECTED, ROT_REJECTED, ROT_ACCEPTED] * 2, (
+        f"statuses {[hex(s) for s in bench.statuses[-6:]]}")
+
+    # A coasted frame inside a run: lost on the third rejected frame, the fourth frame
+    await jumped(1, "first of run")
+    await jumped(1, "coasted in run", dark=range(2, 10))
+    await jumped(2, "rest of run")
+    assert bench.statuses[-4:] == [ROT_REJECTED, ROT_COASTED, ROT_REJECTED,
+                                   ROT_REJECTED | ROT_LOST], (
+        f"statuses {[hex(s) for s in bench.statuses[-4:]]}")
+    assert bench.counts == {"coasted": 1, "rejected": 7, "lost": 1}, f"{bench.counts}"

@@ -3,16 +3,16 @@
 module pxt_track_rotate_chk
   import pxt_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      rot_start,
-    input logic                      rot_acquire,
-    input pxt_rot_live_t             rot_live,
-    input logic                      rot_event_valid,
-    input pxt_event_t                rot_event,
-    input logic                      rot_count_coasted,
-    input logic                      rot_count_rejected,
-    input logic                      rot_count_lost
+    input logic          clk,
+    input logic          rst_n,
+    input logic          rot_start,
+    input logic          rot_acquire,
+    input pxt_rot_live_t rot_live,
+    input logic          rot_event_valid,
+    input pxt_event_t    rot_event,
+    input logic          rot_count_coasted,
+    input logic          rot_count_rejected,
+    input logic          rot_count_lost
 );
 
   localparam int unsigned RejectMax = (1 << RotCoastW) - 1;
@@ -80,8 +80,12 @@ module pxt_track_rotate_chk
   a_lost_at_coast :
   assert property (@(posedge clk) disable iff (!rst_n)
       rot_count_rejected |-> rot_count_lost == (rejects_next >= rot_live.coast))
-  else $error("pxt_track_rotate_chk %m: loss not on rejected frame %0d of ROT_COAST %0d",
-              rejects_next, rot_live.coast);
+  else
+    $error(
+        "pxt_track_rotate_chk %m: loss not on rejected frame %0d of ROT_COAST %0d",
+        rejects_next,
+        rot_live.coast
+    );
 
   a_lost_rejected :
   assert property (@(posedge clk) disable iff (!rst_n) rot_count_lost |-> rot_count_rejected)
@@ -127,7 +131,6 @@ module pxt_track_rotate_chk
       rot_count_lost && rot_live.coast == RotCoastW'(3));
 
   c_coasted_between_rejects :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      rot_count_coasted && rejects_q != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) rot_count_coasted && rejects_q != '0);
 
 endmodule

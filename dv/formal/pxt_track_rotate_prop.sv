@@ -1,0 +1,161 @@
+// Rotating-mode lock rule formal properties
+
+module pxt_track_rotate_prop
+  import pxt_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input logic          rot_start,
+    input logic          rot_acquire,
+    input pxt_rot_live_t rot_live,
+    input logic          rot_out_start,
+    input logic          rot_out_done,
+    input logic          rot_event_valid,
+    input pxt_event_t    rot_event,
+    input logic          rot_count_coasted,
+    input logic          rot_count_rejected,
+    input logic          rot_count_lost
+);
+
+  localparam int unsigned RejectMax = (1 << RotCoastW) - 1;
+
+  logic          [RotCoastW-1:0] rejects_q;
+  logic          [RotCoastW-1:0] rejects_next;
+  logic                          started_q;
+  logic                          acquire_q;
+  logic                          coasted_q;
+  logic                          rejected_q;
+  logic                          lost_q;
+  logic                          lost_event_q;
+  logic                          locked_event_q;
+  logic                          locked_q;
+  logic                          lost_event;
+  logic                          locked_event;
+  logic                          outcome;
+  logic                          accepted;
+  logic                          flight_q;
+  logic                          out_asked_q;
+  pxt_rot_live_t                 live_q;
+
+  // Reset in the first cycle only
+  pxt_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign lost_event   = rot_event_valid && rot_event.payload[EvRotLost];
+  assign locked_event = rot_event_valid && rot_event.payload[EvRotLocked];
+  assign outcome      = coasted_q || rejected_q;
+  assign accepted     = started_q && !acquire_q && !outcome;
+  assign rejects_next = (rejects_q == RotCoastW'(RejectMax)) ? rejects_q : rejects_q + 1'b1;
+
+  // Follow the consecutive rejected frames and what each frame raised
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rejects_q      <= '0;
+      started_q      <= 1'b0;
+      acquire_q      <= 1'b0;
+      coasted_q      <= 1'b0;
+      rejected_q     <= 1'b0;
+      lost_q         <= 1'b0;
+      lost_event_q   <= 1'b0;
+      locked_event_q <= 1'b0;
+      locked_q       <= 1'b0;
+    end else begin
+      if (rot_start) begin
+        started_q      <= 1'b1;
+        acquire_q      <= rot_acquire;
+        coasted_q      <= 1'b0;
+        rejected_q     <= 1'b0;
+        lost_q         <= 1'b0;
+        lost_event_q   <= 1'b0;
+        locked_event_q <= 1'b0;
+        locked_q       <= !rot_acquire && (locked_q || locked_event_q);
+        if (rot_acquire || accepted) begin
+          rejects_q <= '0;
+        end
+      end else begin
+        coasted_q      <= coasted_q || rot_count_coasted;
+        rejected_q     <= rejected_q || rot_count_rejected;
+        lost_q         <= lost_q || rot_count_lost;
+        lost_event_q   <= lost_event_q || lost_event;
+        locked_event_q <= locked_event_q || locked_event;
+        if (rot_count_rejected) begin
+          rejects_q <= rot_count_lost ? '0 : rejects_next;
+        end
+      end
+    end
+  end
+
+  // Frames one at a time, each with one output pass, live values held
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q    <= 1'b0;
+      out_asked_q <= 1'b0;
+      live_q      <= '0;
+    end else if (rot_start) begin
+      flight_q    <= 1'b1;
+      out_asked_q <= 1'b0;
+      live_q      <= rot_live;
+    end else begin
+      if (rot_out_done) begin
+        flight_q <= 1'b0;
+      end
+      if (rot_out_start) begin
+        out_asked_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!(rot_start && flight_q));
+      assume (!(rot_out_start && (out_asked_q || !flight_q || rot_start)));
+      assume (!flight_q || rot_live == live_q);
+    end
+  end
+
+  // The lock rule's counts and the rotation events
+  always_comb begin
+    if (rst_n) begin
+      assert (!rot_count_rejected || rot_count_lost == (rejects_next >= rot_live.coast));
+      assert (!rot_count_lost || rot_count_rejected);
+      assert (!(rot_count_coasted && rot_count_rejected));
+      assert (!(rot_count_coasted || rot_count_rejected)
+              || (!outcome && started_q && !acquire_q && !rot_start));
+      assert (!rot_event_valid || (rot_event.kind == EvRotation && rot_event.merged == '0
+              && lost_event != locked_event && rot_event.payload[EvPayloadW-1:2] == '0));
+      assert (!(lost_event && lost_event_q));
+      assert (!(locked_event && (locked_event_q || locked_q)));
+      assert (!lost_event || lost_q || rot_count_lost);
+      assert (!(rot_start && started_q) || lost_event_q == lost_q);
+      assert (!(rot_start && started_q) || locked_event_q == (accepted && !locked_q));
+    end
+  end
+
+  // Reach a loss on the second rejected frame, a coasted frame inside a run
+  // and a locked event
+  always_comb begin
+    if (rst_n) begin
+      cover (rot_count_lost && rejects_q == RotCoastW'(1));
+      cover (rot_count_coasted && rejects_q != '0);
+      cover (locked_event);
+    end
+  end
+
+endmodule
+
+bind pxt_track_rotate pxt_track_rotate_prop u_pxt_track_rotate_prop (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .rot_start         (rot_start),
+    .rot_acquire       (rot_acquire),
+    .rot_live          (rot_live),
+    .rot_out_start     (rot_out_start),
+    .rot_out_done      (rot_out_done),
+    .rot_event_valid   (rot_event_valid),
+    .rot_event         (rot_event),
+    .rot_count_coasted (rot_count_coasted),
+    .rot_count_rejected(rot_count_rejected),
+    .rot_count_lost    (rot_count_lost)
+);

@@ -113,6 +113,9 @@ DRAWS = {
                          "rtl/track/pxt_track_state_job.sv"],
                "since": "4c8f4aa7f860", "test": "track.rotate",
                "control": 4, "data": 4, "skip_reset": True},
+    # The rotation sums after their products and sums were split into stages
+    "rotate_sums": {"files": ["rtl/track/pxt_track_rot_sums.sv"], "since": "899b62ed78a5",
+                    "test": "track.rotate", "control": 1, "data": 1, "skip_reset": True},
 }
 
 # Catching test of each folder or file (a file entry wins over its folder)

@@ -18,6 +18,7 @@ dv/checkers/pxt_frame_store_chk.sv
 dv/checkers/pxt_track_chk.sv
 dv/checkers/pxt_track_cov.sv
 dv/checkers/pxt_track_rot_chk.sv
+dv/checkers/pxt_track_rotate_chk.sv
 dv/checkers/pxt_assign_chk.sv
 dv/checkers/pxt_axis_chk.sv
 dv/checkers/pxt_ingest_chk.sv
@@ -41,6 +42,7 @@ dv/checkers/binds/pxt_detector_cov_binds.sv
 dv/checkers/binds/pxt_track_binds.sv
 dv/checkers/binds/pxt_track_cov_binds.sv
 dv/checkers/binds/pxt_track_rot_binds.sv
+dv/checkers/binds/pxt_track_rotate_binds.sv
 dv/checkers/binds/pxt_assign_binds.sv
 dv/checkers/binds/pxt_result_binds.sv
 dv/checkers/binds/pxt_result_cov_binds.sv

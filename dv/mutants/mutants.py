@@ -116,6 +116,13 @@ DRAWS = {
     # The rotation sums after their products and sums were split into stages
     "rotate_sums": {"files": ["rtl/track/pxt_track_rot_sums.sv"], "since": "899b62ed78a5",
                     "test": "track.rotate", "control": 1, "data": 1, "skip_reset": True},
+    # The CORDIC at two cycles an iteration, lines changed for timing
+    "rotate_timing": {"files": ["rtl/track/pxt_track_cordic.sv"],
+                      "since": "16009e6eeed5", "test": "track.rotate",
+                      "control": 1, "data": 1, "skip_reset": True},
+    # The rate product of the rotation controller split into two halves
+    "rotate_rate": {"files": ["rtl/track/pxt_track_rotate.sv"], "since": "8f08fd2a42da",
+                    "test": "track.rotate", "control": 0, "data": 1, "skip_reset": True},
 }
 
 # Catching test of each folder or file (a file entry wins over its folder)

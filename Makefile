@@ -58,6 +58,7 @@ help:
 	@echo "  fit-study   fitter round schemes against a joint least-squares fit, in float64"
 	@echo "  state-study state discrimination targets on synthetic readout sequences, reference model only"
 	@echo "  motion-study micromotion width rounds and alarm on synthetic frames, in float64"
+	@echo "  rotate-study rotating-mode tracking on synthetic crystal sequences"
 	@echo "  synth       synthesis of the top and every unit, see doc/synthesis.rst"
 	@echo "  equiv       equivalence of every unit netlist and its RTL"
 	@echo "  pnr         place and route of pxt_top to GDS, pnr-<top> for one unit"
@@ -173,6 +174,13 @@ state-study:
 .PHONY: motion-study
 motion-study:
 	+@$(PYTHON) dv/scripts/motion_study.py --frames 40 --sequences 36 --jobs 2 --out $(or $(PXT_BUILD),build)/motion_study
+
+# Rotating-mode targets on 1,400 synthetic crystal sequences at the track
+# table's input, on the reference model in two processes (not part of CI;
+# CI runs a subset through dv/model/test_rotate_study.py)
+.PHONY: rotate-study
+rotate-study:
+	+@$(PYTHON) dv/scripts/rotate_study.py --sequences 1000 --jumps 200 --aborts 200 --jobs 2 --out $(or $(PXT_BUILD),build)/rotate_study
 
 # Line and branch coverage of every test row on Verilator, report in
 # build/coverage/ (not part of CI). The line is marked recursive so that

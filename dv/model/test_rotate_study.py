@@ -256,6 +256,10 @@ def test_short_sequences_end_to_end():
         assert len(out["theta"]) == len(out["theta_float"]) > 0
         gap = np.array(out["theta"]) - np.array(out["theta_float"])
         assert np.abs(gap).max() < 1e-4
+        assert len(out["theta_free"]) > 0
+        checks = out["checks"]
+        assert checks["angle_within"] == checks["angle_frames"] >= len(out["theta"])
+        assert max(checks["prediction_worst_px"], checks["ion_worst_px"]) <= 1 / 256
         if plan.kind == "main":
             assert not out["lost"] and out["kept"] == out["track_frames"] > 0
             assert bool(out["swap_declared"]) == plan.swap and not out["relabels"]

@@ -21,6 +21,7 @@ import perm_model  # noqa: E402
 import pxt_model as pm  # noqa: E402
 import reorder_target  # noqa: E402
 import rot_arith  # noqa: E402
+import rot_float  # noqa: E402
 
 SEED = 9300
 TURN = 1 << 24
@@ -124,14 +125,14 @@ def neighbours(sites, spacing):
             if gap[a, b] < 1.2 * spacing]
 
 
-def draw_plan(index, kind, seed):
+def draw_plan(index, kind, seed, centre_error=CENTRE_ERROR):
     """Parameters of one sequence of the given kind (main, jump or abort)."""
     rng = random.Random(seed)
     ions = rng.randint(*IONS)
     step = ABORT_STEP if kind == "abort" else STEPS[index % len(STEPS)]
     step *= rng.choice((-1.0, 1.0))
     bound = STEP_ERROR[0] * abs(step) + STEP_ERROR[1]
-    radius = CENTRE_ERROR * math.sqrt(rng.random())
+    radius = centre_error * math.sqrt(rng.random())
     phase = rng.uniform(0.0, 2.0 * math.pi)
     plan = Plan(index=index, kind=kind, seed=seed, ions=ions, spacing=rng.uniform(*SPACING),
                 species_count=rng.randint(*SPECIES), noise=rng.uniform(*NOISE), step=step,
@@ -152,11 +153,11 @@ def draw_plan(index, kind, seed):
     return plan
 
 
-def plans(seed, main, jumps, aborts):
+def plans(seed, main, jumps, aborts, centre_error=CENTRE_ERROR):
     """Every sequence of the study, in the order they are run."""
-    out = [draw_plan(n, "main", seed + n) for n in range(main)]
-    out += [draw_plan(n, "jump", seed + 100000 + n) for n in range(jumps)]
-    out += [draw_plan(n, "abort", seed + 200000 + n) for n in range(aborts)]
+    out = [draw_plan(n, "main", seed + n, centre_error) for n in range(main)]
+    out += [draw_plan(n, "jump", seed + 100000 + n, centre_error) for n in range(jumps)]
+    out += [draw_plan(n, "abort", seed + 200000 + n, centre_error) for n in range(aborts)]
     return out
 
 
@@ -359,21 +360,6 @@ def make_params(registers):
     return pm.TrackParams(coast_limit=TRACK_COAST, rotation=pm.RotationParams(**registers))
 
 
-def float_theta(frame):
-    """theta_p plus the float64 least-squares angle from the frame's own predictions and match."""
-    theta_p = angle_rad(frame.theta_p)
-    cos, sin = math.cos(theta_p), math.sin(theta_p)
-    cross = dot = 0.0
-    for (px, py), j in zip(frame.predictions, frame.match):
-        if j is None:
-            continue
-        qx, qy = (cos * px - sin * py) / 256.0, (sin * px + cos * py) / 256.0
-        mx, my = frame.relative[j][0] / 256.0, frame.relative[j][1] / 256.0
-        cross += qx * my - qy * mx
-        dot += qx * mx + qy * my
-    return theta_p + math.atan2(cross, dot)
-
-
 def run_sequence(plan, pools, registers=None, keep_frames=False):
     """Run one sequence through the model's track table; the sequence's figures."""
     registers = dict(RESET if registers is None else registers)
@@ -383,6 +369,11 @@ def run_sequence(plan, pools, registers=None, keep_frames=False):
     params = make_params(registers)
     search = pm.SearchParams(**SEARCH)
     tracker = pm.Tracker()
+    free = rot_float.FloatTracker()
+    free_acquired = None
+    free_theta = []
+    checks = {"angle_frames": 0, "angle_within": 0, "angle_worst_px": 0.0,
+              "prediction_worst_px": 0.0, "ion_worst_px": 0.0}
     idents = []
     logs = []
     for frame in range(plan.frames):
@@ -390,7 +381,7 @@ def run_sequence(plan, pools, registers=None, keep_frames=False):
         if frame == plan.abort_frame:
             continue
 
-        # Track the frame, and the float64 angle from the same state
+        # Track the frame, and the float64 angle from the same state and match
         result = tracker.process(FIRST_FRAME + frame, config, params, ions, 0, search)
         rotation = rotation_fields(result.words, plan.ions)
         owner_of = {id(ion): site for ion, site in zip(ions, owners)}
@@ -400,7 +391,24 @@ def run_sequence(plan, pools, registers=None, keep_frames=False):
         lab = [entry_fields(result.words, site)[:2] for site in range(len(idents))]
         theta_float = None
         if rotation["status"] & ACCEPTED:
-            theta_float = float_theta(result.rotation)
+            fed = rot_float.float_frame(result.rotation)
+            theta_float = angle_rad(result.rotation.theta_p) + fed.delta
+        check = rot_float.check_frame(FIRST_FRAME + frame, result.rotation)
+        if check.delta_px is not None:
+            checks["angle_frames"] += 1
+            checks["angle_within"] += check.delta_px <= rot_float.TOLERANCE_PX
+            checks["angle_worst_px"] = max(checks["angle_worst_px"], check.delta_px)
+        checks["prediction_worst_px"] = max(checks["prediction_worst_px"], check.prediction_px)
+        checks["ion_worst_px"] = max(checks["ion_worst_px"], check.ion_px)
+
+        # Run the free-running float64 tracker on the same ions
+        floating = free.process(FIRST_FRAME + frame, config, params, ions)
+        if floating.status & pm.ROT_ACQUIRED:
+            free_acquired = frame
+        elif floating.status & pm.ROT_ACCEPTED and free_acquired is not None:
+            true = truth.angle[frame] - truth.angle[free_acquired]
+            free_theta.append(wrap_rad(floating.theta - true))
+
         answer = result.answer
         reorders = []
         if answer is not None and answer.declared:
@@ -411,6 +419,8 @@ def run_sequence(plan, pools, registers=None, keep_frames=False):
                              k=rotation["k"], reorders=reorders, idents=list(idents),
                              ion_sites=taken, lab=lab, theta_float=theta_float))
     outcome = judge_sequence(plan, truth, logs, registers["coast"])
+    outcome["theta_free"] = free_theta
+    outcome["checks"] = checks
     if keep_frames:
         outcome["logs"] = logs
         outcome["truth"] = truth
@@ -511,6 +521,8 @@ def summarize(outcomes, rot_coast):
     rates = [o for o in main if o["rate"] is not None]
     theta = [v for o in main for v in o["theta"]]
     theta_float = [v for o in main for v in o["theta_float"]]
+    theta_free = [v for o in main for v in o.get("theta_free", [])]
+    checks = [o["checks"] for o in outcomes if "checks" in o]
     figures = {
         "main": len(main),
         "track_frames": sum(o["track_frames"] for o in main),
@@ -522,6 +534,12 @@ def summarize(outcomes, rot_coast):
         "declared": sum(bool(o["swap_declared"]) for o in swaps),
         "theta_rms": rms(theta),
         "theta_float_rms": rms(theta_float),
+        "theta_free_rms": rms(theta_free),
+        "angle_frames": sum(c["angle_frames"] for c in checks),
+        "angle_within": sum(c["angle_within"] for c in checks),
+        "angle_worst_px": max((c["angle_worst_px"] for c in checks), default=0.0),
+        "prediction_worst_px": max((c["prediction_worst_px"] for c in checks), default=0.0),
+        "ion_worst_px": max((c["ion_worst_px"] for c in checks), default=0.0),
         "rates": len(rates),
         "rate_ok": sum(o["rate"]["ok"] for o in rates),
         "rate_worst": max((abs(o["rate"]["error"]) for o in rates), default=float("nan")),
@@ -535,6 +553,8 @@ def summarize(outcomes, rot_coast):
     figures["false_share"] = share(figures["false_reorders"], len(clean))
     figures["declared_share"] = share(figures["declared"], len(swaps))
     figures["theta_ratio"] = figures["theta_rms"] / figures["theta_float_rms"]
+    figures["theta_free_ratio"] = figures["theta_rms"] / figures["theta_free_rms"]
+    figures["angle_share"] = share(figures["angle_within"], figures["angle_frames"])
     figures["rate_share"] = share(figures["rate_ok"], len(rates))
 
     # Figures per true step
@@ -548,6 +568,7 @@ def summarize(outcomes, rot_coast):
             "not_lost": sum(not o["lost"] for o in group),
             "theta_rms": rms([v for o in group for v in o["theta"]]),
             "theta_float_rms": rms([v for o in group for v in o["theta_float"]]),
+            "theta_free_rms": rms([v for o in group for v in o.get("theta_free", [])]),
             "rate_ok": sum(o["rate"]["ok"] for o in with_rate), "rates": len(with_rate),
             "rate_rms": rms([o["rate"]["error"] for o in with_rate])}
 
@@ -605,7 +626,9 @@ def summarize(outcomes, rot_coast):
         ("not_lost", figures["not_lost_share"] >= NOT_LOST, "no rotation lost on >= 99.5%"),
         ("false", figures["false_share"] <= FALSE_REORDER, "<= 0.5% swap-free sequences reorder"),
         ("declared", figures["declared_share"] >= DECLARED, ">= 97% planted swaps declared"),
-        ("theta", figures["theta_ratio"] <= THETA_RATIO, "theta RMS within 5% of float64"),
+        ("theta", figures["theta_ratio"] <= THETA_RATIO, "theta RMS within 5% of float64 fed"),
+        ("theta_free", figures["theta_free_ratio"] <= THETA_RATIO,
+         "theta RMS within 5% of free-running float64"),
         ("rate", figures["rate_ok"] == figures["rates"], "ROT_RATE within 0.1% + 0.0005 rad"),
     ]
     for kind in ("jump", "abort"):
@@ -614,6 +637,11 @@ def summarize(outcomes, rot_coast):
             checks.append((kind, part["share"] >= DISTURBED,
                            f"{kind} set: identity kept or loss declared in >= 99%"))
     checks.append(("silent", figures["silent"] == 0, "no silent relabelling"))
+    if figures["angle_frames"]:
+        checks.append(("angle", figures["angle_share"] >= rot_float.DELTA_FRACTION,
+                       "delta times the RMS radius within 1/256 px on >= 99.9% of frames"))
+        checks.append(("turns", max(figures["prediction_worst_px"], figures["ion_worst_px"])
+                       <= rot_float.TOLERANCE_PX, "turned values within 1/256 px"))
     for key, met, text in checks:
         if not met:
             failures.append(text)
@@ -630,14 +658,22 @@ def print_summary(figures, failures):
           f"({100 * f['false_share']:.2f} %, target <= 0.5 %)")
     print(f"planted swaps declared within {WITHIN} frames: {f['declared']} of {f['swaps']} "
           f"({100 * f['declared_share']:.2f} %, target >= 97 %)")
-    print(f"theta RMS {1e3 * f['theta_rms']:.4f} mrad, float64 {1e3 * f['theta_float_rms']:.4f} "
-          f"mrad, ratio {f['theta_ratio']:.4f} (target <= {THETA_RATIO})")
+    print(f"theta RMS {1e3 * f['theta_rms']:.4f} mrad, float64 fed the model's state "
+          f"{1e3 * f['theta_float_rms']:.4f} mrad (ratio {f['theta_ratio']:.4f}), float64 "
+          f"free running {1e3 * f['theta_free_rms']:.4f} mrad (ratio {f['theta_free_ratio']:.4f}), "
+          f"target <= {THETA_RATIO}")
+    if f["angle_frames"]:
+        print(f"delta times the RMS radius within 1/256 px on {f['angle_within']} of "
+              f"{f['angle_frames']} frames ({100 * f['angle_share']:.3f} %, worst "
+              f"{f['angle_worst_px']:.6f} px), turned predictions within "
+              f"{f['prediction_worst_px']:.6f} px, turned-back ions within {f['ion_worst_px']:.6f} px")
     print(f"ROT_RATE within 0.1% + 0.0005 rad on {f['rate_ok']} of {f['rates']} sequences, "
           f"worst {1e3 * f['rate_worst']:.3f} mrad")
     for step, row in f["by_step"].items():
         print(f"  step {step:>4} rad: {row['sequences']:>4} sequences, identity "
               f"{100 * row['identity']:.3f} %, not lost {row['not_lost']}, theta RMS "
-              f"{1e3 * row['theta_rms']:.3f} / {1e3 * row['theta_float_rms']:.3f} mrad, rate "
+              f"{1e3 * row['theta_rms']:.3f} / {1e3 * row['theta_float_rms']:.3f} / "
+              f"{1e3 * row['theta_free_rms']:.3f} mrad, rate "
               f"{row['rate_ok']} of {row['rates']} (RMS {1e3 * row['rate_rms']:.3f} mrad)")
     for count, row in f["by_species"].items():
         print(f"  {count} species: swaps declared {row['declared']} of {row['swaps']}, "
@@ -681,6 +717,8 @@ def main(argv=None):
     for name, value in RESET.items():
         parser.add_argument(f"--{name.replace('_', '-')}", type=lambda v: int(v, 0), default=value,
                             help=f"ROT_{name.upper()} (default 0x{value:x})")
+    parser.add_argument("--centre-error", type=float, default=CENTRE_ERROR,
+                        help=f"greatest ROT_CENTER error in px (default {CENTRE_ERROR})")
     parser.add_argument("--out", default=None, help="folder of the results")
     args = parser.parse_args(argv)
     out = args.out or os.path.join(os.environ.get("PXT_BUILD", os.path.join(ROOT, "build")),
@@ -693,10 +731,12 @@ def main(argv=None):
     print(f"rotate study: drawing {args.pool} score windows per species for 2 to 4 species",
           flush=True)
     pools = score_pools(args.seed, args.pool)
-    jobs = [(plan, registers) for plan in plans(args.seed, args.sequences, args.jumps, args.aborts)]
+    jobs = [(plan, registers) for plan in plans(args.seed, args.sequences, args.jumps, args.aborts,
+                                                     args.centre_error)]
     print(f"rotate study: {len(jobs)} sequences ({args.sequences} main, {args.jumps} jump, "
           f"{args.aborts} abort) of {FRAMES} frames, registers "
           + ", ".join(f"{k} 0x{v:x}" for k, v in registers.items())
+          + f", ROT_CENTER off by up to {args.centre_error} px"
           + f", {args.jobs} processes, {time.time() - started:.0f} s", flush=True)
 
     # Run them

@@ -183,7 +183,8 @@ def test_measures_on_planted_cases():
         out = study.judge_sequence(plan_swap, truth,
                                    planted_logs(plan_swap, truth, reorders={frame: [code]}), 3)
         assert out["swap_declared"] == declared
-    other = perm_model.code_of(perm_model.KIND_EXCHANGE, *[s for s in range(7) if s not in (a, b)][:2])
+    others = [site for site in range(7) if site not in (a, b)]
+    other = perm_model.code_of(perm_model.KIND_EXCHANGE, others[0], others[1])
     out = study.judge_sequence(plan_swap, truth,
                                planted_logs(plan_swap, truth, reorders={7: [other]}), 3)
     assert not out["swap_declared"]

@@ -629,6 +629,13 @@ def summarize(outcomes, rot_coast):
         ("theta", figures["theta_ratio"] <= THETA_RATIO, "theta RMS within 5% of float64 fed"),
         ("theta_free", figures["theta_free_ratio"] <= THETA_RATIO,
          "theta RMS within 5% of free-running float64"),
+    ]
+    for step, row in figures["by_step"].items():
+        if row["theta_free_rms"] > 0:
+            met = row["theta_rms"] <= THETA_RATIO * row["theta_free_rms"]
+            checks.append((f"theta_free {step}", met,
+                           f"theta RMS within 5% of free-running float64 at step {step} rad"))
+    checks += [
         ("rate", figures["rate_ok"] == figures["rates"], "ROT_RATE within 0.1% + 0.0005 rad"),
     ]
     for kind in ("jump", "abort"):
@@ -666,7 +673,8 @@ def print_summary(figures, failures):
         print(f"delta times the RMS radius within 1/256 px on {f['angle_within']} of "
               f"{f['angle_frames']} frames ({100 * f['angle_share']:.3f} %, worst "
               f"{f['angle_worst_px']:.6f} px), turned predictions within "
-              f"{f['prediction_worst_px']:.6f} px, turned-back ions within {f['ion_worst_px']:.6f} px")
+              f"{f['prediction_worst_px']:.6f} px, turned-back ions within "
+              f"{f['ion_worst_px']:.6f} px")
     print(f"ROT_RATE within 0.1% + 0.0005 rad on {f['rate_ok']} of {f['rates']} sequences, "
           f"worst {1e3 * f['rate_worst']:.3f} mrad")
     for step, row in f["by_step"].items():

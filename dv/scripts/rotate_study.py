@@ -472,6 +472,20 @@ def judge_sequence(plan, truth, logs, rot_coast):
             pair = sorted(log.idents[s] for s in (a, b) if s < len(log.idents))
             out["reorders"].append((frame, kind, pair))
 
+    # Lock margins: the largest accepted delta and residual per track, the
+    # rejected frames, and what the first frame of a jump showed
+    accepted = [log for log in logs if log.status & ACCEPTED]
+    out["accepted_delta"] = max((abs(angle_rad(log.delta)) for log in accepted), default=0.0)
+    out["accepted_residual"] = max((log.residual / 256.0 / log.used for log in accepted),
+                                   default=0.0)
+    out["rejected"] = sum(bool(log.status & REJECTED) for log in logs)
+    out["jump_frame"] = None
+    for log in logs:
+        if log.frame == plan.jump_frame:
+            out["jump_frame"] = {"delta": abs(angle_rad(log.delta)),
+                                 "residual": log.residual / 256.0 / max(log.used, 1),
+                                 "rejected": bool(log.status & REJECTED)}
+
     # Rate at the end of the sequence
     last = logs[-1]
     if acquired is not None and not last.status & (LOST | ACQUIRED):
@@ -571,6 +585,23 @@ def summarize(outcomes, rot_coast):
             "theta_free_rms": rms([v for o in group for v in o.get("theta_free", [])]),
             "rate_ok": sum(o["rate"]["ok"] for o in with_rate), "rates": len(with_rate),
             "rate_rms": rms([o["rate"]["error"] for o in with_rate])}
+
+    # Lock margins
+    jumps = [o["jump_frame"] for o in outcomes if o.get("jump_frame")]
+    figures["lock"] = {
+        "accepted_delta": max((o["accepted_delta"] for o in main), default=0.0),
+        "accepted_residual": max((o["accepted_residual"] for o in main), default=0.0),
+        "rejected_frames": sum(o["rejected"] for o in main),
+        "jumps": len(jumps), "jumps_rejected": sum(j["rejected"] for j in jumps),
+        "jump_delta_only": 0, "jump_residual_only": 0, "jump_both": 0}
+    limit = RESET["limit"] * 2 * math.pi / TURN
+    residual = RESET["residual"] / 256.0
+    for jump in jumps:
+        over = (jump["delta"] > limit, jump["residual"] > residual)
+        key = {(True, False): "jump_delta_only", (False, True): "jump_residual_only",
+               (True, True): "jump_both"}.get(over)
+        if key:
+            figures["lock"][key] += 1
 
     # Reorder figures per species count
     figures["by_species"] = {}
@@ -683,6 +714,14 @@ def print_summary(figures, failures):
               f"{1e3 * row['theta_rms']:.3f} / {1e3 * row['theta_float_rms']:.3f} / "
               f"{1e3 * row['theta_free_rms']:.3f} mrad, rate "
               f"{row['rate_ok']} of {row['rates']} (RMS {1e3 * row['rate_rms']:.3f} mrad)")
+    lock = f["lock"]
+    print(f"main set: largest accepted |delta| {1e3 * lock['accepted_delta']:.2f} mrad, largest "
+          f"accepted residual per track {lock['accepted_residual']:.3f} px^2, "
+          f"{lock['rejected_frames']} rejected frames")
+    if lock["jumps"]:
+        print(f"jump frames: {lock['jumps_rejected']} of {lock['jumps']} rejected; beyond the "
+              f"reset ROT_LIMIT alone {lock['jump_delta_only']}, the reset ROT_RESIDUAL alone "
+              f"{lock['jump_residual_only']}, both {lock['jump_both']}")
     for count, row in f["by_species"].items():
         print(f"  {count} species: swaps declared {row['declared']} of {row['swaps']}, "
               f"swap-free with a reorder {row['false_reorders']} of {row['clean']}")

@@ -240,6 +240,23 @@ def site_scores(pools, count, species, rng):
     return scores, best, min(own[best] - runner, 0x7FFF)
 
 
+def pool_figures(pools):
+    """Share of each species' windows that name it, and that name it with the acquire margin."""
+    out = {}
+    for count, pool in pools.items():
+        rows = []
+        for species, windows in enumerate(pool):
+            right = margin = 0
+            for own in windows:
+                best = max(range(count), key=lambda s: (own[s], -s))
+                runner = max(own[s] for s in range(count) if s != best)
+                right += best == species
+                margin += best == species and own[best] - runner >= SEARCH["acquire_margin"]
+            rows.append((right / len(windows), margin / len(windows)))
+        out[str(count)] = rows
+    return out
+
+
 def frame_ions(truth, plan, frame, pools, rng):
     """Ions of one frame in a shuffled arrival order, and the true site of each."""
     ions = []
@@ -778,6 +795,11 @@ def main(argv=None):
     print(f"rotate study: drawing {args.pool} score windows per species for 2 to 4 species",
           flush=True)
     pools = score_pools(args.seed, args.pool)
+    scores = pool_figures(pools)
+    for count, rows in scores.items():
+        print(f"rotate study: {count} species, share of windows naming their species (and with "
+              f"the acquire margin): " + ", ".join(f"{100 * a:.1f} % ({100 * b:.1f} %)"
+                                                    for a, b in rows), flush=True)
     jobs = [(plan, registers) for plan in plans(args.seed, args.sequences, args.jumps, args.aborts,
                                                      args.centre_error)]
     print(f"rotate study: {len(jobs)} sequences ({args.sequences} main, {args.jumps} jump, "
@@ -798,6 +820,7 @@ def main(argv=None):
     # Judge and write the figures
     figures, misses, failures = summarize(outcomes, registers["coast"])
     figures["seconds"] = time.time() - started
+    figures["scores"] = scores
     figures["sequence_seconds"] = float(np.mean([o["seconds"] for o in outcomes]))
     print()
     print_summary(figures, failures)

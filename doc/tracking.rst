@@ -626,6 +626,192 @@ rotating mode a frame therefore spends about ``3 * S + 2 * N`` cycles in
 turns and a few dozen cycles in each CORDIC run beyond its time in 2D
 mode.
 
+Rotation study
+~~~~~~~~~~~~~~
+
+``make rotate-study`` measures the targets of rotating mode on the
+reference model. It feeds synthetic planar crystals to the model's track
+table and permutation search at the track table's input, as the reorder
+target (``make reorder``) is measured at the search alone. It takes about
+11 minutes on two processes, writes its figures and every miss to
+``rotate_study/`` in the build folder, and fails when a target is missed.
+``dv/model/test_rotate_study.py`` checks its mechanics in CI: the
+sequences against their plan, the measures on planted cases and four short
+sequences from end to end.
+
+Each sequence is 100 frames of one crystal, drawn with NumPy at a fixed
+seed. The crystal is made of the 7 to 64 sites of a triangular lattice at 6
+to 8 pixels that lie nearest the trap axis, centred on it, in a 512x128
+window that holds every ion at every angle, with two to four species spread
+over the sites. Each frame gives the track table one ion per bright site,
+at the site turned by the true angle plus Gaussian noise of 0.02 to 0.1
+pixel per axis, with scores drawn as the reorder target draws them at
+1,000 photons per ion (widened to three and four species). The true angle
+advances by 0, 0.05, 0.5 or 2.0 rad a frame in either sense, with a jitter
+of 0.005 rad drawn afresh in every frame. ``ROT_STEP`` is off by up to 1 %
+of the step plus 0.002 rad, and the programmed centre by up to 0.5 pixel.
+
+.. list-table:: Sequences of the study
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Set
+     - Sequences
+     - Content
+   * - Main
+     - 1,000
+     - The four steps in turn. Half of the sequences at every step exchange
+       two neighbouring ions of different species between two frames (at
+       frame 10 to 85). A third of them have up to a quarter of their ions
+       dark for 1 to 20 frames, and a dark ion gives the track table no ion.
+   * - Jump
+     - 200
+     - The angle jumps by 0.3 rad between two frames (at frame 10 to 85)
+   * - Abort
+     - 200
+     - 2.0 rad a frame, with one frame (10 to 85) aborted. The track table
+       never sees it, but its number counts.
+
+``ION_COUNT`` is the number of sites. The coast limit is 255 for every
+species, so a dark ion keeps its track, the gates are open and
+``ASSIGN_SKIP`` holds its reset value. The search runs with the settings
+of the reorder target (``ACQUIRE`` margin 500 over 2 frames, ``REORDER``
+margin 2,000 over 2 frames).
+
+A track belongs to the site of the ion that started it. It keeps its ion in
+a frame when the ion it took is its own site's, or, when it took none, when
+its reported position lies nearer its own site than any other. Track-frames
+are counted from the third frame after each acquiring frame, dark tracks
+included. A track that takes another site's ion after its acquiring frame
+is a relabelling, which is silent unless the rotation is declared lost
+within ``ROT_COAST + 1`` frames. A planted exchange is declared when the
+search declares the exchange of the two tracks on the exchanged sites in
+the frame of the exchange or in one of the two after it, with no reorder
+before. ``theta`` is compared with the true turn since the acquiring frame
+on every accepted frame, and so is the angle of two float64 versions of the
+algorithm (``dv/model/rot_float.py``): one fed each frame the model's own
+tracks, ``theta_p`` and assignment, and one that runs free on the same
+ions. ``ROT_RATE`` is read after the last frame. A jump or abort sequence
+passes when the rotation is declared lost within ``ROT_COAST + 1`` frames
+of the disturbance with no relabelling before, or when every track keeps
+its ion to the end.
+
+.. list-table:: Targets with the reset values of the ROT_* registers, ``make rotate-study``
+   :header-rows: 1
+   :widths: 36 48 16
+
+   * - Target
+     - Measured
+     - Met
+   * - Every track keeps its ion on at least 99.9 % of track-frames
+     - 99.997 % (108 of 3,368,090 missed)
+     - yes
+   * - No rotation lost on at least 99.5 % of sequences
+     - 99.6 % (4 of 1,000 lost)
+     - yes
+   * - At most 0.5 % of exchange-free sequences raise a reorder
+     - 0 of 500
+     - yes
+   * - At least 97 % of planted exchanges declared within three frames
+     - 38.4 % (192 of 500): 141 of 141 with two species, 51 of 178 with
+       three, 0 of 181 with four
+     - no
+   * - RMS of ``theta`` against the truth within 5 % of float64's
+     - 289.43 mrad. Fed float64 289.43 mrad (ratio 1.0000), free-running
+       float64 289.40 mrad (1.0001). By step, against the free-running
+       version: 6.71 and 2.83 mrad at 0 rad, 8.61 and 4.78 at 0.05 rad,
+       532.74 and 532.88 at 0.5 rad, 226.53 and 226.21 at 2.0 rad
+     - fed yes, free no at 0 and 0.05 rad
+   * - ``ROT_RATE`` within 0.1 % of the true step plus 0.0005 rad
+     - 348 of 1,000 sequences (125, 138, 13 and 72 of 250 at 0, 0.05, 0.5
+       and 2.0 rad)
+     - no
+   * - ``delta`` times the RMS radius within 1/256 pixel of float64 on at
+       least 99.9 % of frames
+     - 138,196 of 138,196 frames, at most 0.000061 pixel
+     - yes
+   * - Turned predictions and turned-back ions within 1/256 pixel of
+       float64
+     - at most 0.00203 pixel
+     - yes
+   * - Jump set: identity kept or the loss declared within ``ROT_COAST +
+       1`` frames in at least 99 %
+     - 200 of 200, every rotation declared lost
+     - yes
+   * - Abort set, the same
+     - 200 of 200, identity kept and no rotation lost
+     - yes
+   * - Silent relabellings counted and listed
+     - none in 1,400 sequences
+     - yes
+
+Three things limit these figures.
+
+The angle is fitted about the programmed centre. When the centre is off,
+each ion seen in the rotating frame circles its site once a turn, the
+track filters lag that circle, and the fit takes a small rotation out of
+every frame that adds up. ``theta`` and ``omega`` then drift away from the
+truth while the tracks turn the other way in the rotating frame, so the
+identity holds. A dark track stands still in the rotating frame, however,
+and falls behind its turning neighbours. Every identity miss and every lost
+rotation of the main set comes from a dark ion at 0.5 rad a frame coming
+back off its track. The drift grows roughly with the square of the centre
+error. At 0.5 rad a frame, on the first 200 main sequences with
+``ROT_GAIN`` 0x08, the RMS of ``theta`` is 8.06, 11.38, 29.34 and 107.66
+mrad with the centre off by up to 0, 0.05, 0.1 and 0.2 pixel, and
+``ROT_RATE`` meets its target on 48, 48, 40 and 18 of 50 sequences
+(``python3 dv/scripts/rotate_study.py --sequences 200 --jumps 0 --aborts 0
+--gain 0x08 --centre-error E``, with E the greatest error). Program the
+centre to within 0.05 pixel when you read ``ROT_ANGLE`` or ``ROT_RATE`` or
+keep ions dark for long at large rates.
+
+With the centre right, the model's ``theta`` still strays further from the
+truth than the free-running float64 version's, at every step: 6.27 against
+2.85 mrad RMS over the 200 sequences above. In the full study this shows at
+0 and 0.05 rad a frame, where the centre error adds little. The model holds
+its velocities to 1/256 pixel a frame, and the float64 version does not.
+
+Order acquisition and the search need species that the matcher tells apart.
+At 1,000 photons the score windows of two species name their own species
+in 99.9 % to 100 % of draws, all with the ``ACQUIRE`` margin of 500. With
+three species it is 93.3 % to 98.9 %, of which 18.6 % to 68.5 % clear the
+margin, and with four 70.8 % to 95.0 % and 0.0 % to 51.9 %
+(``make rotate-study``). Few sites are then confirmed, and an exchange on
+an unconfirmed site cannot be declared. Every exchange of two species is
+declared.
+
+Choosing the ROT_* values
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``ROT_GAIN`` sets how fast ``omega`` takes up an error of ``ROT_STEP`` and
+how much of each frame's noise reaches it. With the centre right, on the
+first 200 main sequences, ``ROT_RATE`` meets its target on 150, 195, 181
+and 145 sequences with ``ROT_GAIN`` 0x04, 0x08, 0x10 and 0x20. Below 0x08
+an error of 0.022 rad a frame at 2.0 rad is not taken up in 100 frames,
+and above it the jitter and the position noise of small crystals reach
+``omega``. On the full study 0x08 meets the target on 589 of 999
+sequences where the reset value meets it on 348 of 1,000 (233 and 242 of
+250 at 0 and 0.05 rad, against 125 and 138). One sequence lost its
+rotation in its last frame and has no rate. Identity is kept on 99.997 %
+of track-frames, 995 of 1,000 sequences keep their rotation, and the
+exchange, jump and abort figures are those of the reset value
+(``python3 dv/scripts/rotate_study.py --gain 0x08``).
+
+The other reset values hold. No accepted frame of the main set has
+``|delta|`` above 61.5 mrad (``ROT_LIMIT`` is 98.2 mrad), and the frame
+that comes closest is one in which a dark ion came back off its track. No
+accepted frame has a residual above 0.872 px² a track (``ROT_RESIDUAL`` is
+1 px²). That one is at 2.0 rad a frame with the centre 0.5 pixel off, so
+do not lower the limit unless you program the centre closely. Every jump of 0.3 rad is
+rejected in its first frame: 36 of 200 on the angle alone, 12 on both
+tests and 152 on the residual alone, where Kuhn-Munkres gave the outer ions
+their neighbours' tracks and the fitted angle is small. Both tests are
+therefore needed. With ``ROT_COAST`` 3 every loss is declared in the third
+rejected frame, one frame inside what the targets allow. The main set
+rejects 16 frames, all in sequences whose dark ions came back off their
+tracks. The study does not exercise ``ROT_MIN``, because it never darkens
+more than a quarter of the ions of a crystal.
+
 State discriminator interface
 -----------------------------
 

@@ -35,7 +35,8 @@ For frame N the discriminator takes the tracks of the last job that the
 track table sent before N (see `Track table interface`_). Let ``T`` be the
 number of sites in that job. ``T`` is 0 when no frame has been tracked since
 reset, and also when frame N's ``MODE`` or ``ION_COUNT`` differs from that
-of the job's frame, because the track table will then clear its tracks on
+of the job's frame or the job has ``clear_next`` set (its frame declared a
+rotation lost), because the track table will then clear its tracks on
 frame N. Track ``t`` of frame N (``t < T``) is site ``t`` of the job, which
 is entry ``t`` of the record of the job's frame.
 
@@ -367,6 +368,16 @@ parts: the aperture reader (``pxt_state_read``), the level pipeline
 steps above. It pops the frame's context from a two-entry queue when it
 releases the bank, so the context of the frame after next can arrive while
 the frame is still classified and remapped.
+
+When it binds a frame to the last job, the controller also compares the
+frame's number with the job's. A rotating-mode frame whose job is not from
+the frame just before it is handed to the reader and the classification
+with no species enabled, so neither reads a pixel nor moves a level, and
+every track's result is 0. The report is still offered when a species is
+enabled in the frame's sample, with every discriminated bit 0, and the
+remap runs as for any frame. ``pxt_state_chk`` asserts that such a frame
+sends no read request and no discriminated bit (``a_stale_no_read``,
+``a_stale_report``).
 
 Aperture reads
 ~~~~~~~~~~~~~~

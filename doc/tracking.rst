@@ -640,8 +640,8 @@ Rotation study
 ``make rotate-study`` measures the targets of rotating mode on the
 reference model. It feeds synthetic planar crystals to the model's track
 table and permutation search at the track table's input, as the reorder
-target (``make reorder``) is measured at the search alone. It takes about
-11 minutes on two processes, writes its figures and every miss to
+target (``make reorder``) is measured at the search alone. It takes 8 to
+10 minutes on two processes, writes its figures and every miss to
 ``rotate_study/`` in the build folder, and fails when a target is missed.
 ``dv/model/test_rotate_study.py`` checks its mechanics in CI: the
 sequences against their plan, the measures on planted cases and four short

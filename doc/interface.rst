@@ -553,7 +553,7 @@ testbench.
    * - 0x1F0
      - ``ROT_GAIN``
      - RW
-     - 0x20
+     - 0x08
      - [7:0] ``BETA_R``, gain of the rate update in rotating mode,
        unsigned Q0.8
    * - 0x1F4

@@ -210,7 +210,7 @@
 /* Rotating mode, live */
 #define PXT_ROT_GAIN            0x01F0u
 #define PXT_ROT_GAIN_MASK       0x000000FFu
-#define PXT_ROT_GAIN_RESET      0x00000020u
+#define PXT_ROT_GAIN_RESET      0x00000008u
 #define PXT_ROT_MIN             0x01F4u
 #define PXT_ROT_MIN_MASK        0x0000007Fu
 #define PXT_ROT_MIN_LOW         1u

@@ -534,7 +534,7 @@ class MotionParams:
 @dataclass
 class RotationParams:
     """ROT_GAIN, ROT_MIN, ROT_LIMIT, ROT_RESIDUAL and ROT_COAST as the track table samples them."""
-    gain: int = 0x20
+    gain: int = 0x08
     min_tracks: int = 3
     limit: int = 0x040000
     residual: int = 0x0100
@@ -1869,7 +1869,7 @@ LIVE_REGISTERS.update({
     MOTION_CTRL: (0, 0xF03, _motion_ctrl_ok),
     MOTION_RATE: (0x3333, 0xFFFF, _motion_rate_ok),
     MOTION_CONVERGE: (0x0040, 0xFFFF, None),
-    ROT_GAIN: (0x20, 0xFF, None),
+    ROT_GAIN: (0x08, 0xFF, None),
     ROT_MIN: (3, 0x7F, _rot_min_ok),
     ROT_LIMIT: (0x040000, 0x7FFFFF, None),
     ROT_RESIDUAL: (0x0100, 0xFFFF, None),

@@ -361,7 +361,7 @@ def test_register_resets():
         pm.MOTION_RATE: 0x3333, pm.MOTION_CONVERGE: 0x40, pm.MOTION_LIMIT_BASE: 0x40,
         pm.MOTION_LIMIT_BASE + 12: 0x40,
         pm.SH_ROT_CENTER_X: 0, pm.SH_ROT_CENTER_Y: 0, pm.SH_ROT_STEP: 0, pm.ACT_ROT_CENTER_X: 0,
-        pm.ACT_ROT_CENTER_Y: 0, pm.ACT_ROT_STEP: 0, pm.ROT_GAIN: 0x20, pm.ROT_MIN: 3,
+        pm.ACT_ROT_CENTER_Y: 0, pm.ACT_ROT_STEP: 0, pm.ROT_GAIN: 0x08, pm.ROT_MIN: 3,
         pm.ROT_LIMIT: 0x040000, pm.ROT_RESIDUAL: 0x0100, pm.ROT_COAST: 3, pm.ROT_ANGLE: 0,
         pm.ROT_RATE: 0, 0x14C: 0, 0x150: 0, 0x154: 0,
     }

@@ -56,7 +56,7 @@ TRACK_COAST = 255
 SEARCH = reorder_target.SETTINGS
 
 # Live ROT_* registers as reset (ROT_GAIN, ROT_MIN, ROT_LIMIT, ROT_RESIDUAL, ROT_COAST)
-RESET = {"gain": 0x20, "min_tracks": 3, "limit": 0x040000, "residual": 0x0100, "coast": 3}
+RESET = {"gain": 0x08, "min_tracks": 3, "limit": 0x040000, "residual": 0x0100, "coast": 3}
 
 # Targets
 IDENTITY = 0.999

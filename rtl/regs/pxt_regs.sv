@@ -207,7 +207,7 @@ module pxt_regs
   };
 
   localparam pxt_rot_live_t RotReset = '{
-      gain: 8'h20,
+      gain: 8'h08,
       min_tracks: IonCntW'(3),
       limit: 23'h04_0000,
       residual: 16'h0100,

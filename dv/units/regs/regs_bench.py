@@ -173,7 +173,7 @@ WRITABLE = {
     "MOTION_CTRL": (0, 0x00000F03, refuse_motion_ctrl),
     "MOTION_RATE": (0x00003333, 0x00007777, refuse_motion_rate),
     "MOTION_CONVERGE": (0x0040, 0xFFFF, None),
-    "ROT_GAIN": (0x20, 0xFF, None),
+    "ROT_GAIN": (0x08, 0xFF, None),
     "ROT_MIN": (3, 0x7F, refuse_rot_min),
     "ROT_LIMIT": (0x040000, 0x7FFFFF, None),
     "ROT_RESIDUAL": (0x0100, 0xFFFF, None),

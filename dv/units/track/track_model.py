@@ -87,7 +87,7 @@ class Live:
     enable: int = 0  # MOTION_CTRL.ENABLE, one bit per species
     rate: object = 3  # MOTION_RATE, one k for every species or one per species
     limit: object = 0x40  # MOTION_LIMIT, one for every species or one per species
-    rot_gain: int = 0x20
+    rot_gain: int = 0x08
     rot_min: int = 3
     rot_limit: int = 0x040000
     rot_residual: int = 0x0100

@@ -364,3 +364,48 @@ async def latency_32_ions_rows(dut):
         dut._log.info("two rows frame %d: %d ions fitted, neighbours per ion %s", number, len(counts), counts)
     check_estimated(tb, "two rows")
     await finish(tb, host)
+
+
+def rotating_crystal_frames(count, seed, pitch, step):
+    """Frames of a 64-ion disc of four species at pitch pixels, turning by step radians a frame about the window centre."""
+    from rotate_util import hex_disc, rotating_frames
+
+    rng = np.random.default_rng(seed)
+    points = hex_disc(64, pitch, rng)
+    species = rng.integers(0, 4, 64)
+    sigmas = [frames.SPECIES_SIGMA[k] for k in species]
+    centre = (WIDTH / 2 + rng.uniform(-0.5, 0.5), HEIGHT / 2 + rng.uniform(-0.3, 0.3))
+    photons = np.tile(rng.uniform(2000.0, 5000.0, 64), (count, 1))
+    angles = [0.2 + step * number for number in range(count)]
+    images, _ = rotating_frames(points, angles, [centre] * count, [(0, 0)] * count, photons, sigmas, WIDTH, HEIGHT,
+                                seed, background=float(rng.uniform(2.0, 20.0)), jitter=0.05)
+    return images, centre
+
+
+@cocotb.test(timeout_time=800, timeout_unit="ms")
+async def throughput_64_ions_rotating(dut):
+    """Back-to-back 512x64 frames of a 64-ion rotating disc at 6.5 px, four species, 4 + 2 rounds: tready stays high"""
+    import rotate_util
+
+    seed = seed_from_env(1606)
+    started = time.time()
+    step = 0.3
+    images, centre = rotating_crystal_frames(4, seed, 6.5, step)
+    tb, host = await rotate_util.bring_up(dut, seed, WIDTH, HEIGHT, 64, species=4, fit_iters=4, centre=centre,
+                                          step=step, poll_cycles=2000, watchdog_cycles=1_200_000,
+                                          extra=motion_registers())
+    probe = BankReleaseProbe(tb)
+    await send_back_to_back(dut, tb, images, "64 ions rotating")
+    await drain(tb, host, limit=200_000)
+    bank_margins(dut, tb, probe, WIDTH * HEIGHT, "64 ions rotating")
+    check_estimated(tb, "64 ions rotating")
+
+    # The model must lock on the disc, so that every frame after the first runs the whole angle estimate
+    tb.sync_model()
+    records = tb.model.records()
+    rotate_util.log_rotation(tb, records)
+    accepted = rotate_util.frames_with(records, "accepted")
+    tracked = [rotate_util.held(words) for _, _, words in records]
+    rotate_util.plan(tb, accepted == [1, 2, 3], f"accepted frames {accepted}, tracks held {tracked}")
+    dut._log.info("64 ions rotating: tracks held %s, %.0f s of wall time", tracked, time.time() - started)
+    await rotate_util.finish_rotating(tb, host)

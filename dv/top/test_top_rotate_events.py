@@ -1,0 +1,248 @@
+"""Rotation events on a full queue and a held stream, and reset during the angle estimate"""
+
+import sys
+
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge, Timer
+
+from env.apb import ApbTransfer
+from env.camera import frame_beats
+from env.flow import drain
+from env.regs import REGS, REPO_ROOT
+from env.scoreboard import compare_events_exact, compare_records, describe_event, event_source
+from env.tb import RESET_QUIET_CYCLES
+from rotate_util import (KIND_ROTATION, PAYLOAD_LOCKED, PAYLOAD_LOST, R, ROT_READ_BACK, ROT_REGISTERS,
+                         bring_up, configure, constant, events_of, find_instance, finish_rotating,
+                         frames_with, hex_disc, log_events, log_rotation, plan, rot_live, rotating_frames,
+                         rotation_events)
+from state_track_util import coast_word, levels_for, run_seed, state_writes
+
+sys.path.insert(0, str(REPO_ROOT / "dv" / "model"))
+from pxt_model import held_stream_outcome  # noqa: E402
+
+CORDIC_PORTS = ("cordic_start", "cordic_vector", "cordic_busy")
+
+
+def jumping_angles(count, rate, jumps, size, first=0.2):
+    """Crystal angle of each frame at a constant rate, with a lasting jump of size at each frame in jumps."""
+    angles = []
+    offset = 0.0
+    for number in range(count):
+        if number in jumps:
+            offset += size
+        angles.append(first + rate * number + offset)
+    return angles
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def full_queue_rotation_merged(dut):
+    """Stream held while the rotation is lost and locked again five times: rotation events merge, frame-done events drop"""
+    seed = run_seed(4201)
+    rng = np.random.default_rng(seed)
+    width, height, ions, count, free = 64, 32, 6, 19, 3
+    jumps = (4, 7, 10, 13, 16)
+    points = hex_disc(ions, 8.0, rng)
+    centre = (32.4, 15.7)
+    angles = jumping_angles(count, 0.05, jumps, 0.4)
+    photons = np.tile(rng.uniform(2500.0, 4000.0, ions), (count, 1))
+    images, _ = rotating_frames(points, angles, constant(centre, count), constant((0, 0), count), photons,
+                                constant(1.5, ions), width, height, seed)
+    extra = ((REGS.TRACK_COAST, coast_word((255,) * 4)), (REGS.ASSIGN_SKIP, 0x04000400))
+    extra += rot_live(coast=1)
+    tb, host = await bring_up(dut, seed, width, height, ions, centre=centre, step=0.05, extra=extra)
+
+    # Let acquisition and lock pass with the stream free
+    for image in images[:free]:
+        tb.camera.send(frame_beats(image))
+        await drain(tb, host, settle_cycles=100)
+    tb.sync_model()
+    before = len(tb.model.events())
+    tb.checker.expect(len(tb.sink.events) == before, tb.cycle,
+                      f"{len(tb.sink.events)} events taken on a free stream, model raised {before}")
+    seen_before = len(tb.sink.events)
+
+    # Hold the stream while each frame raises its events, one frame at a time
+    tb.sink.hold()
+    for image in images[free:]:
+        tb.camera.send(frame_beats(image))
+        await drain(tb, host, settle_cycles=100)
+    dut._log.info("cycle %d: %d frames done while held, %d beats offered", tb.cycle, count - free,
+                  tb.sink.valid_cycles)
+    tb.sink.release()
+    await tb.wait_cycles(200)
+
+    tb.sync_model()
+    records = tb.model.records()
+    log_rotation(tb, records)
+    raised = tb.model.events()[before:]
+    log_events(tb, raised, "raised")
+    expected, dropped, _ = held_stream_outcome(raised)
+    want = []
+    for jump in jumps:
+        want += [(jump, PAYLOAD_LOST), (jump + 2, PAYLOAD_LOCKED)]
+    plan(tb, rotation_events(raised) == want, f"rotation events raised {rotation_events(raised)}, planned {want}")
+    plan(tb, frames_with(records, "lost") == list(jumps), f"lost in frames {frames_with(records, 'lost')}")
+    merged = [event for event in events_of(expected, KIND_ROTATION) if (event >> 56) & 0xF >= 2]
+    plan(tb, merged and dropped > 0, f"{len(merged)} merged rotation events and {dropped} frame-done events "
+         "dropped on the held stream, the test missed its point")
+    seen = tb.sink.events[seen_before:]
+    for event in seen:
+        dut._log.info("event %s", describe_event(event))
+    compare_events_exact(tb, seen, expected)
+    counted = await tb.read_ok(REGS.CNT_EVENTS_DROPPED)
+    tb.checker.expect(counted == dropped, tb.cycle, f"CNT_EVENTS_DROPPED {counted}, expected {dropped}")
+    await finish_rotating(tb, host, events="held")
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def result_backpressure(dut):
+    """Eight ions at 0.5 rad a frame, discrimination on, two jumps lost and locked again, under random and long holds"""
+    seed = run_seed(4202)
+    rng = np.random.default_rng(seed)
+    width, height, ions, count = 96, 32, 8, 24
+    points = hex_disc(ions, 7.0, rng)
+    centre = (47.6, 16.3)
+    angles = jumping_angles(count, 0.5, (8, 16), 0.45)
+    level = rng.uniform(2500.0, 4000.0, ions)
+    photons = np.tile(level, (count, 1))
+    for number in range(3, count):
+        photons[number] = np.where(rng.random(ions) < 0.85, level, 0.0)
+    images, _ = rotating_frames(points, angles, constant(centre, count), constant((0, 0), count), photons,
+                                constant(1.5, ions), width, height, seed)
+    dark, bright = levels_for(3200.0, 4.0, 1.5, 5)
+    extra = ((REGS.TRACK_COAST, coast_word((255,) * 4)), (REGS.ASSIGN_SKIP, 0x04000400))
+    extra += state_writes(0x1, 5, dark, bright, rate=2, band=(16 * 300, 0xFFFF)) + rot_live(coast=2)
+    tb, host = await bring_up(dut, seed, width, height, ions, centre=centre, step=0.5, extra=extra,
+                              result_ready=0.4, camera_gap=0.02)
+    tb.sink.long_hold = (0.001, (800, 5000))
+    for number, image in enumerate(images):
+        tb.camera.send(frame_beats(image))
+        if number % 4 == 3:
+            while tb.camera.pending() > 2 * width * height:
+                await tb.wait_cycles(256)
+    await drain(tb, host, limit=60_000)
+    tb.sink.long_hold = None
+    tb.sink.ready_probability = 1.0
+    await tb.wait_cycles(5200)
+    held_cycles = tb.sink.valid_cycles - len(tb.sink.events)
+    dut._log.info("cycle %d: %d events taken, %d cycles offered without ready", tb.cycle, len(tb.sink.events),
+                  held_cycles)
+    tb.checker.expect(held_cycles > 100, tb.cycle, f"the stream was held for only {held_cycles} offered cycles")
+
+    tb.sync_model()
+    records = tb.model.records()
+    log_rotation(tb, records)
+    plan(tb, len(events_of(tb.model.events(), KIND_ROTATION)) >= 4,
+         f"rotation events {rotation_events(tb.model.events())}, two losses and three locks planned")
+    await finish_rotating(tb, host, events="held")
+
+
+def check_before_reset(tb, host, old_model):
+    """Records and events that left before the reset are the old model's first ones, unit by unit."""
+    seen = list(host.records)
+    compare_records(tb, seen, old_model.records()[: len(seen)], label="records before reset")
+    host.records.clear()
+    events = list(tb.sink.events)
+    model_events = old_model.events()
+    for source in ("ingest", "track", "writer", "state"):
+        mine = [event for event in events if event_source(event) == source]
+        model = [event for event in model_events if event_source(event) == source][: len(mine)]
+        tb.checker.expect(mine == model, tb.cycle,
+                          f"{source} events before reset {[describe_event(e) for e in mine]}, "
+                          f"model {[describe_event(e) for e in model]}")
+    tb.log.info("before reset: %d records and %d events", len(seen), len(events))
+    tb.sink.events.clear()
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def reset_during_angle_estimate(dut):
+    """Reset while the angle of a frame is being estimated; ROT_ANGLE read and a pixel offered in the first cycle after it"""
+    seed = run_seed(4203)
+    rng = np.random.default_rng(seed)
+    width, height, ions, count, target = 64, 32, 6, 14, 5
+    points = hex_disc(ions, 8.0, rng)
+    centre = (31.8, 16.2)
+    angles = [0.3 + 0.5 * number for number in range(count)]
+    photons = np.tile(rng.uniform(2500.0, 4000.0, ions), (count, 1))
+    images, _ = rotating_frames(points, angles, constant(centre, count), constant((0, 0), count), photons,
+                                constant(1.5, ions), width, height, seed)
+    extra = ((REGS.TRACK_COAST, coast_word((255,) * 4)), (REGS.ASSIGN_SKIP, 0x02000200))
+    tb, host = await bring_up(dut, seed, width, height, ions, centre=centre, step=0.5, extra=extra,
+                              camera_gap=0.02)
+    cordic = find_instance(dut, CORDIC_PORTS)
+    tb.checker.expect(cordic is not None, tb.cycle, f"no instance with {CORDIC_PORTS} in the design, so the "
+                                                    "angle estimate cannot be found")
+    assert cordic is not None, "angle estimate not observable"
+    tb.log.info("angle unit found at %s", cordic._path)
+    for image in images[:target]:
+        tb.camera.send(frame_beats(image))
+    await drain(tb, host)
+    estimates_before = frames_with(tb.model.records(), "accepted")
+    tb.log.info("accepted before the reset: %s", estimates_before)
+
+    # Wait for the vectoring run of the target frame, then reset in the middle of it
+    tb.camera.send(frame_beats(images[target]))
+    waited = 0
+    while True:
+        await RisingEdge(dut.clk)
+        waited += 1
+        assert waited < 200_000, "no vectoring run started for the frame"
+        if int(cordic.cordic_start.value) == 1 and int(cordic.cordic_vector.value) == 1:
+            break
+    started = tb.cycle
+    await tb.wait_cycles(6)
+    busy = int(cordic.cordic_busy.value)
+    tb.log.info("cycle %d: vectoring run started at cycle %d, busy %d", tb.cycle, started, busy)
+    tb.checker.expect(busy == 1, tb.cycle, "the angle unit was not busy six cycles after its vectoring start")
+    host.stop()
+    await tb.assert_reset()
+    tb.camera.flush()
+    await tb.wait_cycles(3)
+    old_model = tb.renew_model()
+    host.after_reset()
+    check_before_reset(tb, host, old_model)
+
+    # ROT_ANGLE read and the first pixel of a frame offered in the first cycle after reset
+    first_beat = len(tb.camera.taken)
+    read = tb.apb.submit(ApbTransfer(R.ROT_ANGLE, False))
+    tb.camera.send(frame_beats(images[target + 1]))
+    await RisingEdge(tb.dut.clk)
+    await Timer(0.5, unit="ns")
+    tb.rst_n.set(1)
+    rise_cycle = tb.cycle
+    tb.log.info("cycle %d: rst_n released, ROT_ANGLE read and a pixel offered from cycle 1", rise_cycle)
+    await read.done.wait()
+    while len(tb.camera.taken) <= first_beat:
+        await tb.wait_cycles(1)
+    taken_at = tb.camera.taken_cycles[first_beat] - rise_cycle
+    tb.checker.expect(taken_at == RESET_QUIET_CYCLES + 2, tb.cycle,
+                      f"first pixel after reset taken in cycle {taken_at}, expected {RESET_QUIET_CYCLES + 2}")
+    read_end = None if read.end_cycle is None else read.end_cycle - rise_cycle
+    tb.checker.expect(read_end == RESET_QUIET_CYCLES + 2 and not read.aborted, tb.cycle,
+                      f"APB read offered in cycle 1 ended in cycle {read_end}, expected {RESET_QUIET_CYCLES + 2}")
+    tb.checker.expect(read.rdata == 0 and read.slverr == 0, tb.cycle,
+                      f"ROT_ANGLE after reset: {read.rdata} slverr {read.slverr}, reset value 0")
+    while tb.camera.pending():
+        await tb.wait_cycles(16)
+
+    # Every rotating-mode register at its reset value, then the scene again from a clear
+    for name, addr in ROT_REGISTERS.items():
+        value = await tb.read_ok(addr)
+        want, _ = tb.model.read(addr)
+        tb.checker.expect(value == want, tb.cycle, f"{name} = {value} after reset, reset value {want}")
+    for name in ROT_READ_BACK:
+        want, _ = tb.model.read(ROT_REGISTERS[name])
+        tb.checker.expect(want == 0, tb.cycle, f"model {name} {want} after reset")
+    host.start()
+    await configure(tb, width, height, ions, centre=centre, step=0.5, extra=extra, ring_slots=tb.ring_slots)
+    for image in images[target + 2:]:
+        tb.camera.send(frame_beats(image))
+    await drain(tb, host)
+    records = tb.model.records()
+    log_rotation(tb, records)
+    numbers = [frame for _, frame, _ in records]
+    plan(tb, frames_with(records, "acquired") == numbers[:1] and frames_with(records, "locked") == numbers[1:2],
+         f"after reset: frames {numbers}, acquired {frames_with(records, 'acquired')}, "
+         f"locked {frames_with(records, 'locked')}")
+    await finish_rotating(tb, host)

@@ -1,6 +1,7 @@
 """Rotating crystals, rotation words and registers for the top-level rotating-mode tests"""
 
 import math
+from dataclasses import dataclass, field
 
 import numpy as np
 from cocotb.handle import HierarchyObject
@@ -384,6 +385,103 @@ def cut_last_line(image):
     cut = beats[start:start + width // 2]
     cut[-1] = (cut[-1][0], cut[-1][1], 1)
     return beats[:start] + cut
+
+
+@dataclass
+class Scene:
+    """Frames of a test with its set-up, the commits before some frames and the frames cut short.
+
+    setup holds the keywords of bring_up (width, height, ions and the
+    rotating-mode set-up), commits maps a frame index to the shadow writes
+    committed while the camera is idle before it, and cut lists the frames
+    sent with a short last line."""
+    images: list
+    setup: dict
+    commits: dict = field(default_factory=dict)
+    cut: tuple = ()
+    truths: list = None
+    photons: object = None
+    notes: dict = field(default_factory=dict)
+
+
+def setup_writes(setup):
+    """Every register write of configure() for a scene's set-up, in order, without templates."""
+    ions = setup["ions"]
+    species = setup.get("species", 1)
+    fit_iters = setup.get("fit_iters", 2)
+    origin = setup.get("origin", (0, 0))
+    writes = [(REGS.SH_WIN_SIZE, setup["width"] << REGS.WIN_WIDTH_SHIFT | setup["height"] << REGS.WIN_HEIGHT_SHIFT),
+              (REGS.SH_MODE, mode_word(ions, setup.get("mode", MODE_ROTATE), species, fit_iters)),
+              (REGS.SH_TMPL, 0x9999), (REGS.CAL_OFFSET, SCENE_SETUP["cal_offset"])]
+    writes += list(SCENE_REGISTERS)
+    writes += [(REGS.SH_WIN_ORIGIN, origin[0] | origin[1] << 16), (REGS.SH_PSF, species_psf_word(species)),
+               (R.SH_ROT_STEP, step_word(setup.get("step", 0.0)))]
+    if setup.get("centre") is not None:
+        writes += list(centre_words(*setup["centre"]))
+    writes += list(setup.get("extra", ()))
+    writes += [(REGS.RING_BASE, 0x1000_0000), (REGS.RING_SLOTS, 64)]
+    return writes
+
+
+def run_on_model(scene, model=None):
+    """The scene on the reference model alone, with its own float64 fits; returns the model.
+
+    Used to check a scene's plan before a simulation, so the fits may differ
+    from the block's by the tolerances of the fitter chapter."""
+    import pxt_model
+    from env.camera import frame_beats
+    from env.tb import default_templates
+
+    model = model or pxt_model.PxtModel()
+    species = scene.setup.get("species", 1)
+    templates = default_templates(species, (9,) * 4)
+
+    def load():
+        for number, coefficients in sorted(templates.items()):
+            for row in range(len(coefficients)):
+                for col in range(len(coefficients)):
+                    model.write(REGS.TMPL(number, row, col), int(coefficients[row][col]) & 0xFFFF)
+
+    for addr, value in setup_writes(scene.setup):
+        assert not model.write(addr, value), f"model refuses {value:#x} at {addr:#x}"
+    load()
+    model.write(REGS.CTRL, REGS.CTRL_COMMIT)
+    load()
+    model.write(REGS.CTRL, REGS.CTRL_ENABLE)
+    for number, image in enumerate(scene.images):
+        for addr, value in scene.commits.get(number, ()):
+            model.write(addr, value)
+        if number in scene.commits:
+            model.write(REGS.CTRL, REGS.CTRL_ENABLE | REGS.CTRL_COMMIT)
+        model.push_beats(cut_last_line(image) if number in scene.cut else frame_beats(image))
+    model.records()
+    return model
+
+
+async def send_scene(tb, host, scene, drain_each=False, after_frame=None):
+    """Send a scene's frames with its commits and cuts, at most two frames ahead of the block.
+
+    drain_each waits for each frame's record, and after_frame(number) is
+    awaited after each frame is queued or drained."""
+    from env.camera import frame_beats
+    from env.flow import drain
+
+    width, height = scene.setup["width"], scene.setup["height"]
+    for number, image in enumerate(scene.images):
+        if number in scene.commits:
+            await commit_between_frames(tb, scene.commits[number])
+        if number in scene.cut:
+            tb.camera.send(cut_last_line(image))
+            tb.log.info("cycle %d: frame %d queued with a short last line", tb.cycle, number)
+        else:
+            tb.camera.send(frame_beats(image))
+            tb.log.info("cycle %d: frame %d queued", tb.cycle, number)
+        if drain_each:
+            await drain(tb, host, settle_cycles=100)
+        while tb.camera.pending() > 2 * width * height:
+            await tb.wait_cycles(256)
+        if after_frame is not None:
+            await after_frame(number)
 
 
 # Hierarchy

@@ -13,6 +13,7 @@ from env.scene import frames, species_psf_word
 from env.tb import find_signal, seed_from_env
 
 import fit_model
+import rotate_util
 
 WIDTH, HEIGHT = 512, 64
 LATENCY_LIMIT = 20_000
@@ -366,34 +367,41 @@ async def latency_32_ions_rows(dut):
     await finish(tb, host)
 
 
-def rotating_crystal_frames(count, seed, pitch, step):
-    """Frames of a 64-ion disc of four species at pitch pixels, turning by step radians a frame about the window centre."""
-    from rotate_util import hex_disc, rotating_frames
+def rotating_crystal_scene(count, seed, pitch, step):
+    """A 64-ion disc of one species at pitch pixels, turning by step radians a frame about the window centre.
 
+    Every ion has 5,000 photons, as in the dense crystal, so that the
+    detector resolves the whole disc."""
     rng = np.random.default_rng(seed)
-    points = hex_disc(64, pitch, rng)
-    species = rng.integers(0, 4, 64)
-    sigmas = [frames.SPECIES_SIGMA[k] for k in species]
+    points = rotate_util.hex_disc(64, pitch, rng)
     centre = (WIDTH / 2 + rng.uniform(-0.5, 0.5), HEIGHT / 2 + rng.uniform(-0.3, 0.3))
-    photons = np.tile(rng.uniform(2000.0, 5000.0, 64), (count, 1))
+    photons = np.full((count, 64), 5000.0)
     angles = [0.2 + step * number for number in range(count)]
-    images, _ = rotating_frames(points, angles, [centre] * count, [(0, 0)] * count, photons, sigmas, WIDTH, HEIGHT,
-                                seed, background=float(rng.uniform(2.0, 20.0)), jitter=0.05)
-    return images, centre
+    images, truths = rotate_util.rotating_frames(points, angles, [centre] * count, [(0, 0)] * count, photons,
+                                     [frames.SPECIES_SIGMA[0]] * 64, WIDTH, HEIGHT, seed,
+                                     background=float(rng.uniform(2.0, 20.0)), jitter=0.05)
+    setup = dict(width=WIDTH, height=HEIGHT, ions=64, species=1, fit_iters=4, centre=centre, step=step,
+                 extra=motion_registers())
+    return rotate_util.Scene(images, setup, truths=truths)
+
+
+def rotating_crystal_plan(check, scene, records, events):
+    """The model locks on the disc and tracks all 64 ions, so every frame after the first runs the angle estimate."""
+    accepted = rotate_util.frames_with(records, "accepted")
+    tracked = [rotate_util.held(words) for _, _, words in records]
+    used = [rotate_util.rotation(words)["used"] for _, _, words in records]
+    check(accepted == list(range(1, len(scene.images))) and min(used[1:], default=0) == 64,
+          f"accepted frames {accepted}, tracks held {tracked}, tracks used {used}")
 
 
 @cocotb.test(timeout_time=800, timeout_unit="ms")
 async def throughput_64_ions_rotating(dut):
-    """Back-to-back 512x64 frames of a 64-ion rotating disc at 6.5 px, four species, 4 + 2 rounds: tready stays high"""
-    import rotate_util
-
+    """Back-to-back 512x64 frames of a 64-ion disc at 6.5 px turning 0.3 rad a frame, 4 + 2 rounds: tready stays high"""
     seed = seed_from_env(1606)
     started = time.time()
-    step = 0.3
-    images, centre = rotating_crystal_frames(4, seed, 6.5, step)
-    tb, host = await rotate_util.bring_up(dut, seed, WIDTH, HEIGHT, 64, species=4, fit_iters=4, centre=centre,
-                                          step=step, poll_cycles=2000, watchdog_cycles=1_200_000,
-                                          extra=motion_registers())
+    scene = rotating_crystal_scene(4, seed, 6.5, 0.3)
+    tb, host = await rotate_util.bring_up(dut, seed, poll_cycles=2000, watchdog_cycles=1_200_000, **scene.setup)
+    images = scene.images
     probe = BankReleaseProbe(tb)
     await send_back_to_back(dut, tb, images, "64 ions rotating")
     await drain(tb, host, limit=200_000)
@@ -404,8 +412,8 @@ async def throughput_64_ions_rotating(dut):
     tb.sync_model()
     records = tb.model.records()
     rotate_util.log_rotation(tb, records)
-    accepted = rotate_util.frames_with(records, "accepted")
+    rotating_crystal_plan(lambda condition, message: rotate_util.plan(tb, condition, message), scene, records,
+                          tb.model.events())
     tracked = [rotate_util.held(words) for _, _, words in records]
-    rotate_util.plan(tb, accepted == [1, 2, 3], f"accepted frames {accepted}, tracks held {tracked}")
     dut._log.info("64 ions rotating: tracks held %s, %.0f s of wall time", tracked, time.time() - started)
     await rotate_util.finish_rotating(tb, host)

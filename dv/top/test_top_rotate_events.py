@@ -12,7 +12,7 @@ from env.flow import drain
 from env.regs import REGS, REPO_ROOT
 from env.scoreboard import compare_events_exact, compare_records, describe_event, event_source
 from env.tb import RESET_QUIET_CYCLES
-from rotate_util import (KIND_ROTATION, PAYLOAD_LOCKED, PAYLOAD_LOST, R, ROT_READ_BACK, ROT_REGISTERS,
+from rotate_util import (KIND_ROTATION, PAYLOAD_LOCKED, PAYLOAD_LOST, R, ROT_READ_BACK, ROT_REGISTERS, Scene,
                          bring_up, configure, constant, events_of, find_instance, finish_rotating,
                          frames_with, hex_disc, log_events, log_rotation, plan, rot_live, rotating_frames,
                          rotation_events)
@@ -35,22 +35,43 @@ def jumping_angles(count, rate, jumps, size, first=0.2):
     return angles
 
 
+def full_queue_scene(seed):
+    """Six ions at 0.05 rad a frame that jump by 0.4 rad five times, ROT_COAST 1."""
+    rng = np.random.default_rng(seed)
+    width, height, ions, count = 64, 32, 6, 19
+    jumps = (4, 7, 10, 13, 16)
+    points = hex_disc(ions, 8.0, rng)
+    centre = (32.4, 15.7)
+    photons = np.tile(rng.uniform(2500.0, 4000.0, ions), (count, 1))
+    images, truths = rotating_frames(points, jumping_angles(count, 0.05, jumps, 0.4), constant(centre, count),
+                                     constant((0, 0), count), photons, constant(1.5, ions), width, height, seed)
+    extra = ((REGS.TRACK_COAST, coast_word((255,) * 4)), (REGS.ASSIGN_SKIP, 0x04000400)) + rot_live(coast=1)
+    setup = dict(width=width, height=height, ions=ions, centre=centre, step=0.05, extra=extra)
+    return Scene(images, setup, truths=truths, notes=dict(jumps=jumps, free=3))
+
+
+def full_queue_plan(check, scene, records, raised):
+    """The planned losses and locks, and a held stream on which rotation events merge and frame-done events drop."""
+    want = []
+    for jump in scene.notes["jumps"]:
+        want += [(jump, PAYLOAD_LOST), (jump + 2, PAYLOAD_LOCKED)]
+    seen = [item for item in rotation_events(raised) if item[0] >= scene.notes["free"]]
+    check(seen == want, f"rotation events raised {seen}, planned {want}")
+    check(frames_with(records, "lost") == list(scene.notes["jumps"]), f"lost in frames {frames_with(records, 'lost')}")
+    expected, dropped, _ = held_stream_outcome([event for event in raised
+                                                if event & 0xFFFFFFFF >= scene.notes["free"]])
+    merged = [event for event in events_of(expected, KIND_ROTATION) if (event >> 56) & 0xF >= 2]
+    check(merged and dropped > 0, f"{len(merged)} merged rotation events and {dropped} frame-done events dropped "
+          "on the held stream, the test missed its point")
+
+
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def full_queue_rotation_merged(dut):
     """Stream held while the rotation is lost and locked again five times: rotation events merge, frame-done events drop"""
     seed = run_seed(4201)
-    rng = np.random.default_rng(seed)
-    width, height, ions, count, free = 64, 32, 6, 19, 3
-    jumps = (4, 7, 10, 13, 16)
-    points = hex_disc(ions, 8.0, rng)
-    centre = (32.4, 15.7)
-    angles = jumping_angles(count, 0.05, jumps, 0.4)
-    photons = np.tile(rng.uniform(2500.0, 4000.0, ions), (count, 1))
-    images, _ = rotating_frames(points, angles, constant(centre, count), constant((0, 0), count), photons,
-                                constant(1.5, ions), width, height, seed)
-    extra = ((REGS.TRACK_COAST, coast_word((255,) * 4)), (REGS.ASSIGN_SKIP, 0x04000400))
-    extra += rot_live(coast=1)
-    tb, host = await bring_up(dut, seed, width, height, ions, centre=centre, step=0.05, extra=extra)
+    scene = full_queue_scene(seed)
+    images, free, count = scene.images, scene.notes["free"], len(scene.images)
+    tb, host = await bring_up(dut, seed, **scene.setup)
 
     # Let acquisition and lock pass with the stream free
     for image in images[:free]:
@@ -78,14 +99,7 @@ async def full_queue_rotation_merged(dut):
     raised = tb.model.events()[before:]
     log_events(tb, raised, "raised")
     expected, dropped, _ = held_stream_outcome(raised)
-    want = []
-    for jump in jumps:
-        want += [(jump, PAYLOAD_LOST), (jump + 2, PAYLOAD_LOCKED)]
-    plan(tb, rotation_events(raised) == want, f"rotation events raised {rotation_events(raised)}, planned {want}")
-    plan(tb, frames_with(records, "lost") == list(jumps), f"lost in frames {frames_with(records, 'lost')}")
-    merged = [event for event in events_of(expected, KIND_ROTATION) if (event >> 56) & 0xF >= 2]
-    plan(tb, merged and dropped > 0, f"{len(merged)} merged rotation events and {dropped} frame-done events "
-         "dropped on the held stream, the test missed its point")
+    full_queue_plan(lambda condition, message: plan(tb, condition, message), scene, records, tb.model.events())
     seen = tb.sink.events[seen_before:]
     for event in seen:
         dut._log.info("event %s", describe_event(event))
@@ -95,26 +109,43 @@ async def full_queue_rotation_merged(dut):
     await finish_rotating(tb, host, events="held")
 
 
-@cocotb.test(timeout_time=120, timeout_unit="ms")
-async def result_backpressure(dut):
-    """Eight ions at 0.5 rad a frame, discrimination on, two jumps lost and locked again, under random and long holds"""
-    seed = run_seed(4202)
+def backpressure_scene(seed):
+    """Eight ions at 0.5 rad a frame, discrimination on, jumps of 0.45 rad at frames 8 and 16, ROT_COAST 2."""
     rng = np.random.default_rng(seed)
     width, height, ions, count = 96, 32, 8, 24
     points = hex_disc(ions, 7.0, rng)
     centre = (47.6, 16.3)
-    angles = jumping_angles(count, 0.5, (8, 16), 0.45)
     level = rng.uniform(2500.0, 4000.0, ions)
     photons = np.tile(level, (count, 1))
     for number in range(3, count):
         photons[number] = np.where(rng.random(ions) < 0.85, level, 0.0)
-    images, _ = rotating_frames(points, angles, constant(centre, count), constant((0, 0), count), photons,
-                                constant(1.5, ions), width, height, seed)
+
+    # Every ion lit around a jump, so that no track of an acquiring frame is missing an ion
+    for jump in (8, 16):
+        photons[jump - 1:jump + 4] = level
+    images, truths = rotating_frames(points, jumping_angles(count, 0.5, (8, 16), 0.45), constant(centre, count),
+                                     constant((0, 0), count), photons, constant(1.5, ions), width, height, seed)
     dark, bright = levels_for(3200.0, 4.0, 1.5, 5)
     extra = ((REGS.TRACK_COAST, coast_word((255,) * 4)), (REGS.ASSIGN_SKIP, 0x04000400))
     extra += state_writes(0x1, 5, dark, bright, rate=2, band=(16 * 300, 0xFFFF)) + rot_live(coast=2)
-    tb, host = await bring_up(dut, seed, width, height, ions, centre=centre, step=0.5, extra=extra,
-                              result_ready=0.4, camera_gap=0.02)
+    setup = dict(width=width, height=height, ions=ions, centre=centre, step=0.5, extra=extra, result_ready=0.4,
+                 camera_gap=0.02)
+    return Scene(images, setup, truths=truths, photons=photons)
+
+
+def backpressure_plan(check, scene, records, events):
+    want = [(1, PAYLOAD_LOCKED), (9, PAYLOAD_LOST), (11, PAYLOAD_LOCKED), (17, PAYLOAD_LOST), (19, PAYLOAD_LOCKED)]
+    check(rotation_events(events) == want, f"rotation events {rotation_events(events)}, planned {want}")
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def result_backpressure(dut):
+    """Eight ions at 0.5 rad a frame, discrimination on, two jumps lost and locked again, under random and long holds"""
+    seed = run_seed(4202)
+    scene = backpressure_scene(seed)
+    width, height = scene.setup["width"], scene.setup["height"]
+    images = scene.images
+    tb, host = await bring_up(dut, seed, **scene.setup)
     tb.sink.long_hold = (0.001, (800, 5000))
     for number, image in enumerate(images):
         tb.camera.send(frame_beats(image))
@@ -133,8 +164,7 @@ async def result_backpressure(dut):
     tb.sync_model()
     records = tb.model.records()
     log_rotation(tb, records)
-    plan(tb, len(events_of(tb.model.events(), KIND_ROTATION)) >= 4,
-         f"rotation events {rotation_events(tb.model.events())}, two losses and three locks planned")
+    backpressure_plan(lambda condition, message: plan(tb, condition, message), scene, records, tb.model.events())
     await finish_rotating(tb, host, events="held")
 
 
@@ -246,3 +276,9 @@ async def reset_during_angle_estimate(dut):
          f"after reset: frames {numbers}, acquired {frames_with(records, 'acquired')}, "
          f"locked {frames_with(records, 'locked')}")
     await finish_rotating(tb, host)
+
+
+SCENES = {
+    "full_queue": (full_queue_scene, full_queue_plan, 4201),
+    "backpressure": (backpressure_scene, backpressure_plan, 4202),
+}

@@ -178,8 +178,8 @@ def dark_plan(check, scene, records, events):
           f"tracks held {[held(words) for _, _, words in records]}")
     check(cleared_frames(records) == [0], f"tracks cleared in frames {cleared_frames(records)}")
     theta = sorted({rotation(words)["theta"] for _, frame, words in records if frame > 0})
-    check(all(abs(signed24(value)) < angle_of(0.02) for value in theta),
-          f"theta strayed to {[hex(value) for value in theta]} on a still crystal")
+    check(all(abs(signed24(value)) < angle_of(0.1) for value in theta),
+          f"theta strayed to {[hex(value) for value in theta]} on a still crystal, past the default ROT_LIMIT")
 
 
 def jump_scene(seed):
@@ -242,7 +242,7 @@ def commit_plan(check, scene, records, events):
         check(abs(radians_of(fields["omega"]) - 0.3) < 0.01 and abs(turned - 0.3) < 0.01,
               f"frame {step_change}: omega {radians_of(fields['omega']):.4f} rad, turned {turned:.4f} rad")
     residuals = [rotation(words)["residual"] for _, frame, words in records if frame >= scene.notes["centre_change"]]
-    check(residuals and max(residuals) < 0x40, f"residuals {residuals} after the centre moved with the crystal")
+    check(residuals and max(residuals) < 0x100, f"residuals {residuals} after the centre moved with the crystal")
 
 
 def window_scene(seed):

@@ -22,6 +22,8 @@ sys.path.insert(0, str(REPO_ROOT / "dv" / "model"))
 from pxt_model import held_stream_outcome  # noqa: E402
 
 CORDIC_PORTS = ("cordic_start", "cordic_vector", "cordic_busy")
+KIND_STATE_REPORT = 6
+REPORT_LAST = 1 << 23
 
 
 def jumping_angles(count, rate, jumps, size, first=0.2):
@@ -136,6 +138,15 @@ def backpressure_scene(seed):
 def backpressure_plan(check, scene, records, events):
     want = [(1, PAYLOAD_LOCKED), (9, PAYLOAD_LOST), (11, PAYLOAD_LOCKED), (17, PAYLOAD_LOST), (19, PAYLOAD_LOCKED)]
     check(rotation_events(events) == want, f"rotation events {rotation_events(events)}, planned {want}")
+
+    # The frame after a loss discriminates nothing, as the first frame of a new MODE
+    reports = {event & 0xFFFFFFFF: [(e >> 32) & 0xFFFFFF for e in events_of(events, KIND_STATE_REPORT)
+                                    if e & 0xFFFFFFFF == event & 0xFFFFFFFF]
+               for event in events_of(events, KIND_STATE_REPORT)}
+    for frame in (10, 18):
+        check(reports.get(frame) == [REPORT_LAST], f"state report of acquiring frame {frame}: {reports.get(frame)}")
+    check(any(payload & 0xFFFFF for frame in (11, 19) for payload in reports.get(frame, [])),
+          f"no track discriminated in the frames after the acquiring ones: {reports.get(11)}, {reports.get(19)}")
 
 
 @cocotb.test(timeout_time=120, timeout_unit="ms")

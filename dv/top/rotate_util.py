@@ -9,7 +9,7 @@ from cocotb.handle import HierarchyObject
 from env.flow import finish, wait_camera
 from env.regs import REGS
 from env.scene import SCENE_REGISTERS, SCENE_SETUP, frames, species_psf_word
-from env.scoreboard import POISON_WORD, RingHost, describe_event, describe_word
+from env.scoreboard import RingHost, describe_event
 from env.tb import PxtTb
 
 TURN = 1 << 24
@@ -21,7 +21,6 @@ PAYLOAD_LOCKED, PAYLOAD_LOST = 1, 2
 STATUS_TRACKS_CLEARED = 1 << 4
 FLAG_PRESENT, FLAG_COASTING, FLAG_NEW = 1, 2, 4
 ROTATION_WORDS = 2
-MAX_RECORD_WORDS = 4 + 3 * 64 + ROTATION_WORDS
 ROTATION_STATUS = ("accepted", "coasted", "rejected", "lost", "acquired", "locked")
 ACQUIRE = 0x00030400
 REORDER = 0x00020400
@@ -116,10 +115,6 @@ def mode_word(ion_count, mode=MODE_ROTATE, species=1, fit_iters=1):
 
 
 # Records
-def record_length(word0):
-    return 4 + 3 * ((word0 >> 32) & 0xFF) + ROTATION_WORDS
-
-
 def held(words):
     return (words[0] >> 40) & 0xFF
 
@@ -188,30 +183,14 @@ def rotation_events(events):
 
 
 class RotRingHost(RingHost):
-    """Ring host that copies the whole record, two rotation words included."""
-
-    def poison(self, slot):
-        base = self.tb.ring_base + slot * REGS.RING_SLOT_BYTES
-        self.tb.memory.fill(base, MAX_RECORD_WORDS, POISON_WORD)
+    """Ring host that also logs the rotation words of each rotating-mode record it copies."""
 
     async def collect(self):
-        tb = self.tb
-        head = await tb.read_ok(REGS.RING_HEAD)
-        if head is None:
-            return
-        head &= 0xFFFF
-        while self.head != head:
-            slot = self.head
-            base = tb.ring_base + slot * REGS.RING_SLOT_BYTES
-            word0 = tb.memory.read_word(base)
-            words = tb.memory.read_words(base, min(record_length(word0), MAX_RECORD_WORDS))
-            self.records.append((slot, word0 & 0xFFFFFFFF, words))
-            tb.log.info("cycle %d: record in slot %d, %s", tb.cycle, slot, describe_word(0, word0))
+        first = len(self.records)
+        await super().collect()
+        for _, frame, words in self.records[first:]:
             if mode_of(words) == MODE_ROTATE:
-                tb.log.info("cycle %d: frame %d rotation: %s", tb.cycle, word0 & 0xFFFFFFFF, describe_rotation(words))
-            self.head = (self.head + 1) % tb.ring_slots
-        if self.auto_free and self.tail != self.head:
-            await self.free(self.head)
+                self.tb.log.info("cycle %d: frame %d rotation: %s", self.tb.cycle, frame, describe_rotation(words))
 
 
 # Bring-up and finish

@@ -269,6 +269,28 @@ def check_register_follows_record(tb, seen, words, label):
     tb.checker.expect(rate == want, tb.cycle, f"{label}: ROT_RATE {rate}, the record's omega sign-extended {want:#x}")
 
 
+async def watch_angle(tb, values, stop):
+    """Read ROT_ANGLE back to back until stop is not empty, keeping (cycle, value)."""
+    while not stop:
+        value = await tb.read_ok(R.ROT_ANGLE)
+        if value is not None:
+            values.append((tb.cycle, value))
+
+
+def check_angle_sequence(tb, values, records):
+    """Every ROT_ANGLE read shows the theta after reset or after a frame, never going back to an earlier frame."""
+    thetas = [0] + [rotation(words)["theta"] for _, _, words in records if mode_of(words) == MODE_ROTATE]
+    position = 0
+    for cycle, value in values:
+        while position < len(thetas) and thetas[position] != value:
+            position += 1
+        if position == len(thetas):
+            tb.checker.error(cycle, f"ROT_ANGLE read {value:#x}, which is no theta after reset or a later frame "
+                                    f"than the last one read (thetas {[hex(theta) for theta in thetas]})")
+            return
+    tb.log.info("%d ROT_ANGLE reads follow the %d thetas of the run in order", len(values), len(thetas))
+
+
 def log_rotation(tb, records, label="model"):
     for _, frame, words in records:
         if mode_of(words) == MODE_ROTATE:

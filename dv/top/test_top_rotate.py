@@ -7,10 +7,11 @@ from env.flow import drain
 from env.regs import REGS
 from rotate_util import (ACQUIRE, FLAG_COASTING, FLAG_NEW, FLAG_PRESENT, KIND_REORDER, MODE_2D, MODE_LINEAR,
                          MODE_ROTATE, PAYLOAD_LOCKED, PAYLOAD_LOST, R, REORDER, Scene, angle_of, bring_up,
-                         centre_words, check_register_follows_record, cleared_frames, compare_rotation_registers,
-                         constant, discriminated, entry_flags, events_of, finish_rotating, frames_with, held,
-                         hex_disc, log_events, log_rotation, mode_of, mode_word, plan, radians_of, rotating_frames,
-                         rotation, rotation_events, rot_live, send_scene, signed24, species_sigmas, step_word)
+                         centre_words, check_angle_sequence, check_register_follows_record, cleared_frames,
+                         compare_rotation_registers, constant, discriminated, entry_flags, events_of,
+                         finish_rotating, frames_with, held, hex_disc, log_events, log_rotation, mode_of, mode_word,
+                         plan, radians_of, rotating_frames, rotation, rotation_events, rot_live, send_scene,
+                         signed24, species_sigmas, step_word, watch_angle)
 from state_track_util import coast_word, levels_for, run_seed, state_writes
 
 KIND_EXCHANGE = 6
@@ -417,7 +418,18 @@ async def read_after_frame(tb, host, number):
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def step_and_centre_commits(dut):
     """ROT_STEP committed from 0.5 to 0.3 rad and the centre moved between frames: no clear, every frame accepted"""
-    tb, host, _ = await run_scene(dut, "commit", drain_each=True, after_frame=read_after_frame)
+    values, stop = [], []
+    started = []
+
+    async def after_frame(tb, host, number):
+        if not started:
+            started.append(cocotb.start_soon(watch_angle(tb, values, stop)))
+        await read_after_frame(tb, host, number)
+
+    tb, host, _ = await run_scene(dut, "commit", drain_each=True, after_frame=after_frame)
+    stop.append(True)
+    await tb.wait_cycles(20)
+    check_angle_sequence(tb, values, host.records)
     await finish_rotating(tb, host, events="exact")
 
 

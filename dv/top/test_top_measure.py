@@ -408,7 +408,7 @@ async def throughput_64_ions_rotating(dut):
     bank_margins(dut, tb, probe, WIDTH * HEIGHT, "64 ions rotating")
     check_estimated(tb, "64 ions rotating")
 
-    # The model must lock on the disc, so that every frame after the first runs the whole angle estimate
+    # Require the model to lock on the disc, so that every frame after the first runs the whole angle estimate
     tb.sync_model()
     records = tb.model.records()
     rotate_util.log_rotation(tb, records)

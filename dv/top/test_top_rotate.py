@@ -142,7 +142,7 @@ def aborted_plan(check, scene, records, events):
     others = [frame for frame in by_frame if frame not in (0, aborted + 1)]
     check(all(rotation(by_frame[frame])["k"] == 1 for frame in others), "k is not 1 on a frame without a gap")
 
-    # Each discriminated track's bright bit is the state of the ion under it
+    # Compare each discriminated track's bright bit with the ion under it
     agree = total = 0
     for frame, words in by_frame.items():
         for site in range(held(words)):
@@ -268,7 +268,7 @@ def window_plan(check, scene, records, events):
     check(cleared_frames(records) == [0], f"cleared {cleared_frames(records)}")
     check(not frames_with(records, "rejected"), f"rejected {frames_with(records, 'rejected')}")
 
-    # Every ion lies under a track placed in the frame's own window, and lit ions read bright
+    # Find a track over every ion in the frame's own window, and lit ions read bright
     for _, frame, words in records:
         truth = scene.truths[frame]
         distances = [nearest_truth(truth, words, site)[1] for site in range(held(words))]
@@ -356,7 +356,7 @@ async def swap_at_half_radian(dut):
     """Seven ions of two species at 0.5 rad a frame: acquisition, lock, and a planted exchange declared within three frames"""
     tb, host, scene = await run_scene(dut, "swap", camera_gap=0.02, result_ready=0.7)
 
-    # The block's last record confirms the species of the ion under each track
+    # Check the confirmed species of the ion under each track in the block's last record
     species = scene.notes["species"]
     if host.records:
         words = host.records[-1][2]
@@ -389,7 +389,7 @@ async def jump_lost_and_reacquired(dut):
     """A crystal at 0.05 rad a frame jumps by 0.35 rad: three frames rejected, the rotation lost, then acquired and locked"""
     tb, host, scene = await run_scene(dut, "jump")
 
-    # A rejected frame shows every held track coasting, as it was
+    # Check that a rejected frame shows every held track coasting, as it was
     jump = scene.notes["jump"]
     for _, frame, words in host.records:
         if frame not in (jump, jump + 1, jump + 2):

@@ -122,7 +122,7 @@ def backpressure_scene(seed):
     for number in range(3, count):
         photons[number] = np.where(rng.random(ions) < 0.85, level, 0.0)
 
-    # Every ion lit around a jump, so that no track of an acquiring frame is missing an ion
+    # Light every ion around a jump, so that no track of an acquiring frame is missing an ion
     for jump in (8, 16):
         photons[jump - 1:jump + 4] = level
     images, truths = rotating_frames(points, jumping_angles(count, 0.5, (8, 16), 0.45), constant(centre, count),
@@ -139,7 +139,7 @@ def backpressure_plan(check, scene, records, events):
     want = [(1, PAYLOAD_LOCKED), (9, PAYLOAD_LOST), (11, PAYLOAD_LOCKED), (17, PAYLOAD_LOST), (19, PAYLOAD_LOCKED)]
     check(rotation_events(events) == want, f"rotation events {rotation_events(events)}, planned {want}")
 
-    # The frame after a loss discriminates nothing, as the first frame of a new MODE
+    # Expect nothing discriminated in the frame after a loss, as in the first frame of a new MODE
     reports = {event & 0xFFFFFFFF: [(e >> 32) & 0xFFFFFF for e in events_of(events, KIND_STATE_REPORT)
                                     if e & 0xFFFFFFFF == event & 0xFFFFFFFF]
                for event in events_of(events, KIND_STATE_REPORT)}
@@ -244,7 +244,7 @@ async def reset_during_angle_estimate(dut):
     host.after_reset()
     check_before_reset(tb, host, old_model)
 
-    # ROT_ANGLE read and the first pixel of a frame offered in the first cycle after reset
+    # Offer a ROT_ANGLE read and the first pixel of a frame in the first cycle after reset
     first_beat = len(tb.camera.taken)
     read = tb.apb.submit(ApbTransfer(R.ROT_ANGLE, False))
     tb.camera.send(frame_beats(images[target + 1]))
@@ -267,7 +267,7 @@ async def reset_during_angle_estimate(dut):
     while tb.camera.pending():
         await tb.wait_cycles(16)
 
-    # Every rotating-mode register at its reset value, then the scene again from a clear
+    # Read every rotating-mode register at its reset value, then run the scene again from a clear
     for name, addr in ROT_REGISTERS.items():
         value = await tb.read_ok(addr)
         want, _ = tb.model.read(addr)

@@ -26,7 +26,7 @@ bind pxt_track pxt_track_cov u_pxt_track_cov (
     .rot_rejected       (track_count_rot_rejected),
     .rot_lost           (track_count_rot_lost),
     .rot_accepted       (u_rotate.status_q.accepted),
-    .rot_locked         (rot_event_valid && rot_event.payload[EvRotLocked]),
+    .rot_locked         (rot_event_valid && rot_event.payload[pxt_pkg::EvRotLocked]),
     .rot_count_low      (u_rotate.sums.n < u_rotate.live_q.min_tracks),
     .rot_half_low       ({u_rotate.sums.n, 1'b0} < {1'b0, u_rotate.sites_q}),
     .rot_delta_over     (u_rotate.delta_over_q),

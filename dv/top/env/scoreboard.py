@@ -297,7 +297,8 @@ def check_events_held(tb, seen, raised, dropped_counter, history=None):
     eight raised events always fit the queue. A merged message stands for
     the next 'merged' events of its kind (15 or more when the count is
     saturated), leaves at the place of the first of them and carries the
-    last one's frame and payload. Frame-done events
+    last one's frame and payload, or for rotation events the OR of their
+    payloads. Frame-done events
     may be missing, and the missing ones are what CNT_EVENTS_DROPPED counts.
     Nothing else may be lost.
 
@@ -341,15 +342,20 @@ def check_events_held(tb, seen, raised, dropped_counter, history=None):
             start = cursor.get(kind, 0)
 
             # A count of 15 is saturated: the message stands for every event up to its own
+            # (a rotation message by its frame alone, since its payload is an OR)
+            matched_bits = 0xFFFFFFFF if kind == KIND_ROTATION else ~(0xF << 56)
             if merged == MERGE_SATURATED:
                 while (start + count - 1 < len(indices)
-                       and raised[indices[start + count - 1]] & ~(0xF << 56) != event & ~(0xF << 56)):
+                       and raised[indices[start + count - 1]] & matched_bits != event & matched_bits):
                     count += 1
             group = indices[start : start + count]
             if len(group) < count:
                 check.error(tb.cycle, f"event {number}: {describe_event(event)} stands for more events than were raised")
                 return
             last = raised[group[-1]]
+            if merged and kind == KIND_ROTATION:
+                for index in group:
+                    last |= raised[index] & (0xFFFFFF << 32)
             if merged:
                 check.expect(event & ~(0xF << 56) == last & ~(0xF << 56), tb.cycle,
                              f"merged event {number}: {describe_event(event)}, latest raised {describe_event(last)}")

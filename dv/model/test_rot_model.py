@@ -181,7 +181,7 @@ def test_disc_turned_by_half_a_radian():
     assert rotation.status == pm.ROT_ACCEPTED | pm.ROT_LOCKED
     assert abs(rotation.delta) < 400, rotation.delta
     assert rotation.theta == rot_arith.wrap24(step + rotation.delta)
-    assert rotation.omega == step + ((0x20 * rotation.delta + 128) >> 8)
+    assert rotation.omega == step + ((pm.RotationParams().gain * rotation.delta + 128) >> 8)
     assert rotation.residual <= 1
     assert second.events == [(pm.EV_ROTATION, pm.ROT_EVENT_LOCKED)]
     fields = rotation_fields(second)
@@ -210,7 +210,7 @@ def test_rate_error_is_taken_by_theta_and_the_gain():
     assert rotation.accepted and rotation.theta_p == binary(0.45)
     assert abs(rotation.delta - (binary(0.5) - binary(0.45))) < 400
     assert abs(rot_arith.signed24(rotation.theta - binary(0.5))) < 400
-    assert rotation.omega == binary(0.45) + ((0x20 * rotation.delta + 128) >> 8)
+    assert rotation.omega == binary(0.45) + ((pm.RotationParams().gain * rotation.delta + 128) >> 8)
 
 
 def test_rejected_frame_changes_no_track():

@@ -3,6 +3,7 @@
 module pxt_fitter_chk
   import pxt_pkg::*;
   import pxt_fit_pkg::VarW;
+  import pxt_fit_pkg::RsqrtStages;
 (
     input logic                              clk,
     // The reset clears the checker's flops and disables its properties
@@ -370,6 +371,32 @@ module pxt_fitter_chk
       out_ion_q     <= out_rd_ion;
     end
   end
+
+  // Write the width table exactly RsqrtStages cycles after each width-round
+  // update, the depth of the pending updates that serve early output reads
+  logic [RsqrtStages-1:0]              width_update_q;
+  logic [RsqrtStages-1:0][IonIdxW-1:0] width_update_ion_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      width_update_q     <= '0;
+      width_update_ion_q <= '0;
+    end else begin
+      width_update_q     <= {width_update_q[RsqrtStages-2:0], upd_valid && width_round != '0};
+      width_update_ion_q <= {width_update_ion_q[RsqrtStages-2:0], upd_ion};
+    end
+  end
+
+  a_width_write_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      width_wr_en == width_update_q[RsqrtStages-1] &&
+      (!width_wr_en || width_table_wr_ion == width_update_ion_q[RsqrtStages-1]))
+  else $error("pxt_fitter_chk: width-table write not %0d cycles after its update", RsqrtStages);
+
+  // Keep the estimate mask and its count known from reset
+  a_estimated_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({estimated, estimated_count}))
+  else $error("pxt_fitter_chk: estimate mask or its count unknown");
 
   // Serve a read of a pending table write from the bypass register
   // A read in the cycle of the write does not see the new entry, so the write

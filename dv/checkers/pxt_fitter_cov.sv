@@ -15,7 +15,9 @@ module pxt_fitter_cov (
     input logic band_clip,
     input logic frame_done,
     input logic [1:0] widths,
-    input logic width_ions
+    input logic width_ions,
+    input logic out_bypass_read,
+    input logic out_bypass_write
 );
 
   // Every FIFO full
@@ -70,5 +72,13 @@ module pxt_fitter_cov (
 
   c_two_width_rounds :
   cover property (@(posedge clk) disable iff (!rst_n) frame_done && width_ions && widths == 2'd2);
+
+  // Output reads of squared widths that the width table does not hold yet:
+  // any, and one in the cycle of the table write
+  c_out_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) out_bypass_read);
+
+  c_out_bypass_write :
+  cover property (@(posedge clk) disable iff (!rst_n) out_bypass_write);
 
 endmodule

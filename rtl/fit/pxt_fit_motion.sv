@@ -100,7 +100,7 @@ module pxt_fit_motion
     end
   end
 
-  // Squared width and band of each species
+  // Square each species' width and set its band
   logic [MaxSpecies-1:0][VarW-1:0] sigma_sq_q;
 
   always_ff @(posedge clk) begin
@@ -108,7 +108,7 @@ module pxt_fit_motion
       for (int s = 0; s < MaxSpecies; s++) begin
         logic [PsfWidthW-1:0] code;
         code = (psf_width[s] < PsfWidthW'(CodeMin)) ? PsfWidthW'(CodeMin) : psf_width[s];
-        sigma_sq_q[s] <= VarW'((VarW'(code) * VarW'(code)) << (VarFrac - 8));
+        sigma_sq_q[s] <= VarW'((VarW'(code) * VarW'(code)) << (VarFrac - 2 * PsfWidthFrac));
       end
     end
   end
@@ -122,9 +122,17 @@ module pxt_fit_motion
 
   // Make the inverse widths and ratios of the species at the frame start,
   // then of every width-round update. The last update of a round is written
-  // five cycles after the solver gives it, and the next round reads its
-  // first parameters nine cycles after it.
-  logic [2:0] species_step_q;
+  // RsqrtStages cycles after the solver gives it, and the next round reads
+  // its first parameters nine cycles after it.
+  localparam int unsigned SpeciesStepW = $clog2(MaxSpecies + 1);
+
+  // The pass counts species 1 to MaxSpecies and carries each index in the
+  // ion field of the tag
+  if (MaxSpecies >= (1 << SpeciesStepW) || MaxSpecies > MaxIons) begin : g_bad_species_step
+    $error("pxt_fit_motion: species pass cannot count %0d species", MaxSpecies);
+  end
+
+  logic [SpeciesStepW-1:0] species_step_q;
   logic species_go;
   logic rsqrt_go;
   rsqrt_tag_t rsqrt_in_tag;
@@ -144,9 +152,9 @@ module pxt_fit_motion
     if (!rst_n) begin
       species_step_q <= '0;
     end else if (frame_start) begin
-      species_step_q <= 3'd1;
+      species_step_q <= SpeciesStepW'(1);
     end else if (species_step_q != '0) begin
-      species_step_q <= (species_step_q == 3'(MaxSpecies)) ? '0 : species_step_q + 1'b1;
+      species_step_q <= (species_step_q == SpeciesStepW'(MaxSpecies)) ? '0 : species_step_q + 1'b1;
     end
   end
 
@@ -205,8 +213,8 @@ module pxt_fit_motion
   assign rsqrt_x.square = rsqrt_tag.sx;
   assign rsqrt_y.square = rsqrt_tag.sy;
 
-  // Axis of each species, with the table's inverse width, so that the first
-  // width round sees exactly the model of the last position round
+  // Give each species its axis, with the table's inverse width, so that the
+  // first width round sees exactly the model of the last position round
   logic [MaxSpecies-1:0][RatioW-1:0] sigma_ratio_q;
   logic signed [MaxSpecies-1:0][VarShiftW-1:0] sigma_shift_q;
   pxt_fit_axis_t [MaxSpecies-1:0] sigma_axis;
@@ -229,7 +237,67 @@ module pxt_fit_motion
     end
   end
 
-  // Width table, by the parity of the width round that wrote it
+  // Follow every width-round update until the width table holds it. Entry 0
+  // is the update of this cycle and entry k the one of k cycles ago, so the
+  // last entry is the update whose table write is in this cycle.
+  localparam int unsigned PendingDepth = RsqrtStages + 1;
+
+  typedef struct packed {
+    logic               parity;
+    logic [IonIdxW-1:0] ion;
+    logic [VarW-1:0]    sx;
+    logic [VarW-1:0]    sy;
+  } pending_t;
+
+  logic [PendingDepth-1:0] pending_valid;
+  pending_t [PendingDepth-1:0] pending;
+  logic [PendingDepth-1:1] pending_valid_q;
+  pending_t [PendingDepth-1:1] pending_q;
+
+  assign pending_valid[0] = upd_valid && width_round != '0;
+  assign pending[0] = '{
+          parity: width_round[0],
+          ion: upd_ion,
+          sx: VarW'(upd_param.x),
+          sy: VarW'(upd_param.y)
+      };
+  assign pending_valid[PendingDepth-1:1] = pending_valid_q;
+  assign pending[PendingDepth-1:1] = pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid_q <= '0;
+    end else begin
+      pending_valid_q <= pending_valid[PendingDepth-2:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pending_q <= pending[PendingDepth-2:0];
+  end
+
+  // Look up an output read among the pending updates, the newest first
+  logic out_hit;
+  logic [VarW-1:0] out_hit_sx;
+  logic [VarW-1:0] out_hit_sy;
+
+  always_comb begin
+    out_hit    = 1'b0;
+    out_hit_sx = pending[0].sx;
+    out_hit_sy = pending[0].sy;
+    for (int k = PendingDepth - 1; k >= 0; k--) begin
+      if (pending_valid[k] && pending[k].parity == last_parity &&
+          pending[k].ion == out_rd_ion) begin
+        out_hit    = 1'b1;
+        out_hit_sx = pending[k].sx;
+        out_hit_sy = pending[k].sy;
+      end
+    end
+  end
+
+  // Width table, by the parity of the width round that wrote it. An output
+  // read that a pending update serves leaves the table alone, because the
+  // update may be written in the same cycle.
   logic table_wr_en;
   logic [TableAddrW-1:0] table_wr_addr;
   entry_t table_wr_data;
@@ -240,7 +308,7 @@ module pxt_fit_motion
   assign table_wr_addr = {rsqrt_tag.parity, rsqrt_tag.ion};
   assign table_wr_data = '{amp: rsqrt_tag.amp, bg: rsqrt_tag.bg, width: '{x: rsqrt_x, y: rsqrt_y}};
 
-  assign table_rd_en   = out_rd_en || (rd_en && width_round > MotionRoundsW'(1));
+  assign table_rd_en   = (out_rd_en && !out_hit) || (rd_en && width_round > MotionRoundsW'(1));
   assign table_rd_addr = out_rd_en ? {last_parity, out_rd_ion} : {!width_round[0], rd_ion};
 
   pxt_ram_1r1w #(
@@ -278,7 +346,7 @@ module pxt_fit_motion
     end
   end
 
-  // Width-round flags
+  // Collect the width-round flags
   logic [MaxIons-1:0] converged_q;
   logic [MaxIons-1:0] clipped_q;
   logic [MaxIons-1:0] singular_q;
@@ -302,31 +370,30 @@ module pxt_fit_motion
   localparam int unsigned BaseToVar = VarFrac - MotionBaseFrac;
 
   logic [IonIdxW-1:0] out_ion_q;
-  logic [IonIdxW-1:0] last_ion_q;
-  logic [VarW-1:0] last_sx_q;
-  logic [VarW-1:0] last_sy_q;
+  logic out_bypass_q;
+  logic [VarW-1:0] bypass_sx_q;
+  logic [VarW-1:0] bypass_sy_q;
   logic [VarW-1:0] out_sx;
   logic [VarW-1:0] out_sy;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_bypass_q <= 1'b0;
+    end else if (out_rd_en) begin
+      out_bypass_q <= out_hit;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (out_rd_en) begin
-      out_ion_q <= out_rd_ion;
+      out_ion_q   <= out_rd_ion;
+      bypass_sx_q <= out_hit_sx;
+      bypass_sy_q <= out_hit_sy;
     end
   end
 
-  // Keep the last update of the width rounds beside the table. The output
-  // can read an ion as early as four cycles after its update, before the
-  // table holds it, so that ion's squared widths come from here.
-  always_ff @(posedge clk) begin
-    if (upd_valid && width_round != '0) begin
-      last_ion_q <= upd_ion;
-      last_sx_q  <= VarW'(upd_param.x);
-      last_sy_q  <= VarW'(upd_param.y);
-    end
-  end
-
-  assign out_sx = (out_ion_q == last_ion_q) ? last_sx_q : table_rd_data.width.x.square;
-  assign out_sy = (out_ion_q == last_ion_q) ? last_sy_q : table_rd_data.width.y.square;
+  assign out_sx = out_bypass_q ? bypass_sx_q : table_rd_data.width.x.square;
+  assign out_sy = out_bypass_q ? bypass_sy_q : table_rd_data.width.y.square;
 
   function automatic logic signed [MotionW-1:0] motion_value(input logic [VarW-1:0] square,
                                                              input logic [MotionBaseW-1:0] b);

@@ -37,7 +37,7 @@ module pxt_fit_out
   logic out_fifo_valid;
   out_entry_t out_head;
   logic [$clog2(OutDepth+1)-1:0] out_count;
-  logic [2:0] out_inflight;
+  logic [$clog2(OutDepth+1)-1:0] out_inflight;
   logic [IonCntW-1:0] out_next_q;
   logic out_sof_sent_q;
   logic out_eof_sent_q;
@@ -58,7 +58,7 @@ module pxt_fit_out
   assign rd_ion = IonIdxW'(out_next_q);
   assign push_eof = active && out_sof_sent_q && (out_next_q == ion_count) &&
       !out_rd_q && !out_eof_sent_q && out_room && (out_inflight == '0);
-  assign out_inflight = {2'b0, out_rd_q};
+  assign out_inflight = $bits(out_inflight)'(out_rd_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,8 +96,8 @@ module pxt_fit_out
       out_entry.kind = BeatEof;
     end else begin
       out_entry.kind                = BeatItem;
-      out_entry.ion.x               = PosW'((pos_x + FitPosW'(32)) >>> 6);
-      out_entry.ion.y               = PosW'((pos_y + FitPosW'(32)) >>> 6);
+      out_entry.ion.x               = PosW'((pos_x + FitPosW'(OutPosHalf)) >>> OutPosShift);
+      out_entry.ion.y               = PosW'((pos_y + FitPosW'(OutPosHalf)) >>> OutPosShift);
       out_entry.ion.species         = info_rd_data.species;
       out_entry.ion.best_score      = info_rd_data.best_score;
       out_entry.ion.margin          = info_rd_data.margin;

@@ -34,6 +34,10 @@ package pxt_fit_pkg;
   localparam int unsigned InvFrac = 16;
   localparam logic [InvSigW-1:0] InvOne = InvSigW'(1 << InvFrac);
 
+  // Round fitted positions to the output's Q10.8
+  localparam int unsigned OutPosShift = FitPosFrac - PosFracW;
+  localparam int unsigned OutPosHalf = 1 << (OutPosShift - 1);
+
   // Squared widths of the width rounds, unsigned Q9.14 px^2, and for each
   // one a ratio r = 2^k / s in [1.9, 3.8], unsigned Q2.16, with its shift k
   localparam int unsigned VarW = 23;
@@ -41,6 +45,13 @@ package pxt_fit_pkg;
   localparam int unsigned RatioW = 18;
   localparam int unsigned RatioFrac = 16;
   localparam int unsigned VarShiftW = 5;
+
+  // Programmed PSF width, unsigned Q4.4
+  localparam int unsigned PsfWidthFrac = 4;
+
+  // Stages of the reciprocal square root (pxt_fit_rsqrt), which the width
+  // table's pending updates follow
+  localparam int unsigned RsqrtStages = 5;
 
   // Width-round update: step clip C = 2 px^2, band from sigma^2 / 2 to
   // sigma^2 + 5/2 px^2, and full steps (set WidthDamp to halve them as the

@@ -17,7 +17,7 @@ module pxt_fit_rsqrt
     output logic        [     TagW-1:0] out_tag
 );
 
-  localparam int unsigned Stages = 5;
+  localparam int unsigned Stages = RsqrtStages;
   localparam int unsigned MantW = 18;
   localparam int unsigned MantFrac = 16;
   localparam int unsigned ExpW = 4;
@@ -75,7 +75,7 @@ module pxt_fit_rsqrt
   logic [Stages-2:0][ExpW-1:0] exp_q;
   logic [Stages-3:0] low_q;
   logic [Stages-2:1][LiftW-1:0] lift_q;
-  logic [4:0] msb;
+  logic [ExpW:0] msb;
   logic [ExpW-1:0] exp_now;
   logic [MantW-1:0] mant_now;
   logic [MantW-1:0] mant_q;
@@ -99,7 +99,7 @@ module pxt_fit_rsqrt
   always_comb begin
     msb = '0;
     for (int i = 0; i < int'(VarW); i++) begin
-      if (in_square[i]) msb = 5'(i);
+      if (in_square[i]) msb = (ExpW + 1)'(i);
     end
     exp_now  = ExpW'(msb >> 1);
     mant_now = MantW'({in_square, MantFrac'(0)} >> {exp_now, 1'b0});
@@ -152,15 +152,15 @@ module pxt_fit_rsqrt
   end
 
   // Lift the ratio, rounded
+  localparam int unsigned ShiftW = ExpW + 2;
   logic [LiftW+2:0] ratio_shift;
-
   assign ratio_shift = (LiftW + 3)'(2 * YFrac - RatioFrac) - (LiftW + 3)'(lift_q[3]);
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       out_inv   <= inv_q;
       out_ratio <= RatioW'((y_square_q + ((2 * YW)'(1) << (ratio_shift - 1'b1))) >> ratio_shift);
-      out_shift <= VarShiftW'($signed({1'b0, exp_q[3], 1'b0}) - 6'(VarFrac) + 6'(lift_q[3]));
+      out_shift <= VarShiftW'(ShiftW'({exp_q[3], 1'b0}) - ShiftW'(VarFrac) + ShiftW'(lift_q[3]));
     end
   end
 
@@ -191,6 +191,11 @@ module pxt_fit_rsqrt
         end
       end
     end
+  end
+
+  // The stages above are written out one by one, five of them
+  if (Stages != 5) begin : g_bad_stages
+    $error("pxt_fit_rsqrt: RsqrtStages is %0d, the pipeline has five stages", Stages);
   end
 
   assign out_valid = valid_q[Stages-1];

@@ -616,8 +616,10 @@ module pxt_fitter
   // has width rounds
   assign frame_start = state_q == EngStart;
 
-  always_ff @(posedge clk) begin
-    if (frame_start) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      estimated_q <= '0;
+    end else if (frame_start) begin
       for (int i = 0; i < MaxIons; i++) begin
         estimated_q[i] <= all_ions[i] && widths_q != '0 &&
             motion_enable_q[species_q[fit_half_q][i]];

@@ -70,7 +70,7 @@ bind pxt_fitter pxt_fitter_chk u_pxt_fitter_chk (
     .upd_square_y      (VarW'(upd_param.y)),
     .species_pass      (u_motion.species_go),
     .width_table_wr_ion(u_motion.table_wr_addr[IonIdxW-1:0]),
-    .out_bypass        (u_motion.out_ion_q == u_motion.last_ion_q),
+    .out_bypass        (u_motion.out_bypass_q),
     .out_square_x      (u_motion.out_sx),
     .out_square_y      (u_motion.out_sy),
     .out_push          (u_output.u_out.in_valid),

@@ -15,5 +15,8 @@ bind pxt_fitter pxt_fitter_cov u_pxt_fitter_cov (
     .band_clip(width && u_solve.at[89] && !u_solve.u_update.singular && u_solve.u_update.pos_clip),
     .frame_done(release_half),
     .widths(widths_q),
-    .width_ions(estimated_count_q != '0)
+    .width_ions(estimated_count_q != '0),
+    .out_bypass_read(out_rd_en && u_motion.out_hit),
+    .out_bypass_write(out_rd_en && u_motion.out_hit && u_motion.table_wr_en &&
+                      u_motion.table_wr_addr == {widths_q[0], out_rd_ion})
 );

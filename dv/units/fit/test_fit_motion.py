@@ -4,7 +4,7 @@ import dataclasses
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import fit_beats as fb
 import fit_frames as ff
@@ -21,6 +21,9 @@ AMPLITUDES = (0.0, 0.5, 1.0, 1.5)
 
 # Frame period of the 2D throughput target
 FRAME_BUDGET = 32768
+
+# Width-table address: the parity above the ion index
+ION_INDEX_BITS = 6
 
 POSITION_FIELDS = ("x", "y", "species", "best_score", "margin", "scores", "flags")
 
@@ -334,6 +337,57 @@ async def test_estimate_first_ion_only(dut):
                       scene.cfg.width_rounds, pairs)
     _, frames, _ = await run_motion(dut, stimulus_seed(99), scenes, p_valid=0.8, p_ready=0.7)
     await same_positions(dut, stimulus_seed(100), scenes, frames)
+
+
+async def count_reads_at_table_write(dut, counts):
+    """Count output reads of an ion in the cycle its width-table entry is written."""
+    motion = dut.u_motion
+    while True:
+        await FallingEdge(dut.clk)
+        if not (motion.out_rd_en.value.is_resolvable and motion.table_wr_en.value.is_resolvable):
+            continue
+        if int(motion.out_rd_en.value) and int(motion.table_wr_en.value):
+            read = (int(motion.last_parity.value) << ION_INDEX_BITS) | int(motion.out_rd_ion.value)
+            if int(motion.table_wr_addr.value) == read:
+                counts.append(read)
+
+
+@cocotb.test()
+async def test_estimate_read_at_table_write(dut):
+    """Frames whose last estimated ion is ion 1, read by the output in the cycle of its table write."""
+    rng = np.random.default_rng(stimulus_seed(8109))
+    scenes = []
+    for width_rounds in (1, 2):
+        for pitch in (14.0, 3.5):
+            for species in ([0, 0], [1, 0], [0, 0, 1]):
+                count = len(species)
+                xs = [8.0 + pitch * k + rng.uniform(-0.3, 0.3) for k in range(count)]
+                ys = [10.0 + rng.uniform(-0.3, 0.3) for _ in range(count)]
+                scene = ff.make_scene(rng, 48, 20, xs, ys, [4000] * count, species, (1.3, 1.8), 5,
+                                      fit_iters=2, species_count=2,
+                                      motion=[1.0, 0.5, 0.0][:count], direction=0.0)
+                scenes.append(with_motion(scene, width_rounds, enable=0b01))
+
+    # Check the frames reach the case: ion 1 is the last estimated ion
+    for scene in scenes:
+        on = [scene.cfg.estimating(ion.species) for ion in scene.ions]
+        assert on[1] and not any(on[2:]), f"estimated ions {on}"
+
+    # The estimate mask and its count hold 0 from reset to the first frame
+    bench = FitBench(dut, stimulus_seed(101))
+    await bench.start()
+    for name in ("estimated_q", "estimated_count_q"):
+        value = getattr(dut, name).value
+        assert value.is_resolvable and int(value) == 0, f"{name} is {value} after reset"
+    dut._log.info("estimate mask and count are 0 after reset")
+
+    counts = []
+    monitor = cocotb.start_soon(count_reads_at_table_write(dut, counts))
+    await run_motion(dut, stimulus_seed(102), scenes, p_valid=0.8, p_ready=0.7, bench=bench)
+    monitor.cancel()
+    dut._log.info("%d of %d frames read ion 1 in the cycle of its width-table write", len(counts),
+                  len(scenes))
+    assert len(counts) == len(scenes), "a frame missed the read at the table write"
 
 
 async def wait_for(dut, condition, limit=200000):

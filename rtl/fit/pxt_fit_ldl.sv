@@ -12,11 +12,11 @@ module pxt_fit_ldl
     input  logic signed [SolveMatW-1:0] hs      [10],
     input  logic signed [SolveVecW-1:0] bs      [ 4],
     input  logic                        zero0,
-    input  logic signed [SolveInvW-1:0] inv0,
     input  logic signed [SolveInvW-1:0] inv1,
     input  logic signed [SolveInvW-1:0] inv2,
-    input  logic signed [SolveInvW-1:0] inv3,
     input  logic        [  ARecipW-1:0] arecip,
+    // Reciprocal of each pivot in the cycle it is made
+    input  logic signed [SolveInvW-1:0] inv_next,
     output logic signed [SolveMatW-1:0] d1,
     output logic signed [SolveMatW-1:0] d2,
     output logic signed [SolveMatW-1:0] d3,
@@ -239,9 +239,7 @@ module pxt_fit_ldl
   v_t y3_q;
   v_t u1_q;
   v_t u0_q;
-  v_t e1_q;
   v_t u0b_q;
-  v_t e0_q;
 
   logic [HW-1:0] l10_h[slot(18, 81)+1];
   logic [HW-1:0] l20_h[slot(18, 79)+1];
@@ -556,14 +554,27 @@ module pxt_fit_ldl
   //   5     z1    -     b3q   p2    b3p
   //   6     z2    py    p3    q32   l31
   //
-  // Operands a and b are read at the issue time t, the operation and c at
-  // t + 2, and the result is held from t + 3.
+  // Operands a and b are selected in the cycle before the issue time t and
+  // registered in the unit, the operation and c are read at t + 2, and the
+  // result is held from t + 3. An operand that a register takes in the cycle
+  // of the select comes from that register's input (the _d values below),
+  // and a held value from the stage that holds it in that cycle.
   logic signed [MacAW-1:0] mac_a[NumMacs];
   logic signed [MacBW-1:0] mac_b[NumMacs];
   logic [NumMacs-1:0] mac_go;
   pxt_fit_mac_op_e mac_op[NumMacs];
   logic signed [MacAW-1:0] mac_c[NumMacs];
   logic signed [MacOutW-1:0] mac_out[NumMacs];
+  h_t l10_d;
+  h_t l20_d;
+  h_t l30_d;
+  h_t l21_d;
+  h_t l31_d;
+  h_t l32_d;
+  v_t z3_d;
+  v_t e2_d;
+  v_t e1_d;
+  v_t e0_d;
 
   always_comb begin
     for (int u = 0; u < NumMacs; u++) begin
@@ -573,79 +584,79 @@ module pxt_fit_ldl
     end
 
     // Column 0
-    if (at[15]) begin
+    if (at[14]) begin
       mac_a[0]  = MacAW'($signed(h1_h[slot(2, 15)]));
-      mac_b[0]  = MacBW'(inv0);
+      mac_b[0]  = MacBW'(inv_next);
       mac_a[2]  = MacAW'($signed(h3_h[slot(2, 15)]));
-      mac_b[2]  = MacBW'(inv0);
+      mac_b[2]  = MacBW'(inv_next);
       mac_a[3]  = MacAW'($signed(h6_h[slot(2, 15)]));
-      mac_b[3]  = MacBW'(inv0);
+      mac_b[3]  = MacBW'(inv_next);
       mac_a[4]  = MacAW'($signed(b0_h[slot(4, 15)]));
-      mac_b[4]  = MacBW'(inv0);
+      mac_b[4]  = MacBW'(inv_next);
       mac_go[0] = 1'b1;
       mac_go[2] = 1'b1;
       mac_go[3] = 1'b1;
       mac_go[4] = 1'b1;
     end
-    if (at[18]) begin
+    if (at[17]) begin
       mac_a[0]  = MacAW'($signed(h1_h[slot(2, 18)]));
-      mac_b[0]  = MacBW'(l10_q);
+      mac_b[0]  = MacBW'(l10_d);
       mac_a[3]  = MacAW'($signed(h1_h[slot(2, 18)]));
-      mac_b[3]  = MacBW'(l20_q);
+      mac_b[3]  = MacBW'(l20_d);
       mac_a[4]  = MacAW'($signed(h1_h[slot(2, 18)]));
-      mac_b[4]  = MacBW'(l30_q);
+      mac_b[4]  = MacBW'(l30_d);
       mac_a[5]  = MacAW'($signed(h3_h[slot(2, 18)]));
-      mac_b[5]  = MacBW'(l20_q);
+      mac_b[5]  = MacBW'(l20_d);
       mac_a[6]  = MacAW'($signed(h3_h[slot(2, 18)]));
-      mac_b[6]  = MacBW'(l30_q);
+      mac_b[6]  = MacBW'(l30_d);
       mac_go[0] = 1'b1;
       mac_go[3] = 1'b1;
       mac_go[4] = 1'b1;
       mac_go[5] = 1'b1;
       mac_go[6] = 1'b1;
     end
-    if (at[19]) begin
-      mac_a[3]  = MacAW'($signed(b0_h[slot(4, 19)]));
+    if (at[18]) begin
+      mac_a[3]  = MacAW'($signed(b0_h[slot(4, 19)-1]));
       mac_b[3]  = MacBW'(l10_q);
-      mac_a[4]  = MacAW'($signed(b0_h[slot(4, 19)]));
+      mac_a[4]  = MacAW'($signed(b0_h[slot(4, 19)-1]));
       mac_b[4]  = MacBW'(l20_q);
-      mac_a[5]  = MacAW'($signed(b0_h[slot(4, 19)]));
+      mac_a[5]  = MacAW'($signed(b0_h[slot(4, 19)-1]));
       mac_b[5]  = MacBW'(l30_q);
       mac_go[3] = 1'b1;
       mac_go[4] = 1'b1;
       mac_go[5] = 1'b1;
     end
-    if (at[22]) begin
-      mac_a[6]  = MacAW'($signed(h6_h[slot(2, 22)]));
+    if (at[21]) begin
+      mac_a[6]  = MacAW'($signed(h6_h[slot(2, 22)-1]));
       mac_b[6]  = MacBW'(l30_q);
       mac_go[6] = 1'b1;
     end
 
     // Column 1
-    if (at[34]) begin
+    if (at[33]) begin
       mac_a[0]  = MacAW'($signed(t21_h[slot(21, 34)]));
-      mac_b[0]  = MacBW'(inv1);
+      mac_b[0]  = MacBW'(inv_next);
       mac_a[6]  = MacAW'($signed(t31_h[slot(21, 34)]));
-      mac_b[6]  = MacBW'(inv1);
+      mac_b[6]  = MacBW'(inv_next);
       mac_go[0] = 1'b1;
       mac_go[6] = 1'b1;
     end
-    if (at[35]) begin
+    if (at[34]) begin
       mac_a[5]  = MacAW'($signed(y1_h[slot(22, 35)]));
       mac_b[5]  = MacBW'(inv1);
       mac_go[5] = 1'b1;
     end
-    if (at[37]) begin
+    if (at[36]) begin
       mac_a[0]  = MacAW'($signed(t21_h[slot(21, 37)]));
-      mac_b[0]  = MacBW'(l21_q);
+      mac_b[0]  = MacBW'(l21_d);
       mac_a[2]  = MacAW'($signed(t21_h[slot(21, 37)]));
-      mac_b[2]  = MacBW'(l31_q);
+      mac_b[2]  = MacBW'(l31_d);
       mac_a[3]  = MacAW'($signed(t31_h[slot(21, 37)]));
-      mac_b[3]  = MacBW'(l31_q);
-      mac_a[4]  = MacAW'($signed(y1_h[slot(22, 37)]));
-      mac_b[4]  = MacBW'(l21_q);
-      mac_a[5]  = MacAW'($signed(y1_h[slot(22, 37)]));
-      mac_b[5]  = MacBW'(l31_q);
+      mac_b[3]  = MacBW'(l31_d);
+      mac_a[4]  = MacAW'($signed(y1_h[slot(22, 37)-1]));
+      mac_b[4]  = MacBW'(l21_d);
+      mac_a[5]  = MacAW'($signed(y1_h[slot(22, 37)-1]));
+      mac_b[5]  = MacBW'(l31_d);
       mac_go[0] = 1'b1;
       mac_go[2] = 1'b1;
       mac_go[3] = 1'b1;
@@ -654,37 +665,37 @@ module pxt_fit_ldl
     end
 
     // Column 2
-    if (at[53]) begin
+    if (at[52]) begin
       mac_a[1]  = MacAW'($signed(t32_h[slot(40, 53)]));
-      mac_b[1]  = MacBW'(inv2);
+      mac_b[1]  = MacBW'(inv_next);
       mac_go[1] = 1'b1;
     end
-    if (at[55]) begin
-      mac_a[6]  = MacAW'($signed(y2_h[slot(40, 55)]));
+    if (at[54]) begin
+      mac_a[6]  = MacAW'($signed(y2_h[slot(40, 55)-1]));
       mac_b[6]  = MacBW'(inv2);
       mac_go[6] = 1'b1;
     end
-    if (at[56]) begin
+    if (at[55]) begin
       mac_a[0]  = MacAW'($signed(t32_h[slot(40, 56)]));
-      mac_b[0]  = MacBW'(l32_q);
+      mac_b[0]  = MacBW'(l32_d);
       mac_a[2]  = MacAW'($signed(y2_h[slot(40, 56)]));
-      mac_b[2]  = MacBW'(l32_q);
+      mac_b[2]  = MacBW'(l32_d);
       mac_go[0] = 1'b1;
       mac_go[2] = 1'b1;
     end
 
     // Column 3 and the back substitution
-    if (at[72]) begin
+    if (at[71]) begin
       mac_a[1]  = MacAW'($signed(y3_h[slot(59, 72)]));
-      mac_b[1]  = MacBW'(inv3);
+      mac_b[1]  = MacBW'(inv_next);
       mac_go[1] = 1'b1;
     end
-    if (at[75]) begin
-      mac_a[1]  = MacAW'(z3);
+    if (at[74]) begin
+      mac_a[1]  = MacAW'(z3_d);
       mac_b[1]  = MacBW'($signed(l32_h[slot(56, 75)]));
       mac_go[1] = 1'b1;
     end
-    if (at[76]) begin
+    if (at[75]) begin
       mac_a[3]  = MacAW'(z3);
       mac_b[3]  = MacBW'($signed(l31_h[slot(37, 76)]));
       mac_a[4]  = MacAW'(z3);
@@ -692,26 +703,26 @@ module pxt_fit_ldl
       mac_go[3] = 1'b1;
       mac_go[4] = 1'b1;
     end
-    if (at[78]) begin
-      mac_a[2]  = MacAW'(e2);
+    if (at[77]) begin
+      mac_a[2]  = MacAW'(e2_d);
       mac_b[2]  = MacBW'($signed(l21_h[slot(37, 78)]));
       mac_go[2] = 1'b1;
     end
-    if (at[79]) begin
+    if (at[78]) begin
       mac_a[2]  = MacAW'(e2);
       mac_b[2]  = MacBW'($signed(l20_h[slot(18, 79)]));
       mac_go[2] = 1'b1;
     end
-    if (at[81]) begin
-      mac_a[1]  = MacAW'(e1_q);
+    if (at[80]) begin
+      mac_a[1]  = MacAW'(e1_d);
       mac_b[1]  = MacBW'($signed(l10_h[slot(18, 81)]));
-      mac_a[6]  = MacAW'(e1_q);
-      mac_b[6]  = MacBW'({1'b0, arecip_h[slot(16, 81)]});
+      mac_a[6]  = MacAW'(e1_d);
+      mac_b[6]  = MacBW'({1'b0, arecip_h[slot(16, 81)-1]});
       mac_go[1] = 1'b1;
       mac_go[6] = 1'b1;
     end
-    if (at[84]) begin
-      mac_a[1]  = MacAW'(e0_q);
+    if (at[83]) begin
+      mac_a[1]  = MacAW'(e0_d);
       mac_b[1]  = MacBW'({1'b0, arecip_h[slot(16, 84)]});
       mac_go[1] = 1'b1;
     end
@@ -832,11 +843,23 @@ module pxt_fit_ldl
     );
   end
 
+  // Take each product as its register holds it
+  assign l10_d = HW'(mac_out[0]);
+  assign l20_d = HW'(mac_out[2]);
+  assign l30_d = HW'(mac_out[3]);
+  assign l21_d = HW'(mac_out[0]);
+  assign l31_d = HW'(mac_out[6]);
+  assign l32_d = HW'(mac_out[1]);
+  assign z3_d  = VW'(mac_out[1]);
+  assign e2_d  = VW'(mac_out[1]);
+  assign e1_d  = VW'(mac_out[2]);
+  assign e0_d  = VW'(mac_out[1]);
+
   always_ff @(posedge clk) begin
     if (at[17]) begin
-      l10_q <= HW'(mac_out[0]);
-      l20_q <= HW'(mac_out[2]);
-      l30_q <= HW'(mac_out[3]);
+      l10_q <= l10_d;
+      l20_q <= l20_d;
+      l30_q <= l30_d;
       z0_q  <= VW'(mac_out[4]);
     end
     if (at[20]) begin
@@ -853,8 +876,8 @@ module pxt_fit_ldl
     end
     if (at[24]) p3_q <= HW'(mac_out[6]);
     if (at[36]) begin
-      l21_q <= HW'(mac_out[0]);
-      l31_q <= HW'(mac_out[6]);
+      l21_q <= l21_d;
+      l31_q <= l31_d;
     end
     if (at[37]) z1_q <= VW'(mac_out[5]);
     if (at[39]) begin
@@ -864,24 +887,20 @@ module pxt_fit_ldl
       y2_q <= VW'(mac_out[4]);
       b3q_q <= VW'(mac_out[5]);
     end
-    if (at[55]) l32_q <= HW'(mac_out[1]);
+    if (at[55]) l32_q <= l32_d;
     if (at[57]) z2_q <= VW'(mac_out[6]);
     if (at[58]) begin
       d3   <= HW'(mac_out[0]);
       y3_q <= VW'(mac_out[2]);
     end
-    if (at[74]) z3 <= VW'(mac_out[1]);
-    if (at[77]) e2 <= VW'(mac_out[1]);
+    if (at[74]) z3 <= z3_d;
+    if (at[77]) e2 <= e2_d;
     if (at[78]) begin
       u1_q <= VW'(mac_out[3]);
       u0_q <= VW'(mac_out[4]);
     end
-    if (at[80]) e1_q <= VW'(mac_out[2]);
     if (at[81]) u0b_q <= VW'(mac_out[2]);
-    if (at[83]) begin
-      e0_q <= VW'(mac_out[1]);
-      py   <= mac_out[6];
-    end
+    if (at[83]) py <= mac_out[6];
     if (at[86]) px <= mac_out[1];
   end
 

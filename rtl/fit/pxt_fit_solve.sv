@@ -162,10 +162,10 @@ module pxt_fit_solve
   logic [5:0] rcp_msb_d;
   logic signed [IW+MantW:0] inv_wide;
   inv_t inv_sat;
-  inv_t inv0_q;
+  // The multiply units register each pivot's reciprocal as an operand when
+  // it is made, and read only the middle two again later
   inv_t inv1_q;
   inv_t inv2_q;
-  inv_t inv3_q;
   logic [RecipW-1:0] arecip_q;
   logic [5:0] amsb_q;
 
@@ -243,15 +243,15 @@ module pxt_fit_solve
     end
   end
 
+  // Hold the reciprocals of a and of the middle two pivots, which the
+  // multiply units read a second time
   always_ff @(posedge clk) begin
-    if (at[14]) inv0_q <= inv_sat;
     if (at[15]) begin
       arecip_q <= rcp_out;
       amsb_q   <= rcp_msb_d;
     end
     if (at[33]) inv1_q <= inv_sat;
     if (at[52]) inv2_q <= inv_sat;
-    if (at[71]) inv3_q <= inv_sat;
   end
 
   // Shifts back to the parameter scales: z / a for the positions
@@ -345,11 +345,10 @@ module pxt_fit_solve
       .hs      (hs_q),
       .bs      (bs_q),
       .zero0   (zero0_q),
-      .inv0    (inv0_q),
       .inv1    (inv1_q),
       .inv2    (inv2_q),
-      .inv3    (inv3_q),
       .arecip  (arecip_q),
+      .inv_next(inv_sat),
       .d1      (d1_q),
       .d2      (d2_q),
       .d3      (d3_q),

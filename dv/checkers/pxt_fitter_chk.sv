@@ -4,6 +4,8 @@ module pxt_fitter_chk
   import pxt_pkg::*;
   import pxt_fit_pkg::VarW;
   import pxt_fit_pkg::RsqrtStages;
+  import pxt_fit_pkg::FitPosW;
+  import pxt_fit_pkg::FitPosFrac;
 (
     input logic                              clk,
     // The reset clears the checker's flops and disables its properties
@@ -84,7 +86,13 @@ module pxt_fitter_chk
     input logic          [         VarW-1:0] out_square_y,
     // Output queue, pushed against its count
     input logic                              out_push,
-    input logic                              out_push_ready
+    input logic                              out_push_ready,
+    // Ion beats pushed, with the round-table position read for each
+    input logic                              out_item_push,
+    input logic          [         PosW-1:0] out_item_x,
+    input logic          [         PosW-1:0] out_item_y,
+    input logic signed   [      FitPosW-1:0] out_fit_x,
+    input logic signed   [      FitPosW-1:0] out_fit_y
 );
 
   logic             beat_accept;
@@ -426,6 +434,27 @@ module pxt_fitter_chk
   a_out_push :
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_push_ready)
   else $error("pxt_fitter_chk: output queue refused a beat");
+
+  // Round each fitted position to Q10.8, x = floor(256 x(R) + 1/2)
+  localparam int unsigned ToOut = FitPosFrac - PosFracW;
+
+  logic signed [FitPosW:0] round_x;
+  logic signed [FitPosW:0] round_y;
+
+  assign round_x = ((FitPosW + 1)'(out_fit_x) + (FitPosW + 1)'(1 << (ToOut - 1))) >>> ToOut;
+  assign round_y = ((FitPosW + 1)'(out_fit_y) + (FitPosW + 1)'(1 << (ToOut - 1))) >>> ToOut;
+
+  a_out_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_item_push |-> out_item_x == PosW'(round_x) && out_item_y == PosW'(round_y))
+  else
+    $error(
+        "pxt_fitter_chk: ion at (%0d, %0d) from fitted (%0d, %0d)",
+        out_item_x,
+        out_item_y,
+        out_fit_x,
+        out_fit_y
+    );
 
   // Frame order through the window halves
   logic                      frame_in;

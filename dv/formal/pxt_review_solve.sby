@@ -15,7 +15,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang pxt_pkg.sv pxt_fit_pkg.sv pxt_fifo.sv pxt_recip.sv pxt_fit_delay.sv pxt_fit_hold.sv pxt_fit_mac.sv pxt_fit_scale.sv pxt_fit_ldl.sv pxt_fit_update.sv pxt_fit_solve.sv pxt_formal_reset.sv pxt_review_solve_prop.sv --top pxt_fit_solve
+read_slang pxt_pkg.sv pxt_fit_pkg.sv pxt_fifo.sv pxt_recip.sv pxt_fit_delay.sv pxt_fit_hold.sv pxt_fit_sum.sv pxt_fit_mac.sv pxt_fit_scale.sv pxt_fit_ldl.sv pxt_fit_update.sv pxt_fit_solve.sv pxt_formal_reset.sv pxt_review_solve_prop.sv --top pxt_fit_solve
 prep -top pxt_fit_solve
 # Drop the results, so that only the control is left to prove
 delete -port pxt_fit_solve/upd_ion pxt_fit_solve/upd_param pxt_fit_solve/upd_converged pxt_fit_solve/upd_clipped pxt_fit_solve/upd_singular
@@ -28,6 +28,7 @@ opt_clean
 ../../rtl/common/pxt_recip.sv
 ../../rtl/fit/pxt_fit_delay.sv
 ../../rtl/fit/pxt_fit_hold.sv
+../../rtl/fit/pxt_fit_sum.sv
 ../../rtl/fit/pxt_fit_mac.sv
 ../../rtl/fit/pxt_fit_scale.sv
 ../../rtl/fit/pxt_fit_ldl.sv

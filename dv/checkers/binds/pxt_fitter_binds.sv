@@ -74,5 +74,10 @@ bind pxt_fitter pxt_fitter_chk u_pxt_fitter_chk (
     .out_square_x      (u_motion.out_sx),
     .out_square_y      (u_motion.out_sy),
     .out_push          (u_output.u_out.in_valid),
-    .out_push_ready    (u_output.u_out.in_ready)
+    .out_push_ready    (u_output.u_out.in_ready),
+    .out_item_push     (u_output.out_rd_q),
+    .out_item_x        (u_output.out_entry.ion.x),
+    .out_item_y        (u_output.out_entry.ion.y),
+    .out_fit_x         (round_rd_data.x),
+    .out_fit_y         (round_rd_data.y)
 );

@@ -21,7 +21,9 @@ added: a draw whose files already have rows is refused. The catching test
 is the unit's row of dv/units/tests.list or dv/top/tests.list (TESTS).
 Draws after the main one leave reset branches out of the pool (the
 `if (!rst_n)` line and the statements under it), because every test catches
-a fault there.
+a fault there. A draw with lines takes its candidates only from those line
+ranges of its files (the lines that a change touched), and it is refused
+when a row already lies on one of them.
 
 mutants.tsv: a comment line, then the columns id, kind, file, line, op,
 old, new, test, status, note. status is pending, killed, survived,
@@ -101,6 +103,35 @@ DRAWS = {
     "micromotion": {"files": ["rtl/fit/pxt_fit_motion.sv", "rtl/fit/pxt_fit_rsqrt.sv",
                               "rtl/fit/pxt_fit_out.sv", "rtl/track/pxt_track_motion.sv"],
                     "control": 4, "data": 4, "skip_reset": True},
+    # Lines of the fitter changed for the width-table access, the reset of the
+    # estimate mask and the registered operands of the solver's multiply units
+    "fit_mends": {
+        "lines": {
+            "rtl/fit/pxt_fit_ldl.sv": [
+                (18, 19), (557, 561), (568, 577), (587, 587), (589, 589), (591, 591), (593, 593),
+                (595, 595), (601, 601), (603, 603), (605, 605), (607, 607), (609, 609),
+                (611, 611), (618, 619), (621, 621), (623, 623), (629, 630), (636, 636),
+                (638, 638), (640, 640), (644, 644), (649, 649), (651, 651), (653, 653),
+                (655, 659), (668, 668), (670, 670), (673, 674), (678, 678), (680, 680),
+                (682, 682), (688, 688), (690, 690), (693, 694), (698, 698), (706, 707),
+                (711, 711), (716, 717), (719, 720), (724, 725), (846, 857), (860, 862),
+                (879, 880), (890, 890), (896, 897), (903, 903)],
+            "rtl/fit/pxt_fit_mac.sv": [(17, 19), (21, 21), (25, 25), (39, 43), (48, 48), (51, 52),
+                                       (58, 90), (96, 97), (102, 105), (107, 107), (110, 117)],
+            "rtl/fit/pxt_fit_motion.sv": [(103, 103), (111, 111), (125, 135), (155, 155),
+                                          (157, 157), (216, 217), (240, 300), (311, 311),
+                                          (349, 349), (373, 375), (379, 383), (388, 391),
+                                          (395, 396)],
+            "rtl/fit/pxt_fit_out.sv": [(40, 40), (61, 61), (99, 100)],
+            "rtl/fit/pxt_fit_rsqrt.sv": [(20, 20), (78, 78), (102, 102), (155, 155), (163, 163),
+                                         (196, 200)],
+            "rtl/fit/pxt_fit_solve.sv": [(165, 166), (246, 247), (351, 351)],
+            "rtl/fit/pxt_fitter.sv": [(619, 622)],
+        },
+        "control": 5,
+        "data": 5,
+        "skip_reset": True,
+    },
 }
 
 # Catching test of each folder or file (a file entry wins over its folder)
@@ -126,6 +157,7 @@ TESTS = {
     "rtl/fit/pxt_fit_motion.sv": "fit.motion",
     "rtl/fit/pxt_fit_rsqrt.sv": "fit.motion",
     "rtl/fit/pxt_fit_out.sv": "fit.motion",
+    "rtl/fit/pxt_fit_mac.sv": "fit.mac",
     "rtl/track/pxt_track_motion.sv": "track.motion",
 }
 TEST_LISTS = ["dv/units/tests.list", "dv/top/tests.list"]
@@ -326,13 +358,21 @@ def write_tsv(rows):
         w.writerows(rows)
 
 
+def on_lines(lines, rel, n):
+    return any(first <= n <= last for first, last in lines.get(rel, []))
+
+
 def draw(name):
     if name not in DRAWS:
         raise SystemExit(f"no draw {name}: one of {' '.join(DRAWS)}")
     spec = DRAWS[name]
-    files = unit_files(spec["files"], ROOT)
+    lines = spec.get("lines")
+    files = unit_files(spec["files"] if lines is None else sorted(lines), ROOT)
     rows = read_tsv()
-    drawn = sorted({r["file"] for r in rows} & set(files))
+    if lines is None:
+        drawn = sorted({r["file"] for r in rows} & set(files))
+    else:
+        drawn = sorted({r["file"] for r in rows if on_lines(lines, r["file"], int(r["line"]))})
     if drawn:
         raise SystemExit(f"draw {name} was made already (rows for {drawn[0]}): "
                          "rows are only added, never drawn again")
@@ -344,6 +384,8 @@ def draw(name):
             raise SystemExit(f"{rel}: test {catching_test(rel)} is not in {' or '.join(TEST_LISTS)}")
 
     cands = candidates(files, ROOT, spec.get("skip_reset", False))
+    if lines is not None:
+        cands = [c for c in cands if on_lines(lines, c[1], c[2])]
     if not cands:
         raise SystemExit("no candidate line: are the unit files in place?")
     os.makedirs(BUILD, exist_ok=True)

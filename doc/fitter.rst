@@ -1321,6 +1321,14 @@ simulation, and ``pxt_cover_fit_rows`` and ``pxt_cover_fit_queue`` in
      - 2
      - The amplitude and background steps, and the two position steps
 
+A multiply unit takes three cycles from its issue. The schedule selects
+the two factors in the cycle before the issue and the unit registers them,
+so that the select and the products are never in one cycle. An operand
+that a register of the solver takes in that cycle is taken from the
+register's input. The unit then multiplies 14-bit slices of both factors
+in the first cycle, sums the nine slice products and rounds in the second,
+and saturates or subtracts in the third.
+
 The row pipeline sums the position columns of ``J`` without their common
 factor ``a = A / sigma``, so the solver divides the two position steps by
 ``a`` at the end. The steps of a damped ion are shifted back to the
@@ -1348,10 +1356,21 @@ into the width table, and two reciprocal square root units make each
 axis' inverse width ``1 / sqrt(s)`` and ratio on the way. They add 5
 cycles, and the next round reads its first parameters 9 cycles after the
 last update of the round before, so no round reads a width that is not
-yet written. The fitter's checker asserts that order. The output can read
-an ion 4 cycles after the last update, so the squared widths of that
-update are also kept in a register, from which the output takes them. The
-checker asserts that too.
+yet written. The fitter's checker asserts that order.
+
+The output reads ion ``k`` of the frame ``4 + k`` cycles after the last
+update of the last width round, or later under backpressure. When that
+update belongs to ion 0, the read comes before the table holds it, and
+when it belongs to ion 1, in the cycle of its table write. The fitter
+therefore keeps every width-round update until
+its table write, in a line of ``RsqrtStages + 1`` places (the update of the
+cycle and those of the five cycles before it, ``RsqrtStages`` being the
+depth of the reciprocal square root). An output read of an ion found in
+the line takes the squared widths of its newest update there and leaves
+the table alone, because the macro's data for a read of the address being
+written is undefined. This holds whatever the spacing of the updates.
+The checker asserts that every table write comes exactly ``RsqrtStages``
+cycles after its update, and that a read of a pending update takes it.
 
 Reciprocal square root
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1592,6 +1611,10 @@ Storage
      - 2 x 64 x 165 bits
      - Amplitude, background, and the squared width, inverse width, ratio
        and shift of each axis, of the odd and even width rounds
+   * - Pending width updates (flops)
+     - 5 x 54 bits
+     - Valid bit, parity, ion and squared widths of the updates on their
+       way to the width table
    * - Flags (flops)
      - 64 x 3 bits
      - ``converged`` and ``clipped`` of the last round, and whether the
@@ -1623,7 +1646,7 @@ Storage
      - 2 x 569 bits
      - Normal equations and parameters of up to two ions
    * - Solver stages (flops)
-     - about 8,200 bits
+     - about 9,300 bits
      - Intermediate values of the up to 18 systems in flight, each moved on
        once a period
 
@@ -1660,13 +1683,20 @@ ion is estimated exactly when its frame has width rounds and its species
 the estimator, that the motion fields of an ion not estimated are zero,
 that width round 2 reads the width table only after every ion of
 round 1 is written into it, that the species pass never meets a width-round
-update, and that the output takes the squared widths of each ion's last
-update, from the register beside the table while its table write is still
-pending. It also checks that the output queue, whose reads are issued
-against its count, never refuses a beat. The spacing and queue checks above hold in the
-width rounds as well. The cover points of ``pxt_fitter_cov`` include
-every motion flag on an ion beat, a squared width clamped to its band, and
-frames of one and of two width rounds.
+update, that every width-table write comes ``RsqrtStages`` cycles after
+its update, and that the output takes the squared widths of each ion's
+last update, from the pending updates while its table write is still to
+come. It also checks that the estimate mask and its count are known from
+reset, and that the output queue, whose reads are issued against its
+count, never refuses a beat, and that every ion beat carries its
+round-table position rounded as `Flags and output`_ gives. The RAM checker
+bound to every ``pxt_ram_1r1w`` forbids a read of the address being
+written. The spacing and queue checks above hold in the width rounds as
+well. The cover points of ``pxt_fitter_cov`` include
+every motion flag on an ion beat, a squared width clamped to its band,
+frames of one and of two width rounds, output reads served by the pending
+updates (``c_out_bypass``), and such a read in the cycle of the table
+write (``c_out_bypass_write``).
 
 .. list-table::
    :header-rows: 1
@@ -1694,10 +1724,16 @@ frames of one and of two width rounds.
    * - ``make test-fit.accuracy_ci``
      - Passes, with the figures of `Formats and accuracy`_
    * - ``make test-fit.motion``
-     - 8 of 8 testcases pass. Of 411 motion estimates, every one lies
-       within 1/64 px² of the float64 model, the largest difference is
-       0.0063 px², and the flags match where the model's compared
-       quantity is not near its limit
+     - 9 of 9 testcases pass. Of 411 motion estimates of the first eight,
+       every one lies within 1/64 px² of the float64 model, the largest
+       difference is 0.0063 px², and the flags match where the model's
+       compared quantity is not near its limit. In the ninth, each of 12
+       frames reads its ion 1 in the cycle of that ion's width-table write,
+       and the estimate mask and its count read 0 after reset
+   * - ``make test-fit.mac``
+     - 1 of 1 testcase passes: 9,000 products of full-range operands, back
+       to back and with gaps, equal the multiply unit of `Solver`_ for
+       every operation
    * - ``make test-fit.rsqrt``
      - 6 of 6 testcases pass, with every inverse width, ratio and shift
        equal to the rules of `Reciprocal square root`_
@@ -1719,18 +1755,20 @@ frames of one and of two width rounds.
    * - ``make fit-study``
      - Not rerun since the width rounds, which do not change positions
    * - ``make synth-pxt_fitter``
-     - 375,665 cells, 75,798 um² of which 22,532 um² of macros (58, with 3
+     - 379,159 cells, 76,384 um² of which 22,532 um² of macros (58, with 3
        for the width tables and 3 more for the neighbour store), layout
-       estimate +1 ps (met), ideal-clock slack -226 ps (marginal) from a
-       solver operand register through the slice products of a multiply
-       unit. Before
-       the width rounds the fitter had 359,309 cells and 72,418 um²
+       estimate +1 ps (met), ideal-clock slack -252 ps (marginal, see
+       :doc:`known_issues`) from the slice products to the rounded sum of a
+       multiply unit. Before its multiply units registered their operands,
+       the fitter had 375,665 cells and 75,798 um², and before the width
+       rounds 359,309 cells and 72,418 um²
    * - ``make equiv-pxt_fitter``
-     - Equivalent (exit 0) on the RTL with the width rounds, the 58 macros
-       compared at their pins
+     - Equivalent (exit 0), the 58 macros compared at their pins, in 17
+       minutes of checking beside the layout run
    * - ``make pnr-pxt_fitter``
-     - 439,626 cells routed with no DRC fault or unrouted net, setup
-       +12.1 ps at WC and hold +7.2 ps at BC
+     - 447,944 cells routed with no DRC fault or unrouted net, setup
+       +217.2 ps at WC and hold +13.0 ps at BC (before the registered
+       operands +12.1 ps and +7.2 ps)
    * - ``make equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1``
      - Equivalent (exit 0), with the stages of ``make equiv-pxt_fitter``
-       as hints, in 866 s
+       as hints, in about 10 minutes

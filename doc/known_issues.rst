@@ -97,41 +97,24 @@ or ``ID::testcase`` for one testcase.
        of a few percent. ``make fit-study`` measures the rounds on 100
        frames a scene.
    * - Fitter timing before layout
-     - ``make synth-pxt_fitter`` meets the layout estimate by 1 ps. Its
-       ideal-clock slack is -226 ps, from the solver's operand register
-       (``u_solve.at``) through the operand select and slice products of
-       the shared multiply unit (``pxt_fit_mac``). The routed fitter meets
-       the clock (see :doc:`synthesis`, Layout). Slicing the operand to 16
-       bits, or registering the selected operands a cycle ahead, would mend
-       the ideal-clock path and was not done.
-   * - Output read of the width rounds
-     - The fitter's output stage can read an ion about four cycles after
-       its last width-round update, before the width table holds it, so
-       ``pxt_fit_motion`` keeps the last update in a register beside the
-       table and takes that ion's squared widths from there. The register
-       holds one update, which is enough only while solver updates are at
-       least five cycles apart and the reciprocal square root keeps its five
-       stages. ``pxt_fitter_chk`` asserts that such a read takes the register
-       and that every estimate uses the ion's last update (``a_out_bypass``,
-       ``a_out_widths``), so a change of either latency fails the tests that
-       run the width rounds. No proof covers it, and of the fitter bench's
-       motion testcases only ``fit.motion::test_estimate_first_ion_only``
-       was seen to read an ion before its table write. No cover point counts
-       such reads.
-   * - Width table read at the address being written
-     - When the fitter's output stage reads the ion whose last width-round
-       result is written to the width table in that cycle, it reads the
-       table at the address being written, whose data ``pxt_ram_1r1w``
-       leaves undefined. The register beside the table serves that read, so
-       no estimate is wrong, but the RAM checker forbids the access
-       (``a_no_rw_same_addr``) and fails the run. With ``PXT_TB_SEED`` 3 it
-       fails ``top.motion::random_motion_segments`` and
-       ``random_motion_segments_2d`` (two ions a frame, every frame), and
-       with ``PXT_TB_SEED`` 2 ``top.measure::throughput_compact_crystal_2d``
-       (one frame of two fitted ions). The scenes of ``make test`` do not
-       reach it. The read should be left off when the register serves it.
-       That was found after the fitter's layout and proofs and was not
-       changed, because it would need them again.
+     - ``make synth-pxt_fitter`` meets the layout estimate by 1 ps, but its
+       ideal-clock slack is -252 ps, from the slice products to the rounded
+       sum of a multiply unit of the solver (``u_mac.part_q`` to
+       ``prod_q``). None of the four RTL variants tried reached a positive
+       ideal-clock slack. The solver's multiply units now register their
+       operands a cycle ahead of the product, which took the operand select
+       off the path of -226 ps, and multiply 14-bit slices of both
+       operands. Synthesis then trades the time freed for area until the
+       estimate is just met again, and on the chains of full adders that it
+       builds the ideal clock gives each cell about 5% more delay than the
+       estimate does. With the operands registered and only b sliced, the
+       worst path was the slice product, at -313 ps, and slices of a of 20
+       and 27 bits gave -262 and -294 ps. A synthesis run aimed at 92% of
+       the clock, a setting of the synthesis script that ``make
+       synth-pxt_fitter`` does not use, gave +3 ps with an ideal clock and
+       +301 ps by the estimate for 0.3% more area. The routed fitter meets
+       setup at WC by 217.2 ps, where it met it by 12.1 ps before (see
+       :doc:`synthesis`, Layout).
    * - Stray read beats at the calibration fetch
      - A read beat that arrives while an accepted burst still owes beats
        cannot be told from that burst's data, because every read uses ID 0.
@@ -268,23 +251,7 @@ or ``ID::testcase`` for one testcase.
      - No port or register shows when a bank is released, so
        ``top.measure`` reads the frame store's bank status through the
        design hierarchy for its bank margin.
-   * - Fitter estimate mask without a reset
-     - ``estimated_q`` in ``pxt_fitter.sv``, the mask of ions whose species
-       takes the width rounds, is written only when the engine starts a
-       frame and has no reset, so the reset of its population count takes
-       no effect and the count is unknown until the first fitted frame.
-       Nothing reads either before that frame, so no result is wrong. It
-       was found in a reading of the RTL after its layout and was left
-       alone, because a change would need the fitter laid out and proved
-       again.
-   * - Species pass counter of the width rounds
-     - The counter that loads each species' ratio and shift in
-       ``pxt_fit_motion.sv`` is three bits wide and compared with
-       ``MaxSpecies``. It is right for the four species of this design, but
-       with eight species the comparison constant would wrap to 0 and the
-       last species would keep a stale ratio. Its width should come from
-       ``MaxSpecies``. A few widths in ``pxt_fit_motion.sv``,
-       ``pxt_fit_rsqrt.sv`` and ``pxt_fit_out.sv`` are also written as bare
-       numbers, and some step comments there and in
-       ``pxt_track_motion.sv`` are not verb labels. These were left for the
-       same reason.
+   * - Step comments of the track table's motion averages
+     - Some step comments in ``pxt_track_motion.sv`` are not verb labels.
+       The file belongs to the track table and was left alone when the
+       fitter's width rounds were reworked.

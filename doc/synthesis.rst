@@ -143,7 +143,11 @@ Results
 The spare time is that of a build for speed, from the ``clock`` line. Area
 includes the macros. Before the micromotion estimator, ``make synth`` on
 release 1.1 gave 1,008,413 cells for ``pxt_top``, 359,309 for
-``pxt_fitter`` and 138,367 for ``pxt_track``.
+``pxt_fitter`` and 138,367 for ``pxt_track``. The ``pxt_fitter`` row is
+that of the fitter whose multiply units register their operands a cycle
+ahead (see :doc:`fitter`, Solver). Before that change it had 375,665 cells,
+75,798 um² and an ideal-clock slack of -226 ps, and the ``pxt_top`` row
+is still that of the earlier fitter.
 
 .. list-table:: Slow corner (SS, RVT), 3.0 ns clock
    :header-rows: 1
@@ -240,9 +244,9 @@ release 1.1 gave 1,008,413 cells for ``pxt_top``, 359,309 for
      - 8 ``fakeregfile_64x64``
      - ``make synth-pxt_matcher``
    * - ``pxt_fitter``
-     - 375,665
-     - 75,798
-     - -226
+     - 379,159
+     - 76,384
+     - -252
      - 1
      - -
      - marginal
@@ -281,14 +285,15 @@ stronger check, because the router only adds buffers, resizes cells and
 builds the clock tree on the synthesized netlist. Of the five units laid
 out again on this release, the routed netlists of ``pxt_track``,
 ``pxt_result``, ``pxt_regs`` and ``pxt_state`` were proved equal to the
-RTL of this release. The routed fitter was proved equal to the RTL of
-this release with the stages of ``make equiv-pxt_fitter`` as hints (``make
-equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1 EQ_WALL_S=5400``, 866 s on 8
-threads with a peak of 16.5 GB). The hints apply because that run wrote,
-byte for byte, the netlist of ``make synth-pxt_fitter`` that was laid out.
-Its synthesized netlist was proved equal as well (``make
-equiv-pxt_fitter``, 12 minutes, run with ``EQ_WALL_S=4000`` beside other
-jobs). The other seven units keep the checks of release 1.1, where every
+RTL of this release. The routed fitter, laid out after its multiply units
+came to register their operands, was proved equal to its RTL with the
+stages of ``make equiv-pxt_fitter`` as hints (``make
+equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1 EQ_WALL_S=5400``, about 10
+minutes on 8 threads beside other jobs). The hints apply because that run
+wrote, byte for byte, the netlist of ``make synth-pxt_fitter`` that was
+laid out. Its synthesized netlist was proved equal as well (``make
+equiv-pxt_fitter EQ_WALL_S=4000``, 17 minutes of checking beside the
+layout run). The other seven units keep the checks of release 1.1, where every
 routed check ended with a proof, ``pxt_perm`` with hints. Where the
 reference holds constant unknown values, which its findings list, they
 were taken as don't-care.
@@ -439,7 +444,13 @@ The units that the micromotion estimator and the level window changed
 ``pxt_state``) were laid out again on the RTL of this release. The other
 seven, whose own files did not change, keep the layouts of release 1.1,
 marked ``1.1`` in the RTL column. The package they share gained fields
-that these units do not read.
+that these units do not read. The fitter was laid out again after its
+multiply units came to register their operands a cycle ahead. Its worst
+setup path now runs from the window-row input (``match_fit_beat``, with
+the 900 ps budgeted outside the port) to the saturated-pixel marks of the
+width rounds. The layout of the fitter before that change met setup by
+12.1 ps and hold by 7.2 ps, with 439,626 cells on a die of 417.5 x 417.5
+um.
 
 .. list-table:: Unit layouts
    :header-rows: 1
@@ -506,11 +517,11 @@ that these units do not read.
      - 1.1
      - ``make pnr-pxt_matcher``
    * - ``pxt_fitter``
-     - 439,626
+     - 447,944
      - 58
-     - 417.5 x 417.5
-     - +12.1
-     - +7.2
+     - 419.1 x 419.1
+     - +217.2
+     - +13.0
      - 0
      - 0
      - 1.2
@@ -617,10 +628,10 @@ that these units do not read.
      - 3.1 GB
      - ``make pnr-pxt_matcher``
    * - ``pxt_fitter``
-     - 48%
-     - 137
-     - 22:03
-     - 5.4 GB
+     - 49%
+     - 138
+     - 34:34
+     - 5.6 GB
      - ``make pnr-pxt_fitter``
    * - ``pxt_state``
      - 54%
@@ -835,9 +846,9 @@ the permutation unit's used up its 1,800 s with five compare points
 undecided. ``EQ_ROUTED_HINTS=1`` gives the checker the stages of
 ``make equiv-<unit>`` as hints. For both units that run wrote the same
 netlist, byte for byte, as the synthesis that fed the layout, and with its
-hints the check passed in 866 s on 8 threads for the fitter of this
-release and in about 5 minutes on 4 threads for the permutation unit of
-release 1.1.
+hints the check passed in about 10 minutes on 8 threads for the fitter of
+this release and in about 5 minutes on 4 threads for the permutation unit
+of release 1.1.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

@@ -36,7 +36,7 @@ module pxt_track_motion
   logic              [      Stages-1:0]              done_q;
   logic              [      Stages-1:0][IonIdxW-1:0] idx_q;
 
-  // Stage 1: the track's ion and the parameters of its species
+  // Hold the track's ion and its species' parameters (stage 1)
   pxt_motion_est_t                                   est_s1;
   logic                                              present_s1;
   logic                                              on_s1;
@@ -44,7 +44,7 @@ module pxt_track_motion
   logic              [MotionLimitW-1:0]              limit_s1;
   pxt_track_motion_t                                 old_s1;
 
-  // Stage 2: distance of the estimate from the mean
+  // Hold the estimate's distance from the mean (stage 2)
   logic signed       [        GapW-1:0]              diff_x_s2;
   logic signed       [        GapW-1:0]              diff_y_s2;
   logic                                              take_s2;
@@ -55,14 +55,14 @@ module pxt_track_motion
   logic              [LimitTripleW-1:0]              triple_s2;
   pxt_track_motion_t                                 old_s2;
 
-  // Stage 3: new mean and count
+  // Hold the new mean and count (stage 3)
   pxt_track_motion_t                                 avg_s3;
   logic                                              on_s3;
   logic              [ MotionRateW-1:0]              rate_s3;
   logic              [MotionLimitW-1:0]              limit_s3;
   logic              [LimitTripleW-1:0]              triple_s3;
 
-  // Stage 4: sum of the reported averages
+  // Hold the sum of the reported averages (stage 4)
   pxt_track_motion_t                                 avg_s4;
   logic signed       [  MotionSumW-1:0]              sum_s4;
   logic                                              enough_s4;
@@ -70,7 +70,7 @@ module pxt_track_motion
   logic              [MotionLimitW-1:0]              limit_s4;
   logic              [LimitTripleW-1:0]              triple_s4;
 
-  // Stage 5: the alarm
+  // Hold the alarm (stage 5)
   logic                                              rise_s4;
   logic                                              fall_s4;
   pxt_track_motion_t                                 avg_s5;
@@ -88,7 +88,7 @@ module pxt_track_motion
     return MeanW'(GapW'(mean) + (diff >>> shift));
   endfunction
 
-  // Bit length of a count, 0 for none
+  // Give the bit length of a count, 0 for none
   function automatic logic [CountLengthW-1:0] bit_length(logic [MotionCountW-1:0] count);
     logic [CountLengthW-1:0] length;
     length = '0;

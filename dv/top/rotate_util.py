@@ -316,17 +316,15 @@ def check_outside_rotation(tb, records, label="block"):
 
 
 def check_rotation_merges(tb, raised):
-    """Check each merged rotation event against the OR of the payloads it stands for, then show it the latest one.
+    """Check each merged rotation event against the OR of the payloads it stands for.
 
-    A rotation pending register keeps the OR of its payloads, and the shared
-    held-stream rules expect the latest payload of a merged event, so every
-    merged rotation event seen is checked here and then given the payload of
-    the last event of its group. Rotation events are never dropped, so the
+    A rotation pending register keeps the OR of its payloads, which the shared
+    held-stream rules check too. Rotation events are never dropped, so the
     n-th message takes the next max(merged, 1) events raised."""
     mask = 0xFFFFFF << 32
     raised = events_of(raised, KIND_ROTATION)
     cursor = 0
-    for index, event in enumerate(tb.sink.events):
+    for event in tb.sink.events:
         if event >> 60 != KIND_ROTATION:
             continue
         count = max((event >> 56) & 0xF, 1)
@@ -342,7 +340,6 @@ def check_rotation_merges(tb, raised):
                           f"{describe_event(event)}: payload is not the OR {payload >> 32:#x} of the events it merged")
         if count > 1:
             tb.log.info("%s stands for %s", describe_event(event), [describe_event(item) for item in group])
-        tb.sink.events[index] = event & ~mask | group[-1] & mask
 
 
 async def finish_rotating(tb, host, events="sourced"):

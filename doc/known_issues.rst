@@ -291,47 +291,61 @@ or ``ID::testcase`` for one testcase.
    * - Exchanges of three and four species in the rotation study
      - ``make rotate-study`` declares 192 of 500 planted exchanges within
        three frames, against 97 %: 141 of 141 with two species, 51 of 178
-       with three and 0 of 181 with four. Its scores are drawn as the
-       reorder target draws them at 1,000 photons, widened to three and four
-       species. The windows of three species name their own species in
-       93.3 % to 98.9 % of draws and clear the ``ACQUIRE`` margin of 500 in
-       18.6 % to 68.5 %, those of four species in 70.8 % to 95.0 % and 0.0 %
-       to 51.9 %, so few sites are ever confirmed. No exchange-free sequence
+       with three and 0 of 181 with four. The scores at 1,000 photons limit
+       the exchanges of three and four species. They are drawn as the
+       reorder target draws them, widened to three and four species. The
+       windows of three species name their own species in 93.3 % to 98.9 %
+       of draws and clear the ``ACQUIRE`` margin of 500 in 18.6 % to 68.5 %,
+       those of four species in 70.8 % to 95.0 % and 0.0 % to 51.9 %, so
+       few sites are ever confirmed. No exchange-free sequence
        raised a reorder. The search settings were not tuned for more species.
    * - Angle and rate with an off rotation centre
      - Rotating mode fits the angle about the programmed centre. With the
-       centre up to 0.5 pixel off, ``theta`` drifts from the truth by 532.7
-       mrad RMS at 0.5 rad a frame and 226.5 mrad at 2.0 rad over 100
+       centre up to 0.5 pixel off, ``theta`` drifts from the truth by 532.8
+       mrad RMS at 0.5 rad a frame and 226.0 mrad at 2.0 rad over 100
        frames, the tracks turning the other way in the rotating frame, and
        ``ROT_RATE`` meets its target (0.1 % of the step plus 0.0005 rad) on
-       348 of 1,000 sequences (``make rotate-study``). The free-running
+       589 of 999 sequences (``make rotate-study``). The free-running
        float64 version drifts alike, so this is the algorithm's. A dark
-       track stands still while its neighbours turn, and all 108 identity
-       misses and all 4 lost rotations of the study come from dark ions at
+       track stands still while its neighbours turn, and all 105 identity
+       misses and all 5 lost rotations of the study come from dark ions at
        0.5 rad a frame with the centre 0.33 to 0.5 pixel off. The drift
-       falls roughly with the square of the centre error (see
-       :doc:`tracking`, Rotation study). A probe outside the repository that
-       fitted the rotation about the mean of the matched positions removed
-       it on 200 sequences.
+       grows roughly with the square of the centre error. At 0.5 rad a frame
+       on 200 sequences, the RMS of ``theta`` is 8.06, 11.38, 29.34 and
+       107.66 mrad with the centre off by up to 0, 0.05, 0.1 and 0.2 pixel
+       (``python3 dv/scripts/rotate_study.py --sequences 200 --jumps 0
+       --aborts 0 --gain 0x08 --centre-error E``, see :doc:`tracking`,
+       Rotation study). A probe outside the repository fitted the rotation
+       about the mean of the matched positions instead, with four more exact
+       sums (``Sq`` and ``Sm``, the sums of ``q`` and ``m`` per axis) and the
+       centred sums formed as ``n * Sx - Sq x Sm`` without a divide. It
+       removed the drift, with a ``theta`` RMS of 9.5 mrad against 328 mrad
+       on 200 sequences. The block does not have this fit.
    * - Angle of the model against the free-running float64 version
      - At 0 and 0.05 rad a frame the RMS of ``theta`` against the truth is
-       6.71 and 8.61 mrad, where the free-running float64 version of the
+       7.54 and 8.40 mrad, where the free-running float64 version of the
        algorithm gives 2.83 and 4.78 mrad (``make rotate-study``), against
        a target of 5 %. At 0.5 and 2.0 rad the drift of the off centre
-       hides it. With the centre right it is 6.27 against 2.85 mrad over
-       200 sequences and every step (see :doc:`tracking`, Rotation study).
-       A probe outside the repository rounded only the float64 version's
+       hides it. With the centre right the model's ``theta`` strays about
+       2.2 times as far, 6.27 against 2.85 mrad over 200 sequences and
+       every step (``python3 dv/scripts/rotate_study.py --sequences 200
+       --jumps 0 --aborts 0 --gain 0x08 --centre-error 0``). It comes from
+       the track format, which holds the velocity to 1/256 pixel a frame. A
+       probe outside the repository rounded only the float64 version's
        velocity updates to 1/256 pixel a frame, as the track format does,
        and reproduced the drift on two sequences. With four more fraction
        bits it did not. The version fed the model's own state each frame
        meets the target (ratio 1.0000).
    * - Reset value of ``ROT_GAIN``
-     - With the reset value 0x20, ``ROT_RATE`` meets its target on 348 of
-       1,000 sequences of ``make rotate-study``, with 0x08 on 589 of 999
-       (``python3 dv/scripts/rotate_study.py --gain 0x08``), and with the
-       centre right on 145 and 195 of 200. No value meets it on every
-       sequence, because the jitter and the position noise of small
-       crystals reach ``omega``.
+     - The reset value 0x08 was chosen by the rotation study. With it,
+       ``ROT_RATE`` meets its target on 589 of 999 sequences (``make
+       rotate-study``), and with 0x20 on 348 of 1,000 (``python3
+       dv/scripts/rotate_study.py --gain 0x20``). With the centre right
+       0x08 meets it on 195 of 200 and 0x20 on 145 (``python3
+       dv/scripts/rotate_study.py --sequences 200 --jumps 0 --aborts 0
+       --gain G --centre-error 0``). No value meets it on every sequence,
+       because the jitter and the position noise of small crystals reach
+       ``omega``.
    * - Power of the rotation study in CI
      - The CI subset (``dv/model/test_rotate_study.py``) checks the
        sequences against their plan, the measures on planted cases and four

@@ -640,8 +640,8 @@ Rotation study
 ``make rotate-study`` measures the targets of rotating mode on the
 reference model. It feeds synthetic planar crystals to the model's track
 table and permutation search at the track table's input, as the reorder
-target (``make reorder``) is measured at the search alone. It takes 8 to
-10 minutes on two processes, writes its figures and every miss to
+target (``make reorder``) is measured at the search alone. It takes about
+7 minutes on two processes, writes its figures and every miss to
 ``rotate_study/`` in the build folder, and fails when a target is missed.
 ``dv/model/test_rotate_study.py`` checks its mechanics in CI: the
 sequences against their plan, the measures on planted cases and four short
@@ -712,10 +712,10 @@ its ion to the end.
      - Measured
      - Met
    * - Every track keeps its ion on at least 99.9 % of track-frames
-     - 99.997 % (108 of 3,368,090 missed)
+     - 99.997 % (105 of 3,368,090 missed)
      - yes
    * - No rotation lost on at least 99.5 % of sequences
-     - 99.6 % (4 of 1,000 lost)
+     - 99.5 % (5 of 1,000 lost)
      - yes
    * - At most 0.5 % of exchange-free sequences raise a reorder
      - 0 of 500
@@ -725,14 +725,15 @@ its ion to the end.
        three, 0 of 181 with four
      - no
    * - RMS of ``theta`` against the truth within 5 % of float64's
-     - 289.43 mrad. Fed float64 289.43 mrad (ratio 1.0000), free-running
-       float64 289.40 mrad (1.0001). By step, against the free-running
-       version: 6.71 and 2.83 mrad at 0 rad, 8.61 and 4.78 at 0.05 rad,
-       532.74 and 532.88 at 0.5 rad, 226.53 and 226.21 at 2.0 rad
+     - 289.36 mrad. Fed float64 289.36 mrad (ratio 1.0000), free-running
+       float64 289.33 mrad (1.0001). By step, against the free-running
+       version: 7.54 and 2.83 mrad at 0 rad, 8.40 and 4.78 at 0.05 rad,
+       532.79 and 532.71 at 0.5 rad, 226.02 and 226.21 at 2.0 rad
      - fed yes, free no at 0 and 0.05 rad
    * - ``ROT_RATE`` within 0.1 % of the true step plus 0.0005 rad
-     - 348 of 1,000 sequences (125, 138, 13 and 72 of 250 at 0, 0.05, 0.5
-       and 2.0 rad)
+     - 589 of 999 sequences (233 and 242 of 250 at 0 and 0.05 rad, 17 of
+       249 at 0.5 rad, 97 of 250 at 2.0 rad). One sequence lost its rotation
+       in its last frame and has no rate
      - no
    * - ``delta`` times the RMS radius within 1/256 pixel of float64 on at
        least 99.9 % of frames
@@ -773,11 +774,12 @@ mrad with the centre off by up to 0, 0.05, 0.1 and 0.2 pixel, and
 centre to within 0.05 pixel when you read ``ROT_ANGLE`` or ``ROT_RATE`` or
 keep ions dark for long at large rates.
 
-With the centre right, the model's ``theta`` still strays further from the
-truth than the free-running float64 version's, at every step: 6.27 against
-2.85 mrad RMS over the 200 sequences above. In the full study this shows at
-0 and 0.05 rad a frame, where the centre error adds little. The model holds
-its velocities to 1/256 pixel a frame, and the float64 version does not.
+With the centre right, the model's ``theta`` still strays about 2.2 times
+further from the truth than the free-running float64 version's, at every
+step: 6.27 against 2.85 mrad RMS over the 200 sequences above with E 0.
+In the full study this shows at 0 and 0.05 rad a frame, where the centre
+error adds little. The model holds its velocities to 1/256 pixel a frame,
+and the float64 version does not.
 
 Order acquisition and the search need species that the matcher tells apart.
 At 1,000 photons the score windows of two species name their own species
@@ -792,22 +794,24 @@ Choosing the ROT_* values
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
 ``ROT_GAIN`` sets how fast ``omega`` takes up an error of ``ROT_STEP`` and
-how much of each frame's noise reaches it. With the centre right, on the
-first 200 main sequences, ``ROT_RATE`` meets its target on 150, 195, 181
-and 145 sequences with ``ROT_GAIN`` 0x04, 0x08, 0x10 and 0x20. Below 0x08
-an error of 0.022 rad a frame at 2.0 rad is not taken up in 100 frames,
-and above it the jitter and the position noise of small crystals reach
-``omega``. On the full study 0x08 meets the target on 589 of 999
-sequences where the reset value meets it on 348 of 1,000 (233 and 242 of
-250 at 0 and 0.05 rad, against 125 and 138). One sequence lost its
-rotation in its last frame and has no rate. Identity is kept on 99.997 %
-of track-frames, 995 of 1,000 sequences keep their rotation, and the
-exchange, jump and abort figures are those of the reset value
-(``python3 dv/scripts/rotate_study.py --gain 0x08``).
+how much of each frame's noise reaches it. Its reset value 0x08 was chosen
+by this study. With the centre right, on the first 200 main sequences,
+``ROT_RATE`` meets its target on 150, 195, 181 and 145 sequences with
+``ROT_GAIN`` 0x04, 0x08, 0x10 and 0x20 (``python3
+dv/scripts/rotate_study.py --sequences 200 --jumps 0 --aborts 0 --gain G
+--centre-error 0``). Below 0x08 an error of 0.022 rad a frame at 2.0 rad
+is not taken up in 100 frames, and above it the jitter and the position
+noise of small crystals reach ``omega``. On the full study 0x08 meets the
+target on 589 of 999 sequences (``make rotate-study``) and 0x20 on 348 of
+1,000 (``python3 dv/scripts/rotate_study.py --gain 0x20``), 233 and 242
+of 250 at 0 and 0.05 rad against 125 and 138. With 0x20 identity is kept
+on 99.997 % of track-frames (108 missed) and 996 of 1,000 sequences keep
+their rotation, and the exchange, jump and abort figures are those of
+0x08.
 
-The other reset values hold. No accepted frame of the main set has
-``|delta|`` above 61.5 mrad (``ROT_LIMIT`` is 98.2 mrad), and the frame
-that comes closest is one in which a dark ion came back off its track. No
+The other reset values hold. No accepted frame of the main set of ``make
+rotate-study`` has ``|delta|`` above 46.4 mrad (``ROT_LIMIT`` is 98.2 mrad), and the frame
+that comes closest is at 2.0 rad a frame with the centre 0.48 pixel off. No
 accepted frame has a residual above 0.872 px² a track (``ROT_RESIDUAL`` is
 1 px²). That one is at 2.0 rad a frame with the centre 0.5 pixel off, so
 do not lower the limit unless you program the centre closely. Every jump of 0.3 rad is
@@ -816,8 +820,8 @@ tests and 152 on the residual alone, where Kuhn-Munkres gave the outer ions
 their neighbours' tracks and the fitted angle is small. Both tests are
 therefore needed. With ``ROT_COAST`` 3 every loss is declared in the third
 rejected frame, one frame inside what the targets allow. The main set
-rejects 16 frames, all in sequences whose dark ions came back off their
-tracks. The study does not exercise ``ROT_MIN``, because it never darkens
+rejects 15 frames, three in each of the five sequences that lost their
+rotation. The study does not exercise ``ROT_MIN``, because it never darkens
 more than a quarter of the ions of a crystal.
 
 State discriminator interface

@@ -7,9 +7,10 @@ BEAT_SOF, BEAT_ITEM, BEAT_EOF = 0, 1, 2
 # Packed struct fields, most significant first, with their widths
 STATUS_FIELDS = [("reserved", 1), ("tracks_cleared", 1), ("ion_overflow", 1),
                  ("cand_overflow", 1), ("cal_error", 1), ("aborted", 1)]
-CFG_FIELDS = [("mode", 1), ("ion_count", 7), ("species_count", 3), ("tmpl_size", 16),
+CFG_FIELDS = [("mode", 2), ("ion_count", 7), ("species_count", 3), ("tmpl_size", 16),
               ("psf_width", 32), ("fit_iters", 3), ("win_x0", 16), ("win_y0", 16),
-              ("win_width", 10), ("win_height", 8), ("tmpl_set", 1)]
+              ("win_width", 10), ("win_height", 8), ("tmpl_set", 1), ("rot_center_x", 24),
+              ("rot_center_y", 24), ("rot_step", 24)]
 CTX_FIELDS = [("frame_num", 32), ("bank", 1), ("cfg", sum(w for _, w in CFG_FIELDS)),
               ("status", len(STATUS_FIELDS))]
 CTX_BITS = sum(w for _, w in CTX_FIELDS)

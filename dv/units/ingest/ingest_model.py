@@ -23,7 +23,7 @@ SAT_LOW = 0x8000
 
 # pxt_cfg_t fields, most significant first, with their widths
 CFG_FIELDS = [
-    ("mode", 1),
+    ("mode", 2),
     ("ion_count", 7),
     ("species_count", 3),
     ("tmpl_size", 16),
@@ -34,6 +34,9 @@ CFG_FIELDS = [
     ("win_width", 10),
     ("win_height", 8),
     ("tmpl_set", 1),
+    ("rot_center_x", 24),
+    ("rot_center_y", 24),
+    ("rot_step", 24),
 ]
 CFG_BITS = sum(w for _, w in CFG_FIELDS)
 

@@ -52,9 +52,10 @@ MAX_TMPL = 9
 
 STATUS = Packed(("crowded", 1), ("tracks_cleared", 1), ("ion_overflow", 1),
                 ("cand_overflow", 1), ("cal_error", 1), ("aborted", 1))
-CFG = Packed(("mode", 1), ("ion_count", 7), ("species_count", 3), ("tmpl_size", 16),
+CFG = Packed(("mode", 2), ("ion_count", 7), ("species_count", 3), ("tmpl_size", 16),
              ("psf_width", 32), ("fit_iters", 3), ("win_x0", 16), ("win_y0", 16),
-             ("win_width", 10), ("win_height", 8), ("tmpl_set", 1))
+             ("win_width", 10), ("win_height", 8), ("tmpl_set", 1), ("rot_center_x", 24),
+             ("rot_center_y", 24), ("rot_step", 24))
 CTX = Packed(("frame_num", 32), ("bank", 1), ("cfg", CFG.width), ("status", STATUS.width))
 CAND = Packed(("x", 9), ("y", 7), ("peak", 24), ("background", 16))
 CAND_BEAT = Packed(("kind", 2), ("ctx", CTX.width), ("cand", CAND.width))

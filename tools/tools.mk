@@ -249,7 +249,7 @@ gate_netlist  = $(if $(filter synth,$(GATE_NETLIST)),$(abspath $(SYN_DIR)/pxt_to
 # it ends, and the last call gives the verdict of the whole run. The loop is
 # marked recursive so that --output-sync shows each verdict when it comes,
 # which also means that make -n runs it.
-GATE_ROWS    ?= gate.top.reset gate.top.linear gate.top.2d
+GATE_ROWS    ?= gate.top.reset gate.top.linear gate.top.2d gate.top.rotate
 
 gate-sim:
 	@echo "== gate-level simulation of the $(GATE_NETLIST) netlist of pxt_top"

@@ -9,6 +9,7 @@ from cocotb.triggers import FallingEdge, Timer
 import env.tb
 import pxt_model as pm
 from env.motion import motion_entries, motion_registers
+from env.regs import REGS
 from env.tb import CLOCK_NS, PxtTb, seed_from_env
 from test_top_clean import run_chain
 
@@ -32,6 +33,10 @@ CHECK_CYCLES = 32
 # Two width rounds and a short average, so that the netlist's width rounds,
 # averages and motion words are compared with the model as well
 WIDTH_ROUNDS = motion_registers(rounds=2, rate=1, limit=0.4)
+
+# Rotating mode about the middle of a 64x16 window, so that the netlist's
+# turns, sums and CORDIC runs are compared with the model as well
+ROTATING = WIDTH_ROUNDS + ((REGS.SH_ROT_CENTER_X, 32 << 8), (REGS.SH_ROT_CENTER_Y, 8 << 8))
 
 
 class ReplayedIons:
@@ -150,3 +155,16 @@ async def assignment_2d_64x16(dut):
     tb = await run_chain(dut, seed_from_env(1603), 64, 16, 3, 2, mode=1, extra=WIDTH_ROUNDS)
     check_estimates(tb)
     record(tb, "assignment_2d_64x16")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def rotating_chain_64x16(dut):
+    """Rotating mode: three 64x16 frames with 3 ions and two width rounds, records against the model"""
+    prepare(dut, "rotating_chain_64x16")
+    tb = await run_chain(dut, seed_from_env(1604), 64, 16, 3, 3, mode=2, extra=ROTATING)
+    check_estimates(tb)
+    words = [words for _, _, words in tb.model.records()]
+    rotating = sum(1 for record in words if record[0] >> 56 & 3 == 2 and record[-1] >> 48 & 0x3F)
+    tb.log.info("%d of %d records carry rotating-mode status bits", rotating, len(words))
+    assert rotating == len(words), "a record of the rotating run has no rotation status"
+    record(tb, "rotating_chain_64x16")

@@ -9,8 +9,9 @@ register file. Its own checks (``dv/model/test_model.py`` and the other
 ``test_*.py`` files beside it) compare it with independent implementations:
 SciPy filters for the detector, a brute-force search of order-preserving
 matchings for the assignment, direct formulas for the conversion and the
-PSF integral, and pixel loops and brute-force level sweeps for the state
-discriminator. The synthetic frames
+PSF integral, pixel loops and brute-force level sweeps for the state
+discriminator, and a float64 version of the rotating-frame steps
+(``dv/model/rot_float.py``). The synthetic frames
 (``dv/model/frames.py``) are made with NumPy at fixed named seeds: Gaussian
 PSF width 1.2 to 2.0 pixels, 500 to 5,000 photons per ion and Poisson
 background of 2 to 20 photons per pixel. The PSF is integrated over each
@@ -25,8 +26,14 @@ in frame order, no bank written while any of its three readers holds it, a
 watermark that never goes back, a partial, order-preserving matching in
 every assignment, at most two frames in the state discriminator, a state
 report only for the last complete frame, and record words that the
-discriminator changes only in their state bits. A failed assertion fails
-the run.
+discriminator changes only in their state bits. For rotating mode they
+carry the lock rule (``pxt_track_rotate_chk``): a loss exactly on the
+``ROT_COAST``-th rejected frame in a row, at most one outcome a frame, one
+lost event for every loss and a locked event on the first accepted frame
+after a clear. They also carry the run, latency and hold rules of the
+CORDIC, the turn pipeline and the sums (``pxt_track_rot_chk``), and the
+rotation words, events and held match beats of the track table
+(``pxt_track_chk``). A failed assertion fails the run.
 
 Running the tests
 -----------------
@@ -40,9 +47,10 @@ a simulator error, a time-out or a test module that no row runs is a
 failure. ``make test-ID`` runs one row. ``PXT_SEED`` changes the simulator
 seed, which is 1 by default, and every test draws its stimulus from fixed
 named seeds of its own. The state rows (``state.*`` and ``top.state_*``),
-``fit.neighbours``, ``fit.review``, ``fit.motion``, ``fit.motion_review``
-and ``top.measure_dense`` move those seeds with ``PXT_SEED`` and keep
-their stimulus at seed 1. A failing test that is listed in
+``fit.neighbours``, ``fit.review``, ``fit.motion``, ``fit.motion_review``,
+``top.measure_dense``, ``track.rot_arith``, ``top.rotate`` and
+``top.rotate_events`` move those seeds with ``PXT_SEED`` and keep their
+stimulus at seed 1. A failing test that is listed in
 :doc:`known_issues` is counted as skipped and printed as ``XFAIL``.
 
 Unit tests
@@ -119,6 +127,25 @@ compares with and every testcase. The rows are these:
        held at 255 with averages worked from the specification in the test,
        the estimator switched off and on, coasting, refused estimates, mode
        and ion-count clears, and a random run in both modes
+   * - ``track.rotate``
+     - Rotating mode against the bench model: crystals turning 0, 0.05, 0.5
+       and 2.0 rad a frame, ``ROT_STEP`` off the true step, changed with
+       and without the crystal, over an aborted and on a rejected frame, a
+       dark ion coasting 20 frames under a rate error, too few tracks
+       (``ROT_MIN`` and the half rule) with ``ROT_COAST`` 1 after a clear,
+       a rejected frame, a lasting jump that is lost, runs of rejected
+       frames broken by accepted and coasted ones, each test of the lock
+       rule failing alone at its boundary, frame-number gaps up to
+       ``2^24 + 3`` and over the wrap, 64 tracks about 2,005 pixels from
+       the centre, ``theta`` wrapping both ways, and backpressure on every
+       output
+   * - ``track.rot_arith``
+     - The CORDIC, the turn pipeline and the sums with the residual test
+       alone, bit for bit against the arithmetic of the Track table
+       chapter: every vector length from 1 to 56 bits, the quarter turns,
+       2,000 turns one a cycle and with gaps, the sums at their widest
+       over 64 sites, the residual clamp and its test at equality, and a
+       clear with terms in flight
    * - ``assign.dp``
      - The dynamic program against a reference recurrence and a brute-force
        search, corner sizes 0 to 64, forbidden entries, and the cycle bound
@@ -140,19 +167,30 @@ compares with and every testcase. The rows are these:
        place of a series among the events and order reports of its cycle,
        and a random mix with every source under backpressure
    * - ``result.motion``
-     - Records of 64 ions (196 words, 13 bursts) under backpressure, with a
+     - Records of 64 ions (198 words, 13 bursts) under backpressure, with a
        write error on a last burst and a full ring, motion events through a
        full queue and a held stream with merged counts up to 15, and their
        order among the other kinds in one cycle and in the pending registers
+   * - ``result.rotation``
+     - Rotation events beside ion-lost, motion and error events on a held,
+       slow and free stream, merged in a pending register of their own with
+       a count saturating at 15, their place among the events of one
+       cycle, all six pending registers occupied at once, and the two
+       rotation words of records of 1, 5 and 64 ions at words ``4 + 3N``
+       and ``5 + 3N`` of their slots
    * - ``regs``
      - Reset values, every register including the ``STATE_*`` registers and
        the per-species limits of ``TRACK_COAST``, refusals (an aperture
        other than 1, 3, 5, 7 or 9, a band with ``LO`` above ``HI``),
        interrupt, counters including ``CNT_STATE_DROPPED``, commit capture
        including the same-cycle cases, APB in and after reset, the
-       ``MOTION_*`` registers with their refused values, and the level
+       ``MOTION_*`` registers with their refused values, the level
        window with wait states, a refused write and a read in the first
-       cycle after reset
+       cycle after reset, and the ``ROT_*`` registers: ``MODE`` 2 through a
+       commit, the centre and step in the shadow set, ``ROT_ANGLE`` and
+       ``ROT_RATE`` read from values that the bench drives in place of the
+       track table, ``MODE`` 3, ``ROT_MIN`` and ``ROT_COAST`` refused, and
+       the three rotation counters
    * - ``regs.same_cycle``
      - ``ENABLE`` and ``RING_TAIL`` at their outputs in the cycle after the
        access phase, and register, template and level window accesses
@@ -218,7 +256,8 @@ compares with and every testcase. The rows are these:
        flagged pixels and windows cut by the frame window, enabled and
        disabled species in one frame, baselines and the top of Q5.9, and
        positions, flags and scores bit-identical to the same frames
-       without width rounds
+       without width rounds, and frames whose last estimated ion is read by
+       the output in the cycle of its width-table write
    * - ``fit.rsqrt``
      - The reciprocal square root of the width rounds alone, compared bit
        for bit with a reference written from the fitter chapter: every code
@@ -227,6 +266,10 @@ compares with and every testcase. The rows are these:
        reset
    * - ``fit.rsqrt_tag``
      - The random and reset testcases of ``fit.rsqrt`` with a 7-bit tag
+   * - ``fit.mac``
+     - One multiply unit of the solver alone, against the unit of the
+       fitter chapter: 9,000 products of full-range operands, near the
+       slice edges and at the extremes, issued back to back and with gaps
    * - ``fit.motion_review``
      - ``MOTION_CTRL`` changed while the frame before is fitted (``ROUNDS``
        of 3 used as 2), an aborted frame with and without backpressure,
@@ -254,9 +297,12 @@ compares with and every testcase. The rows are these:
        a frame store and a track table in the bench: random tracks,
        apertures, parameters, window moves and aborts over 40 frames, every
        species enabled with up to 64 tracks, every word of the level window
-       read after each frame and at random while frames run, and records of
-       ``4 + 2N + N`` words whose motion words, of any bit pattern, must
-       leave unchanged in place
+       read after each frame and at random while frames run, records of
+       ``6 + 3N`` words whose motion and rotation words, of any bit
+       pattern, must leave unchanged in place, and rotating frames whose job
+       is not from the frame before, which must read nothing and report no
+       track discriminated, beside the same frames in 2D mode, which must
+       be discriminated
    * - ``state.cov``
      - Aperture sums at and past the 20-bit count and record field limits,
        with saturated pixels, and jobs of 59 to 64 sites that send report
@@ -309,7 +355,7 @@ lists every testcase.
        ``tready`` high throughout
    * - ``top.regs``
      - Register access at the top level, the ``STATE_*`` registers, the
-       ``MOTION_*`` reset values, and ``VERSION`` read as release 1.2
+       ``MOTION_*`` reset values, and ``VERSION`` read as release 1.3
    * - ``top.random``
      - Constrained-random regression over many frames with malformed frames,
        commits, and random backpressure on every port
@@ -349,9 +395,12 @@ lists every testcase.
        staggered rows, and the 64-ion throughput on back-to-back 512x64
        frames in 2D mode, for a 4x16 crystal and a compact crystal at two
        widths, all with four position and two width rounds and every
-       species estimated, and the margin by which a frame's bank is free
-       before the frame after next needs it, read from the frame store's
-       bank status inside the design
+       species estimated, the same throughput for a 64-ion disc at 6.5
+       pixels in rotating mode turning 0.3 rad a frame, whose every frame
+       after the first must run the whole angle estimate in the model, and
+       the margin by which a frame's bank is free before the frame after
+       next needs it, read from the frame store's bank status inside the
+       design
    * - ``top.measure_dense``
      - The 64-ion throughput on back-to-back 512x64 frames in 2D mode for
        the densest 8 x 8 crystal that the detector resolves in full (6.5
@@ -390,8 +439,8 @@ lists every testcase.
        each followed by an access in the first cycle
    * - ``top.gate_random``
      - The short runs of the gate-level test (control outputs known after
-       reset, a linear and a 2D run of 64x16 frames) on the RTL with every
-       flop starting from a random value
+       reset, a linear, a 2D and a rotating run of 64x16 frames) on the RTL
+       with every flop starting from a random value
    * - ``top.state_scenes``
      - State discrimination of ions on the window edges with clipped 9x9
        apertures, of an ion that saturates the camera whenever it is bright
@@ -436,6 +485,22 @@ lists every testcase.
        one behind an ion-lost event in its pending register, against the
        model's queue on the same schedule with ``CNT_STATE_DROPPED`` and
        ``CNT_EVENTS_DROPPED``, and the level window after every frame
+   * - ``top.rotate``
+     - Rotating mode against the model: acquisition, lock and a planted
+       exchange of two species at 0.5 rad a frame with ``ROT_STEP`` off, an
+       aborted frame at 2.0 rad a frame with discrimination on (``k`` = 2
+       and the next frame undiscriminated), a dark readout of most ions at
+       step 0 that coasts and loses nothing, a jump of 0.35 rad that is
+       rejected three times, lost and locked again, ``ROT_STEP`` and the
+       centre committed between frames with ``ROT_ANGLE`` read back to back,
+       window moves with discrimination on, and mode changes between
+       linear, rotating and 2D frames
+   * - ``top.rotate_events``
+     - Rotation events merged on a held stream while the rotation is lost
+       and locked again five times with ``ROT_COAST`` 1, two losses under
+       random and long holds with discrimination on, and a reset during the
+       vectoring run of an angle estimate followed by a ``ROT_ANGLE`` read
+       and a pixel in the first cycle
 
 ``top.state_track`` and ``top.state_track_changes`` also replay the model
 without the reorder restart or with the aborted frames' level updates, and
@@ -808,8 +873,44 @@ is proved. The job and its log are in ``build/mutants/<id>-eqy/``.
      - 2
      - 0
      - 0
+   * - ``rotate`` (4, 4)
+     - 8
+     - 2
+     - 6
+     - 0
+     - 0
+   * - ``rotate_sums`` (1, 1)
+     - 2
+     - 1
+     - 1
+     - 0
+     - 0
+   * - ``rotate_timing`` (1, 0)
+     - 1
+     - 0
+     - 1
+     - 0
+     - 0
+   * - ``rotate_rate`` (0, 1)
+     - 1
+     - 0
+     - 1
+     - 0
+     - 0
+   * - ``fit_mends`` (5, 5)
+     - 10
+     - 0
+     - 9
+     - 0
+     - 1
+   * - by hand, the mended fitter defects put back (3, 0)
+     - 3
+     - 0
+     - 3
+     - 0
+     - 0
 
-The table holds 49 rows: 47 killed and two waived as equivalent, each
+The table holds 71 rows: 68 killed and three waived as equivalent, each
 proved by eqy. The main-path row ``m08`` left
 the table when a bug fix rewrote its line. The fitter row ``m29`` inverted
 the condition of an elaboration-time width check, so its copy did not
@@ -885,6 +986,49 @@ compare of the solver's update from 27 to 25 bits, which still holds it
 (649 partitions proved on the update stage as it now stands). ``m25`` made the checkers fire and then ran past
 its time limit, which counts as a kill.
 
+The draws made for rotating mode and for the mended fitter take only the lines
+that their change added or touched, given by the commit before the change or
+by line ranges, and such a draw is refused when a row already lies on one of
+those lines. The ``rotate`` draw takes its lines from the rotation controller,
+turn passes, sums, CORDIC and turn pipeline of the track table and from the
+lines that rotating mode changed in ``pxt_track.sv`` and in the cost, update,
+merge, record and state job units. ``m57`` and ``m59`` left the table when the
+products and sums of the turn pipeline and the sums were split into registered
+stages for timing, which removed their lines. The ``rotate_sums`` draw then
+took one control and one data line from the staged sums (``m62`` and ``m63``),
+and ``m63`` left when the sums' products were split once more. The
+``rotate_timing`` draw takes the CORDIC lines changed for its two-cycle
+iteration. It asks for one control and one data line, but none of those lines
+is data path, so it gave ``m65`` alone. The ``rotate_rate`` draw took one data
+line of the rate product split into two halves (``m64``). ``track.rotate``
+kills ``m54`` to ``m56``, ``m58``, ``m60`` to ``m62``, ``m64`` and ``m65``.
+Rows ``m54``, ``m55``, ``m58``, ``m60``, ``m61`` and ``m62`` were followed to
+the lines their statements moved to, as were ``m02``, ``m06``, ``m12`` and
+``m14`` in the track table, ``m35`` in the register counters and ``m42`` and
+``m43`` in the state discriminator.
+
+The ``fit_mends`` draw takes 5 control and 5 data lines from the fitter lines
+that the width-table access served by the pending updates, the reset of the
+estimate mask, the species pass and the registered operands of the solver's
+multiply units changed. ``fit.motion`` kills ``m66``, ``m67``, ``m71``,
+``m73`` and ``m75``, ``fit.unit`` kills ``m68``, and ``fit.mac`` kills
+``m69``, ``m70`` and ``m72``. ``m74`` casts the slices of the multiply unit's
+first operand two bits narrower. The top slice then takes its sign from bit 40
+instead of bit 41 of the operand sign-extended to 42 bits, and both bits are
+the operand's sign, so eqy proved the row equivalent (1,840 partitions, as its
+note records). Three rows, ``m76`` to ``m78``, were written by hand and put
+back the defects that the mends removed: an output read of the width table
+even when a pending update serves it, so that it can read the address being
+written (``m76``), pending updates that stop one cycle short of the table
+write (``m77``), and an estimate mask without a reset (``m78``). Their
+operator is ``defect``, outside the list above, because each restores the old
+RTL instead of applying one operator. ``fit.motion`` kills all three. The
+fitter rows were drawn as ``m54`` to ``m66`` beside the rotating-mode rows and
+numbered ``m66`` to ``m78`` when both were merged, so the note of ``m74``
+still names its proof as ``mutants.py prove m62``. The statuses of these rows
+come from runs made when each row was drawn, and no complete ``make mutants``
+of all 71 rows is recorded on the merged tree.
+
 Two rows survived at some point and got a new test. ``m14`` set the high
 saturation value of a track position to zero, because no unit test drove a
 track past the 20-bit range, and ``track.mutants`` now drives one track to
@@ -934,7 +1078,11 @@ outputs of a cut block, or a cut register, a free value in every cycle. The
 calibration fetch cuts its row reader, the matcher's window load cuts its
 candidate table, and the fitter cuts its column-factor unit (with the
 neighbour mask inside it), row pipeline and solver, which it reads as black
-boxes. The
+boxes. The rotation controller (``pxt_track_rotate``) is proved with a
+CORDIC and sums whose results are free (``dv/formal/pxt_track_cordic_free.sv``
+and ``pxt_track_rot_sums_free.sv``). They keep the ports of the RTL units,
+and each run or sum ends after any number of cycles with any value, so the
+proof holds whatever the arithmetic gives. The
 Kuhn-Munkres solver is proved at two and four ions. Its package constants
 come from ``dv/formal/pxt_pkg_km_small.sv`` and its argmin tree, which needs
 16 inputs or more, from a behavioural model with the same latency and tie
@@ -1002,17 +1150,23 @@ reads disagree and the proof fails on a trace that cannot happen.
    * - ``pxt_result_events_prove``
      - Full size
      - abc pdr
-     - Full proof, passed in 92.5 s
+     - Full proof, passed in 92.5 s, and in 93 s with the rotation event's
+       pending register (see below)
    * - ``pxt_fitter_prove``
      - Full size, fit computation cut, RAM read data free
      - smtbmc (yices), k-induction of depth 4
      - Full proof, passed in 2.1 s
+   * - ``pxt_track_rotate_prove``
+     - Full size, CORDIC and sums free
+     - abc pdr
+     - Full proof, passed in 466 s (see below)
    * - ``*_cover``
      - As the proof of the same unit
      - smtbmc (yices), bounded
      - Every cover reached within 12 (skid), 16 (FIFO), 20 (frame store), 24
        (Kuhn-Munkres), 30 (result writer, permutation events, event queue),
-       40 (calibration fetch, fitter) and 50 (matcher window load) cycles
+       40 (calibration fetch, fitter), 48 (rotation controller, in 235 s, see
+       below) and 50 (matcher window load) cycles
 
 The cover runs show that the assumptions leave the interesting cases
 reachable: a full buffer, a beat that waited behind a full one, a freed and
@@ -1022,11 +1176,19 @@ a bank that only the state port still holds, and a state report series
 taken beside an order report. The other units reach eight bursts outstanding, a 16-beat
 burst and one that ends at a page boundary, a four-ion job with every site
 matched and one with an ion on another site, a reorder held while a report
-waits, a pending event that drains while the result stream is held, both
-fitter halves full and a frame that waited behind another. The matcher
+waits, a pending event that drains while the result stream is held, a
+merged rotation event that drains while the ion-lost register is occupied,
+both fitter halves full, a frame that waited behind another, a rotation
+lost on the second rejected frame of a run, a coasted frame inside a run
+and a locked event. The matcher
 covers reach only two held windows and a load that starts beside one,
 because four held windows need more than 70 cycles, beyond the time of a
 cover run.
+
+Rotating mode added ``pxt_track_rotate_prove`` and its cover task, and the
+event queue proof now follows rotation events into a sixth pending register.
+Their times in the table come from runs made after the complete run above.
+``make formal`` now runs 36 proofs, and no complete run of all 36 is recorded.
 
 .. list-table::
    :header-rows: 1
@@ -1089,7 +1251,19 @@ cover run.
        ``m_axis_res_tready`` is held low or not, with the events of a state
        report series taken in the same cycle counted ahead of it. Apart from
        state report series, which the proof does not follow, only frame-done
-       events are dropped, and the queue never holds more than eight.
+       events are dropped, and the queue never holds more than eight. The
+       rotation event has a pending register of its own, the sixth.
+   * - ``pxt_track_rotate``
+     - A loss comes exactly on a rejected frame that brings the run of
+       rejected frames to ``ROT_COAST``, and only on a rejected frame. An
+       accepted or acquiring frame ends the run, and a coasted frame
+       neither counts nor ends it. A frame has at most one outcome
+       (coasted or rejected), an acquiring frame none. Every rotation event
+       is well formed, with either the locked or the lost payload, and a
+       frame sends at most one of each. Every loss sends its lost event
+       within its frame and no lost event comes without a loss, and a
+       locked event comes exactly on the first accepted frame after a
+       clear.
    * - ``pxt_fitter``
      - The engine works only on a full window half and the input side writes
        only the half it fills. With both halves full the input waits on the
@@ -1153,6 +1327,10 @@ The environment is restricted by these assumptions:
 * Fitter solver queue: no two systems within five cycles, which
   ``pxt_cover_fit_rows`` proves and ``pxt_fitter_chk`` asserts
   (``a_sys_spacing``).
+* Rotation controller: one frame at a time, a frame starting only after
+  the output pass of the one before has ended, one output pass a frame,
+  started after the frame's start, and live ``ROT_*`` values that stay
+  unchanged while a frame is in flight.
 
 The following is not proved, and only simulation checks it:
 
@@ -1168,14 +1346,25 @@ The following is not proved, and only simulation checks it:
 * The merge counts and payloads of the event queue of ``pxt_result``, and
   the order of events against each other. The proof follows one event
   through the queue, so it shows that none is lost and that each leaves in
-  its turn, but not what a merged message holds.
+  its turn, but not what a merged message holds, such as the OR of the
+  payloads that a merged rotation event carries. ``result.rotation`` and
+  the top-level environment check that OR.
 * The state report series in the event queue: the rule that takes a series
   whole or drops it whole, the drop count and the events of a taken series.
   ``pxt_result_chk`` asserts them (``a_series_rule``, ``a_series_counted``,
   ``a_series_queued``, ``a_series_beat``).
 * The state discriminator, which has no proof. ``pxt_state_chk`` asserts its
   handshakes, frames in flight, releases, reports and record words in every
-  test that builds it.
+  test that builds it, and that a rotating frame whose job is not from the
+  frame before it reads no pixel and reports no track discriminated
+  (``a_stale_no_read``, ``a_stale_report``).
+* The arithmetic of rotating mode, which the proof of the rotation
+  controller leaves free: the CORDIC, the turns, the sums and the residual
+  test, and with them ``theta``, ``omega``, ``delta`` and which outcome the
+  lock rule gives a frame. ``track.rot_arith`` compares the units bit for
+  bit with the model, ``pxt_track_rot_chk`` asserts their run, latency and
+  hold rules wherever they are built, and ``track.rotate`` and the
+  top-level rows compare every rotation word with the model.
 * The neighbour store of the fitter, which lies in the cut blocks.
   ``pxt_fitter_chk`` asserts that the row pipeline reads only sets that it
   has taken and that the column-factor unit writes only sets that the
@@ -1194,14 +1383,17 @@ The following is not proved, and only simulation checks it:
   ``pxt_fitter_chk`` and ``pxt_track_chk`` assert that none of them is
   offered a push that it refuses (``a_out_push``, ``a_perm_site_push``,
   ``a_state_site_push``, ``a_rec_push``).
-* The schedule that keeps the ion-lost and motion events of the track table
-  apart. Both share its event output, and ``pxt_track_chk`` asserts that
-  they never come in one cycle (``a_events_apart``).
+* The schedule that keeps the rotation, ion-lost and motion events of the
+  track table apart. They share its event output, and ``pxt_track_chk``
+  asserts that no two of them come in one cycle (``a_events_apart``).
 * The width table of the fitter. ``pxt_fitter_chk`` asserts that the species
-  pass never meets a width-round update (``a_species_pass``), and that an
-  output read of an ion whose table write is still pending takes the
-  register that keeps the last update, so that every estimate uses the
-  ion's last update (``a_out_bypass``, ``a_out_widths``).
+  pass never meets a width-round update (``a_species_pass``), that an
+  output read of an ion whose table write is still to come takes its
+  squared widths from the pending updates, so that every estimate uses the
+  ion's last update (``a_out_bypass``, ``a_out_widths``), that every table
+  write comes ``RsqrtStages`` cycles after its update
+  (``a_width_write_latency``), and that the estimate mask and its count are
+  known from reset (``a_estimated_known``).
 * A read beat that arrives while an accepted burst still owes beats. The
   fetch cannot tell it from that burst's data, because every read uses ID 0.
   Beats that no accepted burst owes are proved never taken.
@@ -1243,7 +1435,10 @@ with one fault in its RTL and the row cut to the testcases given here:
 Of the testcases of ``fit.motion`` and ``fit.motion_review``, only
 ``fit.motion::test_estimate_first_ion_only`` read an ion before its
 width-table write in that run, so it is the one that exercises
-``a_out_bypass``.
+``a_out_bypass``. ``fit.motion::test_estimate_read_at_table_write`` was
+added since. Its every frame reads its last estimated ion in the cycle of
+that ion's width-table write, and the testcase fails unless it counts one
+such read a frame.
 
 Coverage
 --------
@@ -1585,10 +1780,6 @@ micromotion points the column gives the rows that hit them there.
      - ``pxt_result_cov``
      - A motion event merged into its pending register
      - ``result.motion``
-   * - ``c_record_196_words``
-     - ``pxt_result_cov``
-     - A record of 64 ions with its motion section, 196 words
-     - ``result.motion``
 
 In the complete run ``c_window_wait`` and ``c_window_during_update`` were
 hit by ``state.unit`` and ``top.state_levels``, the zig-zag point by
@@ -1631,9 +1822,87 @@ are scored, as ``match.fifos`` shows. No result is lost, because a load
 starts only while fewer than four windows are held, so at most four results
 wait (``a_result_fifo_room``).
 
-The figures below come from ``make coverage`` on the RTL of this release,
-with all 91 rows of the tree and every testcase passing (434). The tree
-was that before ``top.motion::clip_before_singular_last_round``,
+Rotating mode and the mended fitter added the points below, and
+``c_record_198_words`` took the place of ``c_record_196_words``, which the
+complete run below hit with ``result.motion``. The last column names the
+rows written to reach each point. No ``make coverage`` run on this RTL is
+recorded, so which rows hit them is not measured.
+
+.. list-table:: Cover points added with rotating mode and the mended fitter
+   :header-rows: 1
+   :widths: 28 20 34 18
+
+   * - Point
+     - Module
+     - Case
+     - Aimed at by
+   * - ``c_rot_accepted``, ``c_rot_coasted``, ``c_rot_rejected``,
+       ``c_rot_lost``, ``c_rot_locked``, ``c_rot_acquired``
+     - ``pxt_track_cov``
+     - An accepted, a coasted, a rejected and a lost frame, a locked event
+       and an acquiring frame
+     - ``track.rotate``, ``top.rotate``
+   * - ``c_rot_coast_count``, ``c_rot_coast_half``
+     - ``pxt_track_cov``
+     - A frame that coasts on ``ROT_MIN`` alone, and one that coasts on the
+       half rule alone
+     - ``track.rotate``
+   * - ``c_rot_reject_limit``, ``c_rot_reject_residual``
+     - ``pxt_track_cov``
+     - A frame rejected on ``|delta|`` alone, and one on the residual alone
+     - ``track.rotate`` (``test_lock_tests_alone``)
+   * - ``c_rot_k_gap``
+     - ``pxt_track_cov``
+     - A prediction over a frame gap (``k`` > 1)
+     - ``track.rotate``, ``top.rotate``
+   * - ``c_rot_step_change``
+     - ``pxt_track_cov``
+     - A change of ``ROT_STEP`` on a frame that keeps its tracks
+     - ``track.rotate``, ``top.rotate``
+   * - ``c_rot_rejected_record``
+     - ``pxt_track_cov``
+     - The record of a rejected frame
+     - ``track.rotate``, ``top.rotate``
+   * - ``c_rot_64_sites``
+     - ``pxt_track_cov``
+     - A rotating frame that starts with 64 tracks held
+     - ``track.rotate``, ``top.measure``
+   * - ``c_rot_wrap_up``, ``c_rot_wrap_down``
+     - ``pxt_track_cov``
+     - ``ROT_ANGLE`` wrapping through a whole turn, upwards and downwards
+       (angle wrap)
+     - ``track.rotate``
+   * - ``c_lost_at_coast_three``, ``c_coasted_between_rejects``
+     - ``pxt_track_rotate_chk``
+     - A loss with ``ROT_COAST`` 3, and a coasted frame inside a run of
+       rejected frames
+     - ``track.rotate``, ``top.rotate``
+   * - ``c_rotation_merged``, ``c_rotation_beside_lost``
+     - ``pxt_result_cov``
+     - A rotation event merged into its occupied pending register, and the
+       rotation register occupied while the ion-lost one is
+     - ``result.rotation``, ``top.rotate_events``
+   * - ``c_record_198_words``
+     - ``pxt_result_cov``
+     - A record of 64 ions with its motion section and rotation words, 198
+       words, taken whole
+     - ``result.motion``, ``result.rotation``, ``top.clean``,
+       ``top.measure``
+   * - ``c_rotating_stale``
+     - ``pxt_state_cov``
+     - A track of a rotating frame whose job is not from the frame before
+       it, left undiscriminated
+     - ``state.unit``, ``top.rotate``
+   * - ``c_out_bypass``, ``c_out_bypass_write``
+     - ``pxt_fitter_cov``
+     - An output read served by the pending width updates, and one in the
+       cycle of the width-table write
+     - ``fit.motion``
+
+The figures below come from ``make coverage`` on the RTL of release 1.2,
+before rotating mode and the mended fitter, with all 91 rows of the tree and
+every testcase passing (434). The tree was that before
+``top.motion::clip_before_singular_last_round``,
 ``top.state_levels::reads_meet_reorder`` and
 ``top.state_levels::reads_meet_clearing`` were added and before the bound
 assertions of the credit-pushed FIFOs, the track table's event port and the
@@ -1800,7 +2069,8 @@ Not run in CI
 past an hour. It runs every row of the test lists, so where ``make test``
 passes it can fail only on a coverage figure, a cover point or a fault that
 shows on Verilator alone. The gate-level runs and the layouts are described in
-:doc:`synthesis`.
+:doc:`synthesis`. ``make gate-sim`` also runs the rotating-mode row
+``gate.top.rotate`` of ``dv/top/gate.list`` (``rotating_chain_64x16``).
 
 The studies are not part of CI either. ``make accuracy`` runs the fitter's
 accuracy test on 6,055 ions, ``make fit-study`` compares the fitter's round
@@ -1819,3 +2089,18 @@ results to ``motion_study`` in the build folder, and
 ``dv/model/test_motion_study.py`` runs a small part of it in CI.
 ``make accuracy`` also measures the motion estimates of its ions against
 the float64 width rounds, and ``fit.accuracy_ci`` does so on its subset.
+
+``make rotate-study`` measures the targets of rotating mode on 1,400 synthetic
+crystal sequences with the reference model alone, writing its figures and
+misses to ``rotate_study`` in the build folder (see :doc:`tracking`, Rotation
+study). It compares the model's angle with two float64 versions of the
+algorithm (``dv/model/rot_float.py``), one fed the model's own state in every
+frame and one running free, and counts every silent relabelling of a track.
+``dv/model/test_rotate_study.py`` runs a small part of it in CI: the sequences
+against their plan, the measures on planted cases and four short sequences
+from end to end. It judges no target. ``dv/model/test_rot_model.py`` checks
+the model's rotating mode in CI: its sine, cosine and angle within one LSB of
+the math library and its magnitude within a relative 10^-6 from 2^29 up,
+hand-worked frames for each step and rule of rotating mode, the float64
+checker on random discs, and the bench model of the track unit against the
+model. Both are among the 251 tests that ``make run-model`` collects.

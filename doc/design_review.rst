@@ -11,7 +11,8 @@ line-by-line review of the solver and the proofs found. Cases 30 to 35
 come from a review of two later changes of the design: every qualifying
 neighbour subtracted in parallel lanes, and the state discriminator. Cases
 36 to 40 come from the review of the micromotion estimator's design, and
-case 41 from its timing estimate. The table keeps each failing case, its
+case 41 from its timing estimate. Cases 42 to 47 come from the review of
+rotating mode's design. The table keeps each failing case, its
 severity, the fix and the test or run that covers it, named by its row in
 the tests lists and its testcase.
 
@@ -381,3 +382,143 @@ the tests lists and its testcase.
      - ``fit.motion_review::test_cycles_budget`` (32,500 cycles),
        ``top.measure`` (bank margin and record latency with two width
        rounds)
+   * - 42
+     - A 19-ion disc at 7 pixels jumps by 0.3 rad. Kuhn-Munkres, solved
+       before the angle is known, gives all 12 outer ions their
+       neighbours' sites (147 against 184 px² in all), and the sums then
+       give a ``delta`` of -0.16 rad. A lock test on ``|delta|`` and the
+       track count alone accepts the frame, or coasts the angle while the
+       tracks take the shifted assignment, so 12 tracks are relabelled
+       without an event.
+     - high
+     - The lock rule also tests the residual of the least-squares rotation
+       per track, from two more exact sums and the magnitude of the
+       vectoring CORDIC. A rejected frame changes no track, starts none and
+       moves no coast count, and ``ROT_COAST`` rejected frames in a row
+       declare the rotation lost with an event and clear the tracks
+       (:doc:`tracking`, Rotating mode).
+     - ``top.rotate::jump_lost_and_reacquired`` (three frames rejected
+       after a jump of 0.35 rad, each with every track coasting, the loss
+       and its event on the third, then a clear and a new lock),
+       ``track.rotate::test_jump_lost``,
+       ``track.rotate::test_rejected_frame``,
+       ``track.rotate::test_reject_runs``,
+       ``track.rotate::test_lock_tests_alone`` (the residual test failing
+       alone at its boundary), ``make rotate-study`` (200 of 200 jumps
+       declared lost, 152 of them rejected on the residual alone in their
+       first frame, and no silent relabelling in 1,400 sequences),
+       ``pxt_track_rotate_prove``, ``pxt_track_chk`` (a rejected frame
+       starts no update, merge or search)
+   * - 43
+     - A 37-ion hexagonal disc at 2.0 rad a frame with one aborted frame.
+       Predicting one step per tracked frame leaves the crystal 2.0 rad
+       behind, which is 2π/3 - 0.094 rad, so every ion lies within 2
+       pixels of the track 120 degrees round. The fit is good, the
+       residual test cannot see it, and the crystal is relabelled by 120
+       degrees.
+     - high
+     - The angle advances by ``k * omega``, with ``k`` the frame-number
+       distance from the last tracked frame, in which aborted frames count.
+       In rotating mode the state discriminator leaves a frame
+       undiscriminated when its job is not from the frame before it
+       (:doc:`state`). A gap that ingest cannot see, a frame whose start
+       never arrived, is not covered, as :doc:`tracking` states.
+     - ``top.rotate::aborted_frame_two_radians`` (six ions at 2.0 rad a
+       frame with discrimination on and frame 6 aborted, where frame 7 is
+       accepted with ``k`` = 2 and no track discriminated, and frames 5
+       and 8 discriminate every track),
+       ``track.rotate::test_frame_gaps`` (``k`` of 2 and 3, over an aborted
+       frame, 300, ``2^24 + 3`` and over the wrap of the frame number),
+       ``state.unit::test_state_rotating``,
+       ``state.unit::test_state_job_two_back_rotating``,
+       ``state.unit::test_state_job_two_back_2d``, ``make rotate-study``
+       (200 of 200 sequences with an aborted frame at 2.0 rad a frame keep
+       their identity), ``pxt_state_chk`` (a stale frame reads nothing and
+       reports no track discriminated)
+   * - 44
+     - ``ROT_STEP`` is off by 0.022 rad a frame and the angle takes only
+       part of each correction, ``theta = theta_p + alpha * delta``. The
+       rest reaches every track update and settles as a sideways velocity,
+       so ``omega`` stays 0.0073 rad low for good, and a dark track, whose
+       velocity is held at zero, falls 3 pixels behind its neighbours at a
+       radius of 21 pixels after 20 dark frames.
+     - high
+     - ``theta`` takes the whole correction, ``theta = theta_p + delta``,
+       so no common turn reaches the track updates. Only ``omega`` has a
+       gain (``ROT_GAIN``). No top-level test combines a ``ROT_STEP``
+       error with a dark ion. The unit test and the study do.
+     - ``track.rotate::test_dark_rate_error`` (the outer ion, dark for 20
+       frames under a rate error of 0.007 rad a frame with ``ROT_GAIN`` 0,
+       comes back on its own track), ``track.rotate::test_step_off`` (with
+       ``ROT_GAIN`` 0x40 the rate error falls below a quarter of its start
+       in 20 frames), ``top.rotate::swap_at_half_radian`` (``ROT_RATE``
+       moves towards the true step), ``make rotate-study`` (dark ions in a
+       third of the main set, and the ``ROT_RATE`` target, which is met on
+       589 of 999 sequences, see :doc:`known_issues`)
+   * - 45
+     - A strobed camera (step 0) with 13 of 16 ions dark for three frames,
+       ``ROT_MIN`` 4 and ``ROT_COAST`` 3. Frames with too few tracks count
+       as failed, the rotation is declared lost, and the tracks, confirmed
+       order, levels and averages are cleared though nothing moved. The
+       first frame after a clear holds only new tracks, so a ``ROT_COAST``
+       of 1 loops on losses.
+     - medium
+     - A frame with fewer than ``ROT_MIN`` matched tracks, or fewer than
+       half the tracks held, coasts. It neither counts towards a loss nor
+       ends a run of rejected frames. Only frames rejected on ``delta`` or
+       the residual count, and the acquiring frame after a clear never
+       does.
+     - ``top.rotate::dark_readout_step_zero`` (six still ions with most of
+       them dark for twelve frames at ``ROT_MIN`` 3 and ``ROT_COAST`` 3,
+       where frames coast, none is rejected or lost and the tracks are
+       cleared in frame 0 only), ``track.rotate::test_too_few_tracks`` (11
+       coasted frames and no loss with 2 and 4 of 10 ions lit, and with
+       ``ROT_COAST`` 1 a jump right after a clear, or after a clear and a
+       dark frame, is lost once and the crystal is acquired and locked
+       again),
+       ``track.rotate::test_lock_tests_alone`` (``ROT_MIN`` and the half
+       rule at their boundaries), ``track.rotate::test_reject_runs`` (a
+       coasted frame inside a run), ``pxt_track_rotate_prove``,
+       ``pxt_track_rotate_chk``
+   * - 46
+     - A 7-ion disc at 6 pixels. With ``q`` rounded to 1/256 pixel before
+       the sums, the angle has a standard deviation of 7.7e-5 rad against a
+       tolerance of a 2^-16 turn (9.6e-5 rad), so about 79 % of frames
+       pass against 99.9 %. The products of ``q`` and ``m`` are 20 by 20
+       bits, not the 20 by 18 of the turn.
+     - medium
+     - ``q`` enters the sums in Q.16, 8 fraction bits finer than the track
+       format, and the products and sums are sized to stay exact for 64
+       tracks at the ends of their ranges. Sine and cosine have 18 fraction
+       bits. ``delta`` is compared with a float64 version of the algorithm
+       fed the model's own state in every frame, as ``delta`` times the RMS
+       radius within 1/256 pixel. The top-level rows compare the angle with
+       the model bit for bit and make no float64 comparison.
+     - ``track.rot_arith`` (the CORDIC, turn pipeline and sums bit for bit
+       against the model in every testcase, with the sums at their widest
+       over 64 sites and every vector length from 1 to 56 bits),
+       ``track.rotate::test_sums_widest`` (64 and 63 tracks about 2,005
+       pixels from the centre), ``dv/model/test_rot_model.py`` (sine,
+       cosine and angle within one LSB of the math library, and
+       ``test_float64_turns_and_angle_on_random_discs``), ``make
+       rotate-study`` (``delta`` within 1/256 pixel on 138,196 of 138,196
+       frames, at most 0.000061 pixel, and the turned predictions and ions
+       at most 0.00203 pixel from float64)
+   * - 47
+     - ``theta``, ``omega``, the track count, ``k`` and the status bits do
+       not fit one record word beside ``delta``. A 64-ion disc at 8 pixels
+       reaches 35 pixels from its centre and leaves a 64-row window.
+     - low
+     - Every record ends with two rotation words, 0 outside rotating mode,
+       so a 64-ion record is 198 words in 13 bursts and the 2 KiB slot
+       stays (:doc:`interface`, Record format). The rotation study uses
+       512x128 frames with every ion inside.
+     - ``result.rotation::test_rotation_words_written`` (records of 1, 5
+       and 64 ions, the rotation words at words ``4 + 3N`` and ``5 + 3N``
+       and nothing past them), ``result.motion::test_longest_records``,
+       ``track.rotate`` and ``top.rotate`` (every record word against the
+       model, and the rotation words of linear and 2D records 0 in
+       ``top.rotate::mode_changes``),
+       ``top.measure::throughput_64_ions_rotating``, the record lengths
+       asserted by ``pxt_track_chk``, ``pxt_state_chk``, ``pxt_result_chk``
+       and ``pxt_top_chk``, ``make rotate-study``

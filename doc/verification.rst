@@ -1048,7 +1048,7 @@ its result, its kind and its depth, then a closing ``N passed, N failed``
 line. A failed proof, a proof still open after 1,800 s and an undecided
 k-induction all count as failures, and so does an unreached cover. CI runs
 it as part of ``make check``. A complete run, in the ``make check``
-of a clean clone of release 1.2, passed all 34 proofs with 562 s of proof
+of a clean clone made before rotating mode, passed all 34 proofs with 562 s of proof
 time, split over two processes on a machine that also ran a coverage run and
 a gate-level simulation. The Kuhn-Munkres proof at four ions took 208 s of
 it.

@@ -42,7 +42,7 @@ async def clean_chain_4_ions(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def full_record_64_sites(dut):
-    """ION_COUNT 64 with 6 ions: 196-word records in 13 bursts, empty entries and zero motion words past the tracks"""
+    """ION_COUNT 64 with 6 ions: 198-word records in 13 bursts, empty entries, zero motion words past the tracks and zero rotation words"""
     await run_chain(dut, seed_from_env(103), 96, 24, 6, 5, programmed=64, awready=0.7, wready=0.8,
                     b_latency=(0, 6))
 

@@ -75,5 +75,5 @@ FIT_ION = Packed(("species", 2), ("scores", 64), ("best_score", 16), ("margin", 
 FIT_ROW = Packed(("row", 4), ("last", 1), ("valid", 9), ("pix", 9 * 16))
 FIT_BEAT = Packed(("kind", 2), ("ctx", CTX.width), ("ion", FIT_ION.width), ("row", FIT_ROW.width))
 
-assert CTX.width == 152 and CAND_BEAT.width == 210 and LIVE.width == 601
-assert FIT_BEAT.width == 458 and TMPL_REQ.width == 28
+assert CTX.width == 225 and CAND_BEAT.width == 283 and LIVE.width == 601
+assert FIT_BEAT.width == 531 and TMPL_REQ.width == 28

@@ -13,7 +13,7 @@ MERGED_MAX = 15
 
 
 def pack_job(job):
-    return (job.frame_num << 49 | job.mode << 48 | job.clear << 47 | job.sites << 40
+    return (job.frame_num << 50 | job.mode << 48 | job.clear << 47 | job.sites << 40
             | job.acquire_margin << 24 | job.acquire_frames << 20
             | job.reorder_margin << 4 | job.reorder_frames)
 

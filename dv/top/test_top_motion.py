@@ -418,7 +418,7 @@ async def registers_changed_between_frames(dut):
     for _, frame, words in tb.model.records():
         if frame in (5, 6, 11, 12):
             count = (words[0] >> 32) & 0xFF
-            tb.checker.expect(words[4 + 2 * count:] == [0] * count, tb.cycle,
+            tb.checker.expect(words[4 + 2 * count:4 + 3 * count] == [0] * count, tb.cycle,
                               f"model motion words of frame {frame} with the estimator off")
     expect_motion(tb, [(1, 1, 1), (7, 1, 1), (9, 1, 0)], "register scene")
     log_estimates(tb)

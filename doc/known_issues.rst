@@ -315,3 +315,10 @@ or ``ID::testcase`` for one testcase.
        short sequences, but no target. Only the 1,400 sequences of ``make
        rotate-study`` judge them. The study runs on the reference model,
        not on the RTL.
+   * - Rotating mode at the top level
+     - The top-level rotating tests compare every record and event with
+       the bit-exact model, but none sets a ``ROT_STEP`` error while an ion
+       is dark, and none compares the angle with the float64 version of the
+       algorithm. The track unit bench (``track.rotate::test_dark_rate_error``)
+       and the rotation study cover the first. The study and
+       ``dv/model/test_rot_model.py`` cover the second, on the model only.

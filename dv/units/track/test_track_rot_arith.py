@@ -273,6 +273,12 @@ def exact_sums(sites):
     return sums
 
 
+def put_site(dut, site):
+    """Drive one site's (qx, qy, mx, my) on the sums inputs."""
+    for name, value in zip(("sums_qx", "sums_qy", "sums_mx", "sums_my"), site):
+        put(getattr(dut, name), value)
+
+
 def read_sums(dut):
     return {"n": unsigned(dut.sums_n), "sx": signed(dut.sums_sx), "sd": signed(dut.sums_sd),
             "q2": unsigned(dut.sums_q2), "m2": unsigned(dut.sums_m2)}
@@ -289,15 +295,12 @@ async def feed_sums(dut, rng, sites, p_valid=1.0, clear=True):
         dut.sums_clear.value = 1
         await FallingEdge(dut.clk)
         dut.sums_clear.value = 0
-    for qx, qy, mx, my in sites:
+    for site in sites:
         while rng.random() >= p_valid:
             dut.sums_valid.value = 0
             await FallingEdge(dut.clk)
         dut.sums_valid.value = 1
-        put(dut.sums_qx, qx)
-        put(dut.sums_qy, qy)
-        put(dut.sums_mx, mx)
-        put(dut.sums_my, my)
+        put_site(dut, site)
         await FallingEdge(dut.clk)
     dut.sums_valid.value = 0
     cycles = 0
@@ -441,20 +444,13 @@ async def test_sums_clear_in_flight(dut):
     old = random_sites(rng, 3)
     await feed_sums(dut, rng, old)
     # Sites still in flight when the clear comes
-    for qx, qy, mx, my in random_sites(rng, 3):
+    for site in random_sites(rng, 3):
         dut.sums_valid.value = 1
-        put(dut.sums_qx, qx)
-        put(dut.sums_qy, qy)
-        put(dut.sums_mx, mx)
-        put(dut.sums_my, my)
+        put_site(dut, site)
         await FallingEdge(dut.clk)
     new = random_sites(rng, 5)
-    qx, qy, mx, my = new[0]
     dut.sums_clear.value = 1
-    put(dut.sums_qx, qx)
-    put(dut.sums_qy, qy)
-    put(dut.sums_mx, mx)
-    put(dut.sums_my, my)
+    put_site(dut, new[0])
     await FallingEdge(dut.clk)
     dut.sums_clear.value = 0
     dut.sums_valid.value = 0

@@ -4,9 +4,9 @@ import copy
 import math
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import RisingEdge
 
-from test_track import BEAT_EOF, BEAT_ITEM, BEAT_SOF, Bench
+from test_track import Bench
 from track_model import MODE_ROTATING, ROT_COASTED, ROT_LOST, ROT_REJECTED, Answer, Frame, Ion
 
 TURN = 1 << 24
@@ -160,22 +160,12 @@ class RotBench(Bench):
                 self.answer(expected[0])
             else:
                 self.answer_rejected(expected[0])
-        n_records = len(self.records)
-        n_events = len(self.events)
-        n_jobs = len(self.jobs)
-        n_perm = len(self.perm_jobs)
+        marks = self.marks()
+        n_records, n_events, n_jobs, n_perm = marks
         n_seen = len(self.rot_seen)
-        await self.send(BEAT_SOF, frame)
-        for ion in frame.ions:
-            await self.send(BEAT_ITEM, frame, ion)
-        self.first_word_cycle = None
-        eof_cycle = await self.send(BEAT_EOF, frame)
+        eof_cycle = await self.send_frame(frame)
         if expected is None:
-            await ClockCycles(self.dut.clk, 200)
-            assert len(self.records) == n_records, f"{label}: aborted frame produced a record"
-            assert len(self.events) == n_events, f"{label}: aborted frame produced events"
-            assert len(self.jobs) == n_jobs, f"{label}: aborted frame produced a state job"
-            assert len(self.perm_jobs) == n_perm, f"{label}: aborted frame produced a search job"
+            await self.check_aborted(label, marks)
             self.check_counts(label)
             angle, rate = int(self.dut.rot_angle.value), int(self.dut.rot_rate.value)
             assert (angle, rate) == (before[0], before[1] & MASK24), (
@@ -183,29 +173,13 @@ class RotBench(Bench):
             self.dut._log.info("%s: frame %d aborted, discarded", label, frame.frame_num)
             return None
         words = expected[0]
-        waited = 0
-        while len(self.records) == n_records:
-            await FallingEdge(self.dut.clk)
-            waited += 1
-            assert waited < 40000, f"{label}: no record for frame {frame.frame_num}"
-        got = self.records[n_records]
-        assert len(got) == len(words), f"{label}: {len(got)} words, expected {len(words)}"
-        for k, ((data, header, last, frame_num), want) in enumerate(zip(got, words)):
-            assert frame_num == frame.frame_num, f"{label}: word {k} frame {frame_num}"
-            assert header == (1 if k < 4 else 0), f"{label}: header flag on word {k}"
-            assert last == (1 if k == len(words) - 1 else 0), f"{label}: last flag on word {k}"
-            assert data == want, (
-                f"{label}: word {k} of {len(words)} is {data:#018x}, expected {want:#018x}"
-                + (f" (rotation {status_text(rot.status)}, theta_p {rot.theta_p:#x}, "
-                   f"delta {rot.delta}, R {rot.residual}, n {rot.used})" if rot else ""))
+        note = (f" (rotation {status_text(rot.status)}, theta_p {rot.theta_p:#x}, "
+                f"delta {rot.delta}, R {rot.residual}, n {rot.used})" if rot else "")
+        got = await self.take_record(label, frame, n_records, words, 40000, note)
 
-        # Events: the rotation event first, then ion-lost and motion events
-        events = self.events[n_events:]
+        # Check the rotation event first, then ion-lost and motion events
         want_events = [(kind, 0, payload, frame.frame_num) for kind, payload in self.model.events]
-        assert events == want_events, f"{label}: events {events}, expected {want_events}"
-        cycles = self.event_cycles[n_events:]
-        assert all(cycle < self.first_word_cycle for cycle in cycles), (
-            f"{label}: event after the first record word (cycle {self.first_word_cycle}): {cycles}")
+        events = self.check_events(label, n_events, want_events)
 
         # Counters, and ROT_ANGLE / ROT_RATE as the record opens
         if rot is not None:

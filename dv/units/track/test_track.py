@@ -237,44 +237,19 @@ class Bench:
         expected = self.model.frame(frame, live)
         if expected is not None:
             self.answer(expected[0])
-        n_records = len(self.records)
-        n_events = len(self.events)
-        n_jobs = len(self.jobs)
-        n_perm = len(self.perm_jobs)
-        await self.send(BEAT_SOF, frame)
-        for ion in frame.ions:
-            await self.send(BEAT_ITEM, frame, ion)
-        self.first_word_cycle = None
-        eof_cycle = await self.send(BEAT_EOF, frame)
+        marks = self.marks()
+        n_records, n_events, n_jobs, n_perm = marks
+        eof_cycle = await self.send_frame(frame)
         if expected is None:
-            await ClockCycles(self.dut.clk, 200)
-            assert len(self.records) == n_records, f"{label}: aborted frame produced a record"
-            assert len(self.events) == n_events, f"{label}: aborted frame produced events"
-            assert len(self.jobs) == n_jobs, f"{label}: aborted frame produced a state job"
-            assert len(self.perm_jobs) == n_perm, f"{label}: aborted frame produced a search job"
+            await self.check_aborted(label, marks)
             self.dut._log.info("%s: frame %d aborted, discarded", label, frame.frame_num)
             return None
         words, lost, motion = expected
-        waited = 0
-        while len(self.records) == n_records:
-            await FallingEdge(self.dut.clk)
-            waited += 1
-            assert waited < 20000, f"{label}: no record for frame {frame.frame_num}"
-        got = self.records[n_records]
-        assert len(got) == len(words), f"{label}: {len(got)} words, expected {len(words)}"
-        for k, ((data, header, last, frame_num), want) in enumerate(zip(got, words)):
-            assert frame_num == frame.frame_num, f"{label}: word {k} frame {frame_num}"
-            assert header == (1 if k < 4 else 0), f"{label}: header flag on word {k}"
-            assert last == (1 if k == len(words) - 1 else 0), f"{label}: last flag on word {k}"
-            assert data == want, f"{label}: word {k} is {data:#018x}, expected {want:#018x}"
-        events = self.events[n_events:]
+        await self.take_record(label, frame, n_records, words, 20000)
         want_events = [(EV_ION_LOST, 0, site, frame.frame_num) for site in lost]
         want_events += [(EV_MOTION, 0, site | (int(rising) << 6), frame.frame_num)
                         for site, rising in motion]
-        assert events == want_events, f"{label}: events {events}, expected {want_events}"
-        cycles = self.event_cycles[n_events:]
-        assert all(cycle < self.first_word_cycle for cycle in cycles), (
-            f"{label}: event after the first record word (cycle {self.first_word_cycle}): {cycles}")
+        self.check_events(label, n_events, want_events)
         self.check_job(label, n_jobs, self.model.job, self.first_word_cycle)
         self.check_perm(label, n_perm, self.model.job, self.model.tracks)
         latency = self.first_word_cycle - eof_cycle
@@ -286,6 +261,53 @@ class Bench:
             (words[1] >> 16) & 0xFFFFFF, len(lost), len(motion), latency,
         )
         return latency, self.last_word_cycle - eof_cycle
+
+    def marks(self):
+        """Counts of records, events, state jobs and search jobs seen so far."""
+        return len(self.records), len(self.events), len(self.jobs), len(self.perm_jobs)
+
+    async def send_frame(self, frame):
+        """Send the frame's SOF, ion and EOF beats; the cycle in which EOF was taken."""
+        await self.send(BEAT_SOF, frame)
+        for ion in frame.ions:
+            await self.send(BEAT_ITEM, frame, ion)
+        self.first_word_cycle = None
+        return await self.send(BEAT_EOF, frame)
+
+    async def check_aborted(self, label, marks):
+        """Nothing comes out of an aborted frame in the 200 cycles after its EOF."""
+        n_records, n_events, n_jobs, n_perm = marks
+        await ClockCycles(self.dut.clk, 200)
+        assert len(self.records) == n_records, f"{label}: aborted frame produced a record"
+        assert len(self.events) == n_events, f"{label}: aborted frame produced events"
+        assert len(self.jobs) == n_jobs, f"{label}: aborted frame produced a state job"
+        assert len(self.perm_jobs) == n_perm, f"{label}: aborted frame produced a search job"
+
+    async def take_record(self, label, frame, n_records, words, limit, note=""):
+        """Wait up to limit cycles for the frame's record and check it word by word."""
+        waited = 0
+        while len(self.records) == n_records:
+            await FallingEdge(self.dut.clk)
+            waited += 1
+            assert waited < limit, f"{label}: no record for frame {frame.frame_num}"
+        got = self.records[n_records]
+        assert len(got) == len(words), f"{label}: {len(got)} words, expected {len(words)}"
+        for k, ((data, header, last, frame_num), want) in enumerate(zip(got, words)):
+            assert frame_num == frame.frame_num, f"{label}: word {k} frame {frame_num}"
+            assert header == (1 if k < 4 else 0), f"{label}: header flag on word {k}"
+            assert last == (1 if k == len(words) - 1 else 0), f"{label}: last flag on word {k}"
+            assert data == want, (
+                f"{label}: word {k} of {len(words)} is {data:#018x}, expected {want:#018x}{note}")
+        return got
+
+    def check_events(self, label, n_events, want_events):
+        """The frame's events, every one offered before the first record word."""
+        events = self.events[n_events:]
+        assert events == want_events, f"{label}: events {events}, expected {want_events}"
+        cycles = self.event_cycles[n_events:]
+        assert all(cycle < self.first_word_cycle for cycle in cycles), (
+            f"{label}: event after the first record word (cycle {self.first_word_cycle}): {cycles}")
+        return events
 
     def answer(self, words):
         """Drive the search's answer for the frame the model has just taken and put it in the

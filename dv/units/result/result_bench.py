@@ -480,3 +480,46 @@ class ResultBench:
     async def cycles(self, n):
         for _ in range(n):
             await self.step()
+
+    async def raise_events(self, frame, hold, cycles, sources, p_error, p_record, ions):
+        """Raise events and send records for cycles cycles with the stream held or not.
+
+        sources lists (probability, kind, payload) of the track table's
+        events, of which at most one is raised a cycle; payload takes the
+        random generator. Returns the next frame number."""
+        rng = self.rng
+        self.res_hold = hold
+        start = self.cycle_no
+        for c in range(cycles):
+            cyc = start + c + 1
+            draw = rng.random()
+            bound = 0.0
+            for probability, kind, payload in sources:
+                bound += probability
+                if draw < bound:
+                    self.track_events.append((cyc, kind, payload(rng), frame))
+                    break
+            if rng.random() < p_error:
+                self.err_events.append((cyc, rng.randrange(5), frame))
+            if rng.random() < p_record:
+                self.send(make_record(rng, frame, rng.choice(ions)))
+                frame += 1
+            await self.step()
+        return frame
+
+    def check_held_stream(self, kinds, kind, name):
+        """Every event of kinds delivered, those of kind merged up to a saturated count,
+        and a frame-done event dropped."""
+        model = self.events
+        for each in kinds:
+            assert model.delivered.get(each, 0) == model.raised.get(each, 0), \
+                f"kind {each}: raised {model.raised.get(each, 0)}, delivered {model.delivered.get(each, 0)}"
+        messages = [e for e in self.got_events if e[0] == kind]
+        merged = [e for e in messages if e[1] > 0]
+        self.log.info("%d %s events raised, %d messages, %d of them merged, largest count %d",
+                      model.raised.get(kind, 0), name, len(messages), len(merged),
+                      max((e[1] for e in merged), default=0))
+        assert any(e[1] > 1 for e in merged), f"no {name} event merged into an occupied register"
+        assert any(e[1] == MERGE_MAX for e in merged), f"{name} merge count never saturated"
+        assert model.raised.get(EV_FRAME_DONE, 0) > \
+            len([e for e in self.got_events if e[0] == EV_FRAME_DONE]), "no frame done dropped"

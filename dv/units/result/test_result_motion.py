@@ -2,9 +2,8 @@
 
 import cocotb
 
-from result_bench import (EV_ERROR, EV_FRAME_DONE, EV_ION_LOST, EV_MOTION, MERGE_MAX, QUEUE_DEPTH,
-                          RESP_SLVERR, SLOT_BYTES, ResultBench, bursts_of, make_record,
-                          record_words)
+from result_bench import (EV_ERROR, EV_FRAME_DONE, EV_ION_LOST, EV_MOTION, QUEUE_DEPTH, RESP_SLVERR, SLOT_BYTES,
+                          ResultBench, bursts_of, make_record, record_words)
 from test_result_same_cycle import SourcesBench, kinds_of
 
 EV_ORDER_ACQUIRED = 1
@@ -96,26 +95,13 @@ async def test_motion_held_stream(dut):
     bench.slots = 32
     bench.host_follow = True
     await bench.start()
-    rng = bench.rng
     frame = 1000
 
     async def raise_events(hold, cycles, p_motion, p_lost, p_error, p_record):
         nonlocal frame
-        bench.res_hold = hold
-        start = bench.cycle_no
-        for c in range(cycles):
-            cyc = start + c + 1
-            draw = rng.random()
-            if draw < p_motion:
-                bench.track_events.append((cyc, EV_MOTION, motion_payload(rng), frame))
-            elif draw < p_motion + p_lost:
-                bench.track_events.append((cyc, EV_ION_LOST, rng.randrange(MAX_IONS), frame))
-            if rng.random() < p_error:
-                bench.err_events.append((cyc, rng.randrange(5), frame))
-            if rng.random() < p_record:
-                bench.send(make_record(rng, frame, rng.choice((1, 8, 64))))
-                frame += 1
-            await bench.step()
+        sources = ((p_motion, EV_MOTION, motion_payload),
+                   (p_lost, EV_ION_LOST, lambda rng: rng.randrange(MAX_IONS)))
+        frame = await bench.raise_events(frame, hold, cycles, sources, p_error, p_record, (1, 8, 64))
 
     dut._log.info("stream held, motion events only")
     await raise_events(True, 60, 0.5, 0.0, 0.0, 0.0)
@@ -128,19 +114,7 @@ async def test_motion_held_stream(dut):
     await raise_events(False, 200, 0.1, 0.05, 0.0, 0.0)
     await bench.run_until_idle(60000)
 
-    model = bench.events
-    for kind in (EV_MOTION, EV_ION_LOST, EV_ERROR):
-        assert model.delivered.get(kind, 0) == model.raised.get(kind, 0), \
-            f"kind {kind}: raised {model.raised.get(kind, 0)}, delivered {model.delivered.get(kind, 0)}"
-    motion = [e for e in bench.got_events if e[0] == EV_MOTION]
-    merged = [e for e in motion if e[1] > 0]
-    dut._log.info("%d motion events raised, %d messages, %d of them merged, largest count %d",
-                  model.raised.get(EV_MOTION, 0), len(motion), len(merged),
-                  max((e[1] for e in merged), default=0))
-    assert any(e[1] > 1 for e in merged), "no motion event merged into an occupied register"
-    assert any(e[1] == MERGE_MAX for e in merged), "motion merge count never saturated"
-    assert model.raised.get(EV_FRAME_DONE, 0) > \
-        len([e for e in bench.got_events if e[0] == EV_FRAME_DONE]), "no frame done dropped"
+    bench.check_held_stream((EV_MOTION, EV_ION_LOST, EV_ERROR), EV_MOTION, "motion")
 
 
 @cocotb.test()

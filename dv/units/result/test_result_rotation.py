@@ -2,8 +2,8 @@
 
 import cocotb
 
-from result_bench import (EV_ERROR, EV_FRAME_DONE, EV_ION_LOST, EV_MOTION, EV_ROTATION, MERGE_MAX,
-                          QUEUE_DEPTH, ResultBench, bursts_of, make_record, record_words)
+from result_bench import (EV_ERROR, EV_FRAME_DONE, EV_ION_LOST, EV_MOTION, EV_ROTATION, QUEUE_DEPTH, ResultBench,
+                          bursts_of, make_record, record_words)
 from test_result_same_cycle import SourcesBench, kinds_of
 
 EV_ORDER_ACQUIRED = 1
@@ -28,28 +28,14 @@ async def test_rotation_held_stream(dut):
     bench.slots = 32
     bench.host_follow = True
     await bench.start()
-    rng = bench.rng
     frame = 2000
 
     async def raise_events(hold, cycles, p_rotation, p_lost, p_motion, p_error, p_record):
         nonlocal frame
-        bench.res_hold = hold
-        start = bench.cycle_no
-        for c in range(cycles):
-            cyc = start + c + 1
-            draw = rng.random()
-            if draw < p_rotation:
-                bench.track_events.append((cyc, EV_ROTATION, rotation_payload(rng), frame))
-            elif draw < p_rotation + p_lost:
-                bench.track_events.append((cyc, EV_ION_LOST, rng.randrange(MAX_IONS), frame))
-            elif draw < p_rotation + p_lost + p_motion:
-                bench.track_events.append((cyc, EV_MOTION, rng.randrange(MAX_IONS) | RISE, frame))
-            if rng.random() < p_error:
-                bench.err_events.append((cyc, rng.randrange(5), frame))
-            if rng.random() < p_record:
-                bench.send(make_record(rng, frame, rng.choice((1, 7, 64))))
-                frame += 1
-            await bench.step()
+        sources = ((p_rotation, EV_ROTATION, rotation_payload),
+                   (p_lost, EV_ION_LOST, lambda rng: rng.randrange(MAX_IONS)),
+                   (p_motion, EV_MOTION, lambda rng: rng.randrange(MAX_IONS) | RISE))
+        frame = await bench.raise_events(frame, hold, cycles, sources, p_error, p_record, (1, 7, 64))
 
     dut._log.info("stream held, rotation events only")
     await raise_events(True, 60, 0.5, 0.0, 0.0, 0.0, 0.0)
@@ -62,19 +48,7 @@ async def test_rotation_held_stream(dut):
     await raise_events(False, 200, 0.1, 0.05, 0.05, 0.0, 0.0)
     await bench.run_until_idle(60000)
 
-    model = bench.events
-    for kind in (EV_ROTATION, EV_ION_LOST, EV_MOTION, EV_ERROR):
-        assert model.delivered.get(kind, 0) == model.raised.get(kind, 0), \
-            f"kind {kind}: raised {model.raised.get(kind, 0)}, delivered {model.delivered.get(kind, 0)}"
-    rotation = [e for e in bench.got_events if e[0] == EV_ROTATION]
-    merged = [e for e in rotation if e[1] > 0]
-    dut._log.info("%d rotation events raised, %d messages, %d of them merged, largest count %d",
-                  model.raised.get(EV_ROTATION, 0), len(rotation), len(merged),
-                  max((e[1] for e in merged), default=0))
-    assert any(e[1] > 1 for e in merged), "no rotation event merged into an occupied register"
-    assert any(e[1] == MERGE_MAX for e in merged), "rotation merge count never saturated"
-    assert model.raised.get(EV_FRAME_DONE, 0) > \
-        len([e for e in bench.got_events if e[0] == EV_FRAME_DONE]), "no frame done dropped"
+    bench.check_held_stream((EV_ROTATION, EV_ION_LOST, EV_MOTION, EV_ERROR), EV_ROTATION, "rotation")
 
 
 @cocotb.test()

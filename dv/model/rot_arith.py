@@ -1,4 +1,4 @@
-# Rotating mode arithmetic, bit exact as the Track table chapter gives it
+# Rotating-mode arithmetic, bit exact
 
 import math
 

@@ -56,7 +56,7 @@ def float_frame(rotation):
         result.fine.append((tx, ty))
         result.lab.append((tx + ox, ty + oy))
 
-    # Least-squares angle over the matched sites
+    # Fit the least-squares angle over the matched sites
     if rotation.accepted or rotation.rejected:
         cross = dot = square = 0.0
         count = 0
@@ -265,7 +265,7 @@ class FloatTracker:
             costs.append(row)
         match, _ = pxt_model.km_assign(costs, params.skip_site, params.skip_ion, len(ions))
 
-        # Sums and lock rule
+        # Form the sums and apply the lock rule
         n = 0
         cross = dot = square_q = square_m = 0.0
         for i, j in enumerate(match):

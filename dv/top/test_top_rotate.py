@@ -1,4 +1,4 @@
-"""Rotating mode at the top level: lock, swaps, aborted frames, dark readout, loss, commits and mode changes"""
+"""Rotating mode at the top level"""
 
 import cocotb
 import numpy as np

@@ -33,7 +33,7 @@ def lattice(count, spacing, rng=None, squeeze=1.0):
             x = (col + 0.5 * (row & 1)) * spacing
             y = row * spacing * math.sqrt(3) / 2
             points.append((x, y * squeeze))
-    # A small offset breaks the lattice's symmetry about its centre
+    # Sort from a point just off the centre, to break the lattice's symmetry
     points.sort(key=lambda p: (math.hypot(p[0] - 0.31, p[1] - 0.17), p[0], p[1]))
     return points[:count]
 
@@ -181,7 +181,7 @@ class RotBench(Bench):
         want_events = [(kind, 0, payload, frame.frame_num) for kind, payload in self.model.events]
         events = self.check_events(label, n_events, want_events)
 
-        # Counters, and ROT_ANGLE / ROT_RATE as the record opens
+        # Check the counters, and ROT_ANGLE and ROT_RATE as the record opens
         if rot is not None:
             self.want_counts["coasted"] += int(bool(rot.status & ROT_COASTED))
             self.want_counts["rejected"] += int(bool(rot.status & ROT_REJECTED))
@@ -197,7 +197,7 @@ class RotBench(Bench):
             f"{self.rot_seen[n_seen][1]:#08x} as the record opens, expected "
             f"{want_rot[0]:#08x}/{want_rot[1]:#08x}")
 
-        # Jobs: a rejected frame sends its state job and asks no search
+        # Check the state job, and the search unless the frame was rejected
         self.check_job(label, n_jobs, self.model.job, self.first_word_cycle)
         if self.model.searched:
             self.check_perm(label, n_perm, self.model.job, self.model.tracks)

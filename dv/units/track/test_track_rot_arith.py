@@ -1,4 +1,4 @@
-"""Rotating-mode arithmetic: CORDIC, turn pipeline, sums and residual against rot_arith.py."""
+"""Rotating-mode arithmetic units against the model"""
 
 import random
 
@@ -397,7 +397,7 @@ async def test_sums_widest(dut):
     }
     for label, site in corners.items():
         await check_frame(dut, rng, [site] * 64, label, limits=(0, (1 << 16) - 1))
-    # The full 30-bit range of q on one axis at a time, over as many sites as Q2 holds
+    # Drive the full 30-bit range of q on one axis at a time, over as many sites as Q2 holds
     full = [(-(1 << 29), 0, m_low, m_low)] * 32
     await check_frame(dut, rng, full, "qx at -2^29", limits=(0,))
     full = [(0, (1 << 29) - 1, m_high, m_low)] * 32
@@ -414,11 +414,11 @@ async def test_residual_clamp_and_equality(dut):
         sites = rotated_sites(rng, count)
         want = exact_sums(sites)
         fit = want["q2"] + (want["m2"] << 16)
-        # A magnitude beyond the fit: R clamps at 0
+        # Clamp R at 0 with a magnitude beyond the fit
         over = min((fit >> 9) + rng.randrange(1, 1 << 20), (1 << 56) - 1)
         r = await check_frame(dut, rng, sites, f"clamp {frame}", limits=(0, 1), mag=over)
         assert r == 0
-        # A magnitude that leaves R = limit * n exactly
+        # Leave R = limit * n exactly
         limit = rng.randrange(0, min(1 << 16, (fit >> 24) // count + 1))
         target = limit * count
         mag = (fit - (target << 24)) >> 9
@@ -428,7 +428,7 @@ async def test_residual_clamp_and_equality(dut):
         if limit > 0:
             cycles, value, ok = await residual(dut, mag, limit - 1)
             assert ok == 0, f"R {value} above (limit - 1) * n accepted"
-        # One step of R above the bound
+        # Step R one above the bound
         mag_up = (fit - ((target + 1) << 24)) >> 9
         if mag_up >= 0:
             cycles, value, ok = await residual(dut, mag_up, limit)
@@ -443,7 +443,7 @@ async def test_sums_clear_in_flight(dut):
     rng = seed_rng(9)
     old = random_sites(rng, 3)
     await feed_sums(dut, rng, old)
-    # Sites still in flight when the clear comes
+    # Leave sites in flight as the clear comes
     for site in random_sites(rng, 3):
         dut.sums_valid.value = 1
         put_site(dut, site)

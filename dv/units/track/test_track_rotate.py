@@ -138,7 +138,7 @@ async def test_too_few_tracks(dut):
     frame = await turn_through(bench, crystal, 3, 0.0, 0, live, first=frame, label="all lit")
     assert bench.counts["coasted"] == 11 and bench.counts["lost"] == 0, f"{bench.counts}"
 
-    # A clear and a jump in the next frame, lost at once with ROT_COAST 1
+    # Jump right after a clear, lost at once with ROT_COAST 1
     frame = await turn_through(bench, crystal, 1, 0.0, 0, live, first=frame, count=9,
                                label="cleared", keep=range(9))
     crystal.angle += 0.4
@@ -147,7 +147,7 @@ async def test_too_few_tracks(dut):
     assert bench.statuses[-2:] == [ROT_ACQUIRED, ROT_REJECTED | ROT_LOST], (
         f"statuses {[hex(s) for s in bench.statuses[-2:]]}")
 
-    # A clear, then a dark frame, then a jump
+    # Clear, send a dark frame, then jump
     frame = await turn_through(bench, crystal, 1, 0.0, 0, live, first=frame, count=11,
                                label="cleared")
     frame = await turn_through(bench, crystal, 1, 0.0, 0, live, first=frame, count=11,
@@ -320,17 +320,17 @@ async def test_lock_tests_alone(dut):
         frame += 1
         assert bench.statuses[-1] == want, f"{label}: status {bench.statuses[-1]:#x}"
 
-    # ROT_MIN: n of 10 against ROT_MIN 11 and 10
+    # Test ROT_MIN 11 and 10 with n of 10
     await one("min 11", ROT_COASTED, rot_min=11)
     await one("min 10", ROT_ACCEPTED, rot_min=10)
 
-    # Half rule: 4 of 10 tracks coast, 5 of 10 pass
+    # Test the half rule with 4 and 5 of 10 tracks
     live.rot_min = 3
     await one("four of ten", ROT_COASTED, dark=range(4, 10))
     await one("five of ten", ROT_ACCEPTED, dark=range(5, 10))
     await one("all", ROT_ACCEPTED)
 
-    # ROT_LIMIT at |delta| and one below
+    # Set ROT_LIMIT to |delta| and one below
     for accept in (True, False):
         peek_frame = rot_frame(frame, crystal.ions(), crystal, 10, step)
         rot = bench.peek(peek_frame, live)
@@ -343,7 +343,7 @@ async def test_lock_tests_alone(dut):
     live.rot_limit = 0x7FFFFF
     await one("limit open", ROT_ACCEPTED)
 
-    # ROT_RESIDUAL at ceil(R / n) and one below
+    # Set ROT_RESIDUAL to ceil(R / n) and one below
     for accept in (True, False):
         peek_frame = rot_frame(frame, crystal.ions(noise=0.08), crystal, 10, step)
         rot = bench.peek(peek_frame, live)
@@ -436,7 +436,7 @@ async def test_reject_runs(dut):
                                    label=label, dark=dark)
         crystal.angle -= 0.3
 
-    # Two runs of two rejected frames, each ended by an accepted frame
+    # End two runs of two rejected frames with an accepted frame
     await jumped(2, "run of two")
     frame = await turn_through(bench, crystal, 1, true, step, live, first=frame, label="back")
     await jumped(2, "second run of two")
@@ -444,7 +444,7 @@ async def test_reject_runs(dut):
     assert bench.statuses[-6:] == [ROT_REJECTED, ROT_REJECTED, ROT_ACCEPTED] * 2, (
         f"statuses {[hex(s) for s in bench.statuses[-6:]]}")
 
-    # A coasted frame inside a run: lost on the third rejected frame, the fourth frame
+    # Coast a frame inside a run, lost on the third rejected frame
     await jumped(1, "first of run")
     await jumped(1, "coasted in run", dark=range(2, 10))
     await jumped(2, "rest of run")

@@ -3,10 +3,15 @@
 import os
 
 import numpy as np
+from cocotb.triggers import RisingEdge, Timer
 
-from env.flow import wait_camera
+from env.apb import ApbTransfer
+from env.camera import frame_beats
+from env.flow import drain, wait_camera
 from env.regs import REGS
 from env.scene import frames
+from env.scoreboard import compare_records, describe_event, event_source
+from env.tb import RESET_QUIET_CYCLES
 
 SPECIES = 4
 KIND_ION_LOST = 3
@@ -224,3 +229,80 @@ def clamp_counts(model, band_low, band_high, since=0):
                     key = (end, int(track.bright))
                     counts[key] = counts.get(key, 0) + 1
     return counts
+
+
+async def send_held(tb, host, images, free):
+    """Send the first free images on a free result stream, then the rest one at a time with it held.
+
+    Returns the count of model events and of events taken before the hold."""
+    for image in images[:free]:
+        tb.camera.send(frame_beats(image))
+        await drain(tb, host, settle_cycles=100)
+    tb.sync_model()
+    before = len(tb.model.events())
+    tb.checker.expect(len(tb.sink.events) == before, tb.cycle,
+                      f"{len(tb.sink.events)} events taken on a free stream, model raised {before}")
+    seen_before = len(tb.sink.events)
+
+    # Hold the stream while each frame raises its events
+    tb.sink.hold()
+    for image in images[free:]:
+        tb.camera.send(frame_beats(image))
+        await drain(tb, host, settle_cycles=100)
+    tb.log.info("cycle %d: %d frames done while held, %d beats offered", tb.cycle, len(images) - free,
+                tb.sink.valid_cycles)
+    tb.sink.release()
+    await tb.wait_cycles(200)
+    return before, seen_before
+
+
+def check_before_reset(tb, host, old_model):
+    """Records and events that left before the reset are the old model's first ones, unit by unit."""
+    seen = list(host.records)
+    compare_records(tb, seen, old_model.records()[: len(seen)], label="records before reset")
+    host.records.clear()
+    events = list(tb.sink.events)
+    model_events = old_model.events()
+    for source in ("ingest", "track", "writer", "state"):
+        mine = [event for event in events if event_source(event) == source]
+        model = [event for event in model_events if event_source(event) == source][: len(mine)]
+        tb.checker.expect(mine == model, tb.cycle,
+                          f"{source} events before reset {[describe_event(e) for e in mine]}, "
+                          f"model {[describe_event(e) for e in model]}")
+    tb.log.info("before reset: %d records and %d events, of which %d state reports", len(seen), len(events),
+                len([e for e in events if event_source(e) == "state"]))
+    tb.sink.events.clear()
+
+
+async def reset_then_read(tb, host, addr, name, image):
+    """Reset, then offer an APB read of addr and the first pixel of image in cycle 1 after rst_n rises.
+
+    Both must be taken in the first cycle out of the quiet cycles. Returns
+    the read once it has ended."""
+    host.stop()
+    await tb.assert_reset()
+    tb.camera.flush()
+    await tb.wait_cycles(3)
+    old_model = tb.renew_model()
+    host.after_reset()
+    check_before_reset(tb, host, old_model)
+
+    # Offer the read and the pixel before rst_n rises
+    first_beat = len(tb.camera.taken)
+    read = tb.apb.submit(ApbTransfer(addr, False))
+    tb.camera.send(frame_beats(image))
+    await RisingEdge(tb.dut.clk)
+    await Timer(0.5, unit="ns")
+    tb.rst_n.set(1)
+    rise_cycle = tb.cycle
+    tb.log.info("cycle %d: rst_n released, %s read and a pixel offered from cycle 1", rise_cycle, name)
+    await read.done.wait()
+    while len(tb.camera.taken) <= first_beat:
+        await tb.wait_cycles(1)
+    taken_at = tb.camera.taken_cycles[first_beat] - rise_cycle
+    tb.checker.expect(taken_at == RESET_QUIET_CYCLES + 2, tb.cycle,
+                      f"first pixel after reset taken in cycle {taken_at}, expected {RESET_QUIET_CYCLES + 2}")
+    read_end = None if read.end_cycle is None else read.end_cycle - rise_cycle
+    tb.checker.expect(read_end == RESET_QUIET_CYCLES + 2 and not read.aborted, tb.cycle,
+                      f"APB read offered in cycle 1 ended in cycle {read_end}, expected {RESET_QUIET_CYCLES + 2}")
+    return read

@@ -4,19 +4,17 @@ import sys
 
 import cocotb
 import numpy as np
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.triggers import RisingEdge
 
-from env.apb import ApbTransfer
 from env.camera import frame_beats
 from env.flow import drain
 from env.regs import REGS, REPO_ROOT
-from env.scoreboard import compare_events_exact, compare_records, describe_event, event_source
-from env.tb import RESET_QUIET_CYCLES
+from env.scoreboard import compare_events_exact, describe_event
 from rotate_util import (KIND_ROTATION, PAYLOAD_LOCKED, PAYLOAD_LOST, R, ROT_READ_BACK, ROT_REGISTERS, Scene,
                          bring_up, configure, constant, events_of, find_instance, finish_rotating,
                          frames_with, hex_disc, log_events, log_rotation, plan, rot_live, rotating_frames,
                          rotation_events)
-from state_track_util import coast_word, levels_for, run_seed, state_writes
+from state_track_util import coast_word, levels_for, reset_then_read, run_seed, send_held, state_writes
 
 sys.path.insert(0, str(REPO_ROOT / "dv" / "model"))
 from pxt_model import held_stream_outcome  # noqa: E402
@@ -72,28 +70,10 @@ async def full_queue_rotation_merged(dut):
     """Stream held while the rotation is lost and locked again five times: rotation events merge, frame-done events drop"""
     seed = run_seed(4201)
     scene = full_queue_scene(seed)
-    images, free, count = scene.images, scene.notes["free"], len(scene.images)
     tb, host = await bring_up(dut, seed, **scene.setup)
 
-    # Let acquisition and lock pass with the stream free
-    for image in images[:free]:
-        tb.camera.send(frame_beats(image))
-        await drain(tb, host, settle_cycles=100)
-    tb.sync_model()
-    before = len(tb.model.events())
-    tb.checker.expect(len(tb.sink.events) == before, tb.cycle,
-                      f"{len(tb.sink.events)} events taken on a free stream, model raised {before}")
-    seen_before = len(tb.sink.events)
-
-    # Hold the stream while each frame raises its events, one frame at a time
-    tb.sink.hold()
-    for image in images[free:]:
-        tb.camera.send(frame_beats(image))
-        await drain(tb, host, settle_cycles=100)
-    dut._log.info("cycle %d: %d frames done while held, %d beats offered", tb.cycle, count - free,
-                  tb.sink.valid_cycles)
-    tb.sink.release()
-    await tb.wait_cycles(200)
+    # Hold the stream once the rotation is locked
+    before, seen_before = await send_held(tb, host, scene.images, scene.notes["free"])
 
     tb.sync_model()
     records = tb.model.records()
@@ -179,23 +159,6 @@ async def result_backpressure(dut):
     await finish_rotating(tb, host, events="held")
 
 
-def check_before_reset(tb, host, old_model):
-    """Records and events that left before the reset are the old model's first ones, unit by unit."""
-    seen = list(host.records)
-    compare_records(tb, seen, old_model.records()[: len(seen)], label="records before reset")
-    host.records.clear()
-    events = list(tb.sink.events)
-    model_events = old_model.events()
-    for source in ("ingest", "track", "writer", "state"):
-        mine = [event for event in events if event_source(event) == source]
-        model = [event for event in model_events if event_source(event) == source][: len(mine)]
-        tb.checker.expect(mine == model, tb.cycle,
-                          f"{source} events before reset {[describe_event(e) for e in mine]}, "
-                          f"model {[describe_event(e) for e in model]}")
-    tb.log.info("before reset: %d records and %d events", len(seen), len(events))
-    tb.sink.events.clear()
-
-
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def reset_during_angle_estimate(dut):
     """Reset while the angle of a frame is being estimated; ROT_ANGLE read and a pixel offered in the first cycle after it"""
@@ -236,32 +199,7 @@ async def reset_during_angle_estimate(dut):
     busy = int(cordic.cordic_busy.value)
     tb.log.info("cycle %d: vectoring run started at cycle %d, busy %d", tb.cycle, started, busy)
     tb.checker.expect(busy == 1, tb.cycle, "the angle unit was not busy six cycles after its vectoring start")
-    host.stop()
-    await tb.assert_reset()
-    tb.camera.flush()
-    await tb.wait_cycles(3)
-    old_model = tb.renew_model()
-    host.after_reset()
-    check_before_reset(tb, host, old_model)
-
-    # Offer a ROT_ANGLE read and the first pixel of a frame in the first cycle after reset
-    first_beat = len(tb.camera.taken)
-    read = tb.apb.submit(ApbTransfer(R.ROT_ANGLE, False))
-    tb.camera.send(frame_beats(images[target + 1]))
-    await RisingEdge(tb.dut.clk)
-    await Timer(0.5, unit="ns")
-    tb.rst_n.set(1)
-    rise_cycle = tb.cycle
-    tb.log.info("cycle %d: rst_n released, ROT_ANGLE read and a pixel offered from cycle 1", rise_cycle)
-    await read.done.wait()
-    while len(tb.camera.taken) <= first_beat:
-        await tb.wait_cycles(1)
-    taken_at = tb.camera.taken_cycles[first_beat] - rise_cycle
-    tb.checker.expect(taken_at == RESET_QUIET_CYCLES + 2, tb.cycle,
-                      f"first pixel after reset taken in cycle {taken_at}, expected {RESET_QUIET_CYCLES + 2}")
-    read_end = None if read.end_cycle is None else read.end_cycle - rise_cycle
-    tb.checker.expect(read_end == RESET_QUIET_CYCLES + 2 and not read.aborted, tb.cycle,
-                      f"APB read offered in cycle 1 ended in cycle {read_end}, expected {RESET_QUIET_CYCLES + 2}")
+    read = await reset_then_read(tb, host, R.ROT_ANGLE, "ROT_ANGLE", images[target + 1])
     tb.checker.expect(read.rdata == 0 and read.slverr == 0, tb.cycle,
                       f"ROT_ANGLE after reset: {read.rdata} slverr {read.slverr}, reset value 0")
     while tb.camera.pending():

@@ -10,7 +10,7 @@ from env.regs import REGS, REPO_ROOT
 from env.scoreboard import compare_events_exact, describe_event
 from env.state import (NEVER_LOST, chain_positions, expected_levels, gate_registers, readout_frames, report_events,
                        state_registers)
-from state_track_util import run_seed
+from state_track_util import run_seed, send_held
 
 sys.path.insert(0, str(REPO_ROOT / "dv" / "model"))
 from pxt_model import held_stream_outcome  # noqa: E402
@@ -35,25 +35,8 @@ async def full_queue_drops_series(dut):
     images, extra = scene(seed, 12, bright_probability=1.0)
     tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, IONS, extra=extra)
 
-    # Let acquisition and its events pass with the stream free
-    for image in images[:5]:
-        tb.camera.send(frame_beats(image))
-        await drain(tb, host, settle_cycles=100)
-    tb.sync_model()
-    before = len(tb.model.events())
-    tb.checker.expect(len(tb.sink.events) == before, tb.cycle,
-                      f"{len(tb.sink.events)} events taken on a free stream, model raised {before}")
-    seen_before = len(tb.sink.events)
-
-    # Hold the stream: each frame raises its series and then its frame-done event
-    tb.sink.hold()
-    for image in images[5:]:
-        tb.camera.send(frame_beats(image))
-        await drain(tb, host, settle_cycles=100)
-    dut._log.info("cycle %d: %d frames done while held, %d beats offered", tb.cycle, len(images) - 5,
-                  tb.sink.valid_cycles)
-    tb.sink.release()
-    await tb.wait_cycles(200)
+    # Hold the stream once acquisition has passed
+    before, seen_before = await send_held(tb, host, images, 5)
 
     tb.sync_model()
     raised = tb.model.events()[before:]

@@ -1,17 +1,13 @@
 """Reset in mid-frame with discrimination on, and an access in the first cycle after it"""
 
 import cocotb
-from cocotb.triggers import RisingEdge, Timer
 
-from env.apb import ApbTransfer
 from env.camera import frame_beats
 from env.flow import bring_up, drain, finish
 from env.regs import REGS
 from env.scene import SCENE_REGISTERS, SCENE_SETUP
-from env.scoreboard import compare_records, describe_event, event_source
 from env.state import NEVER_LOST, chain_positions, expected_levels, gate_registers, readout_frames, state_registers
-from env.tb import RESET_QUIET_CYCLES
-from state_track_util import run_seed
+from state_track_util import reset_then_read, run_seed
 
 WIDTH, HEIGHT, IONS = 64, 16, 3
 
@@ -23,24 +19,6 @@ def scene(seed, count):
     dark, bright = expected_levels(140.0, background, 1.2, 5, error=(0.3, 0.3))
     registers = state_registers(aperture=5, rate=1, dark=dark, bright=bright, band=(16 * 20, 16 * 300))
     return images, ((REGS.TRACK_COAST, NEVER_LOST),) + gate_registers(IONS) + registers
-
-
-def check_before_reset(tb, host, old_model):
-    """Records and events that left before the reset are the model's first ones, unit by unit."""
-    seen = list(host.records)
-    compare_records(tb, seen, old_model.records()[: len(seen)], label="records before reset")
-    host.records.clear()
-    events = list(tb.sink.events)
-    model_events = old_model.events()
-    for source in ("ingest", "track", "writer", "state"):
-        mine = [event for event in events if event_source(event) == source]
-        model = [event for event in model_events if event_source(event) == source][: len(mine)]
-        tb.checker.expect(mine == model, tb.cycle,
-                          f"{source} events before reset {[describe_event(e) for e in mine]}, "
-                          f"model {[describe_event(e) for e in model]}")
-    tb.log.info("before reset: %d records and %d events, of which %d state reports", len(seen), len(events),
-                len([e for e in events if event_source(e) == "state"]))
-    tb.sink.events.clear()
 
 
 @cocotb.test(timeout_time=30, timeout_unit="ms")
@@ -58,30 +36,7 @@ async def reset_mid_frame_then_access(dut):
         await tb.wait_cycles(1)
 
     # Reset with the frame's last third still to come
-    host.stop()
-    await tb.assert_reset()
-    tb.camera.flush()
-    await tb.wait_cycles(3)
-    old_model = tb.renew_model()
-    host.after_reset()
-    check_before_reset(tb, host, old_model)
-    first_beat = len(tb.camera.taken)
-    read = tb.apb.submit(ApbTransfer(REGS.STATE_APERTURE, False))
-    tb.camera.send(frame_beats(images[6]))
-    await RisingEdge(tb.dut.clk)
-    await Timer(0.5, unit="ns")
-    tb.rst_n.set(1)
-    rise_cycle = tb.cycle
-    tb.log.info("cycle %d: rst_n released, STATE_APERTURE read and a pixel offered from cycle 1", rise_cycle)
-    await read.done.wait()
-    while len(tb.camera.taken) <= first_beat:
-        await tb.wait_cycles(1)
-    taken_at = tb.camera.taken_cycles[first_beat] - rise_cycle
-    tb.checker.expect(taken_at == RESET_QUIET_CYCLES + 2, tb.cycle,
-                      f"first pixel after reset taken in cycle {taken_at}, expected {RESET_QUIET_CYCLES + 2}")
-    read_end = None if read.end_cycle is None else read.end_cycle - rise_cycle
-    tb.checker.expect(read_end == RESET_QUIET_CYCLES + 2 and not read.aborted, tb.cycle,
-                      f"APB read offered in cycle 1 ended in cycle {read_end}, expected {RESET_QUIET_CYCLES + 2}")
+    read = await reset_then_read(tb, host, REGS.STATE_APERTURE, "STATE_APERTURE", images[6])
     want, _ = tb.model.read(REGS.STATE_APERTURE)
     tb.checker.expect(read.rdata == want and read.slverr == 0, tb.cycle,
                       f"STATE_APERTURE after reset: {read.rdata} slverr {read.slverr}, reset value {want:#x}")

@@ -1,4 +1,4 @@
-"""Rotation events on a full queue and a held stream, and reset during the angle estimate"""
+"""Rotation events and reset at the top level"""
 
 import sys
 

@@ -6,11 +6,12 @@ from dataclasses import dataclass, field
 import numpy as np
 from cocotb.handle import HierarchyObject
 
-from env.flow import finish, wait_camera
+from env.flow import finish
 from env.regs import REGS
 from env.scene import SCENE_REGISTERS, SCENE_SETUP, frames, species_psf_word
 from env.scoreboard import RingHost, describe_event
 from env.tb import PxtTb
+from state_track_util import commit_between_frames
 
 TURN = 1 << 24
 MODE_LINEAR, MODE_2D, MODE_ROTATE = 0, 1, 2
@@ -229,16 +230,6 @@ async def bring_up(dut, seed, width, height, ions, poll_cycles=64, watchdog_cycl
     host = RotRingHost(tb, poll_cycles=poll_cycles)
     host.start()
     return tb, host
-
-
-async def commit_between_frames(tb, writes):
-    """Write shadow registers and commit them while the camera is idle."""
-    await wait_camera(tb)
-    for addr, value in writes:
-        await tb.write(addr, value, expect_error=False)
-    await tb.write(REGS.CTRL, REGS.CTRL_ENABLE | REGS.CTRL_COMMIT, expect_error=False)
-    await tb.wait_status(REGS.STATUS_COMMIT_PENDING, 0)
-    tb.log.info("cycle %d: committed %s", tb.cycle, [(hex(addr), hex(value)) for addr, value in writes])
 
 
 async def compare_rotation_registers(tb, label=""):

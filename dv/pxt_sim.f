@@ -18,6 +18,7 @@ dv/checkers/pxt_frame_store_chk.sv
 dv/checkers/pxt_track_chk.sv
 dv/checkers/pxt_track_cov.sv
 dv/checkers/pxt_track_rot_chk.sv
+dv/checkers/pxt_track_rotate_follow.sv
 dv/checkers/pxt_track_rotate_chk.sv
 dv/checkers/pxt_assign_chk.sv
 dv/checkers/pxt_axis_chk.sv

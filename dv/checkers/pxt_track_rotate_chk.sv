@@ -15,66 +15,43 @@ module pxt_track_rotate_chk
     input logic          rot_count_lost
 );
 
-  localparam int unsigned RejectMax = (1 << RotCoastW) - 1;
-
   logic [RotCoastW-1:0] rejects_q;
   logic [RotCoastW-1:0] rejects_next;
   logic                 started_q;
   logic                 acquire_q;
-  logic                 coasted_q;
-  logic                 rejected_q;
   logic                 lost_q;
   logic                 lost_event_q;
   logic                 locked_event_q;
-  logic                 locked_q;  // locked before this frame
+  logic                 locked_q;
   logic                 lost_event;
   logic                 locked_event;
   logic                 outcome;
   logic                 accepted;
 
-  assign lost_event   = rot_event_valid && rot_event.payload[EvRotLost];
-  assign locked_event = rot_event_valid && rot_event.payload[EvRotLocked];
-  assign outcome      = coasted_q || rejected_q;
-  assign accepted     = started_q && !acquire_q && !outcome;
-  assign rejects_next = (rejects_q == RotCoastW'(RejectMax)) ? rejects_q : rejects_q + 1'b1;
-
   // Follow the consecutive rejected frames and what each frame raised
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rejects_q      <= '0;
-      started_q      <= 1'b0;
-      acquire_q      <= 1'b0;
-      coasted_q      <= 1'b0;
-      rejected_q     <= 1'b0;
-      lost_q         <= 1'b0;
-      lost_event_q   <= 1'b0;
-      locked_event_q <= 1'b0;
-      locked_q       <= 1'b0;
-    end else begin
-      if (rot_start) begin
-        started_q      <= 1'b1;
-        acquire_q      <= rot_acquire;
-        coasted_q      <= 1'b0;
-        rejected_q     <= 1'b0;
-        lost_q         <= 1'b0;
-        lost_event_q   <= 1'b0;
-        locked_event_q <= 1'b0;
-        locked_q       <= !rot_acquire && (locked_q || locked_event_q);
-        if (rot_acquire || accepted) begin
-          rejects_q <= '0;
-        end
-      end else begin
-        coasted_q      <= coasted_q || rot_count_coasted;
-        rejected_q     <= rejected_q || rot_count_rejected;
-        lost_q         <= lost_q || rot_count_lost;
-        lost_event_q   <= lost_event_q || lost_event;
-        locked_event_q <= locked_event_q || locked_event;
-        if (rot_count_rejected) begin
-          rejects_q <= rot_count_lost ? '0 : rejects_next;
-        end
-      end
-    end
-  end
+  pxt_track_rotate_follow u_follow (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rot_start         (rot_start),
+      .rot_acquire       (rot_acquire),
+      .rot_event_valid   (rot_event_valid),
+      .rot_event         (rot_event),
+      .rot_count_coasted (rot_count_coasted),
+      .rot_count_rejected(rot_count_rejected),
+      .rot_count_lost    (rot_count_lost),
+      .rejects_q         (rejects_q),
+      .rejects_next      (rejects_next),
+      .started_q         (started_q),
+      .acquire_q         (acquire_q),
+      .lost_q            (lost_q),
+      .lost_event_q      (lost_event_q),
+      .locked_event_q    (locked_event_q),
+      .locked_q          (locked_q),
+      .lost_event        (lost_event),
+      .locked_event      (locked_event),
+      .outcome           (outcome),
+      .accepted          (accepted)
+  );
 
   // Loss on the ROT_COAST-th rejected frame in a row, and only on a rejected one
   a_lost_at_coast :

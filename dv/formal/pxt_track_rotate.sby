@@ -13,7 +13,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang pxt_pkg.sv pxt_track_pkg.sv pxt_track_cordic_free.sv pxt_track_rot_sums_free.sv pxt_track_turn.sv pxt_track_rot_pass.sv pxt_track_rotate.sv pxt_formal_reset.sv pxt_track_rotate_prop.sv --top pxt_track_rotate
+read_slang pxt_pkg.sv pxt_track_pkg.sv pxt_track_cordic_free.sv pxt_track_rot_sums_free.sv pxt_track_turn.sv pxt_track_rot_pass.sv pxt_track_rotate.sv pxt_formal_reset.sv pxt_track_rotate_follow.sv pxt_track_rotate_prop.sv --top pxt_track_rotate
 prep -top pxt_track_rotate
 
 [files]
@@ -25,4 +25,5 @@ prep -top pxt_track_rotate
 pxt_track_cordic_free.sv
 pxt_track_rot_sums_free.sv
 pxt_formal_reset.sv
+../checkers/pxt_track_rotate_follow.sv
 pxt_track_rotate_prop.sv

@@ -481,6 +481,15 @@ class ResultBench:
         for _ in range(n):
             await self.step()
 
+    async def fill_queue(self, code, frame):
+        """Hold the stream and fill the event queue with error events of code, frames frame on."""
+        self.got_events.clear()
+        self.res_hold = True
+        first = self.cycle_no + 1
+        for n in range(QUEUE_DEPTH):
+            self.err_events.append((first + n, code, frame + n))
+        await self.cycles(QUEUE_DEPTH + 2)
+
     async def raise_events(self, frame, hold, cycles, sources, p_error, p_record, ions):
         """Raise events and send records for cycles cycles with the stream held or not.
 

@@ -141,12 +141,7 @@ async def test_motion_order(dut):
 
     # Fill the queue, then park motion, reorder and ion lost in that order
     dut._log.info("queue full: motion parked first, then a reorder and an ion lost")
-    bench.got_events.clear()
-    bench.res_hold = True
-    first = bench.cycle_no + 1
-    for n in range(QUEUE_DEPTH):
-        bench.err_events.append((first + n, ERR_LONG_LINE, 90 + n))
-    await bench.cycles(QUEUE_DEPTH + 2)
+    await bench.fill_queue(ERR_LONG_LINE, 90)
     cyc = bench.cycle_no + 1
     bench.track_events.append((cyc, EV_MOTION, 12 | RISE, 100))
     bench.perm_events.append((cyc + 1, EV_REORDER, 0, 0x000555, 101))

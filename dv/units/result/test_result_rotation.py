@@ -87,12 +87,7 @@ async def test_rotation_order(dut):
 
     # Fill the queue, then park rotation first and every other pending kind behind it
     dut._log.info("queue full: rotation parked first, then the five other pending kinds")
-    bench.got_events.clear()
-    bench.res_hold = True
-    first = bench.cycle_no + 1
-    for n in range(QUEUE_DEPTH):
-        bench.err_events.append((first + n, ERR_LONG_LINE, 90 + n))
-    await bench.cycles(QUEUE_DEPTH + 2)
+    await bench.fill_queue(ERR_LONG_LINE, 90)
     cyc = bench.cycle_no + 1
     bench.track_events.append((cyc, EV_ROTATION, LOST, 100))
     bench.track_events.append((cyc + 1, EV_ION_LOST, 33, 101))

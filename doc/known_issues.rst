@@ -45,6 +45,18 @@ or ``ID::testcase`` for one testcase.
        ``gate.top.reset``, ``gate.top.linear`` and ``gate.top.2d``, with two
        width rounds on every ion), and every row passed.
 
+   * - Line and branch coverage of the whole design
+     - ``make coverage`` was not run on the RTL with rotating mode. It takes
+       about 86 minutes and did not fit beside the layouts and gate-level
+       runs of this release on the machine. The track table's six rows were
+       run alone (``python3 dv/scripts/coverage.py --out build/cov_track
+       track.table track.review track.mutants track.motion track.rot_arith
+       track.rotate``) and gave 99.5% of lines and 98.5% of branches of
+       ``rtl/track``, with all 29 cover points of the track checkers hit.
+       The fitter's ``fit.motion`` alone gave 98.0% of lines and 95.5% of
+       branches of ``rtl/fit`` and hit ``c_out_bypass`` 24 times. The figures
+       of the whole design in :doc:`verification` are those of release 1.2.
+
 .. list-table:: Missed targets and weaknesses
    :header-rows: 1
    :widths: 30 70

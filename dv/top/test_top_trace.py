@@ -86,7 +86,7 @@ async def smallest_window_one_ion(dut):
     dut._log.info("records (ION_COUNT, mode, cleared, words): %s", counts)
     tb.checker.expect(len(host.records) == len(images), tb.cycle,
                       f"{len(host.records)} records for {len(images)} frames")
-    tb.checker.expect(all(fields[0] == 1 and fields[3] == 4 + 3 for fields in counts), tb.cycle,
+    tb.checker.expect(all(fields[0] == 1 and fields[3] == 6 + 3 for fields in counts), tb.cycle,
                       f"records of a one-ion window: {counts}")
     await finish(tb, host)
 
@@ -158,7 +158,7 @@ async def every_shadow_field_committed_in_flight(dut):
                                                 f"{[hex(v) for v in want]}")
     fields = record_fields(host)
     dut._log.info("records (ION_COUNT, mode, cleared, words): %s", fields)
-    expected = [(4, 1, 4 + 4 * 3)] * 4 + [(64, 0, 4 + 64 * 3)] * 4
+    expected = [(4, 1, 6 + 4 * 3)] * 4 + [(64, 0, 6 + 64 * 3)] * 4
     seen = [(count, mode, words) for count, mode, _, words in fields]
     tb.checker.expect(seen == expected, tb.cycle, f"records {seen}, expected {expected}")
     cleared = [fields_row[2] for fields_row in fields]

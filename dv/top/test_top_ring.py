@@ -34,7 +34,7 @@ async def ring_full_then_freed(dut):
     tb.checker.expect((records, overflow) == (3, 3), tb.cycle, f"{records} records, {overflow} overflows, expected 3 and 3")
     status = await tb.read_ok(REGS.IRQ_STATUS)
     tb.checker.expect(bool(status & REGS.IRQ_OVERFLOW), tb.cycle, f"IRQ_STATUS {status:#x} without OVERFLOW")
-    kept = [tb.memory.read_words(tb.ring_base + slot * REGS.RING_SLOT_BYTES, 4 + 3 * IONS) for slot in range(3)]
+    kept = [tb.memory.read_words(tb.ring_base + slot * REGS.RING_SLOT_BYTES, 6 + 3 * IONS) for slot in range(3)]
 
     # Free one slot: one more record
     await host.free(1)
@@ -42,7 +42,7 @@ async def ring_full_then_freed(dut):
     dut._log.info("cycle %d: phase 2: %d records, %d overflows", tb.cycle, records, overflow)
     tb.checker.expect((records, overflow) == (4, 5), tb.cycle, f"{records} records, {overflow} overflows, expected 4 and 5")
     for slot in (1, 2):
-        now = tb.memory.read_words(tb.ring_base + slot * REGS.RING_SLOT_BYTES, 4 + 3 * IONS)
+        now = tb.memory.read_words(tb.ring_base + slot * REGS.RING_SLOT_BYTES, 6 + 3 * IONS)
         tb.checker.expect(now == kept[slot], tb.cycle, f"slot {slot} changed while the host held it")
 
     # Free everything: records resume

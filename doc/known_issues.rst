@@ -37,6 +37,25 @@ or ``ID::testcase`` for one testcase.
        release was run instead (``make gate-sim GATE_NETLIST=synth``, rows
        ``gate.top.reset``, ``gate.top.linear`` and ``gate.top.2d``, with two
        width rounds on every ion), and every row passed.
+   * - Layout of the units that only carry the wider frame context
+     - ``pxt_ingest``, ``pxt_cal_fetch``, ``pxt_detector``, ``pxt_matcher``
+       and ``pxt_perm`` carry the rotating-mode fields of the configuration
+       and live parameters, or the two-bit mode, in their ports, but were
+       not laid out again on this release. Neither were
+       ``pxt_frame_store`` and ``pxt_assign``, whose ports did not change.
+       None of their own files has changed since release 1.1, so their
+       layout figures and routed equivalence checks are those of release
+       1.1 (see :doc:`synthesis`, Layout).
+   * - Equivalence of the synthesized ``pxt_track``
+     - ``make equiv-pxt_track EQ_WALL_S=4000`` ended without an answer
+       (exit 2) when its 4,000 s ran out. The kernel had stopped the
+       checker's first process when the machine ran short of memory
+       beside other jobs, and the checker started the whole run again
+       without its staged search. The run was not repeated.
+   * - Routed equivalence of the units laid out on this release
+     - ``make equiv-routed-<unit>`` was not run on the layouts of this
+       release of ``pxt_track``, ``pxt_result``, ``pxt_regs`` and
+       ``pxt_state``.
 
 .. list-table:: Missed targets and weaknesses
    :header-rows: 1

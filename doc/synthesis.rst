@@ -199,11 +199,11 @@ is still that of the earlier fitter.
      - 37 ``fakeregfile_128x64``
      - ``make synth-pxt_detector``
    * - ``pxt_track``
-     - 181,832
-     - 27,034
+     - 248,037
+     - 36,476
+     - 209
      - 181
-     - 150
-     - 1,872
+     - 1,866
      - met
      - none
      - ``make synth-pxt_track``
@@ -217,20 +217,20 @@ is still that of the earlier fitter.
      - 18 ``fakeregfile_64x64``
      - ``make synth-pxt_assign``
    * - ``pxt_result``
-     - 10,065
-     - 2,608
-     - 213
-     - 37
-     - 771
+     - 10,573
+     - 2,668
+     - 157
+     - 73
+     - 690
      - met
      - 4 ``fakeregfile_128x64``
      - ``make synth-pxt_result``
    * - ``pxt_regs``
-     - 11,855
-     - 1,994
-     - 595
-     - 43
-     - 916
+     - 13,058
+     - 2,199
+     - 585
+     - 315
+     - 912
      - met
      - none
      - ``make synth-pxt_regs``
@@ -271,11 +271,11 @@ is still that of the earlier fitter.
      - 4 ``fakeregfile_128x64``
      - ``make synth-pxt_cal_fetch``
    * - ``pxt_state``
-     - 33,964
-     - 5,375
-     - 166
-     - 327
-     - 1,552
+     - 34,185
+     - 5,409
+     - 97
+     - 244
+     - 1,549
      - met
      - 1 ``fakeregfile_128x64``
      - ``make synth-pxt_state``
@@ -283,9 +283,16 @@ is still that of the earlier fitter.
 The routed netlist of a unit is checked against its RTL, which is the
 stronger check, because the router only adds buffers, resizes cells and
 builds the clock tree on the synthesized netlist. Of the five units laid
-out again on this release, the routed netlists of ``pxt_track``,
-``pxt_result``, ``pxt_regs`` and ``pxt_state`` were proved equal to the
-RTL of this release. The routed fitter, laid out after its multiply units
+out again on this release, ``pxt_result``, ``pxt_regs`` and ``pxt_state``
+had their synthesized netlists proved equal to its final RTL (``make
+equiv-<unit>``, about two minutes each on 3 threads). The check of the
+synthesized ``pxt_track`` ended without an answer when its 4,000 s ran
+out (``make equiv-pxt_track EQ_WALL_S=4000``, exit 2), which counts as a
+failure. The machine ran short of memory during that run, the kernel
+stopped the checker's first process after about 16 minutes, and the
+checker then started the whole run again without its staged search. The
+routed netlists of these four units were not checked. The routed fitter,
+laid out after its multiply units
 came to register their operands, was proved equal to its RTL with the
 stages of ``make equiv-pxt_fitter`` as hints (``make
 equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1 EQ_WALL_S=5400``, about 10
@@ -319,20 +326,20 @@ were taken as don't-care.
      - equivalent
      - ``make equiv-pxt_detector``, ``make equiv-routed-pxt_detector``
    * - ``pxt_track``
-     - not rerun (routed netlist checked)
-     - equivalent, on the RTL of this release
-     - ``make equiv-pxt_track``, ``make equiv-routed-pxt_track``
+     - no answer in 4,000 s, on the RTL of this release
+     - not run on the layout of this release
+     - ``make equiv-pxt_track EQ_WALL_S=4000``, ``make equiv-routed-pxt_track``
    * - ``pxt_assign``
      - not rerun (routed netlist checked)
      - equivalent
      - ``make equiv-pxt_assign``, ``make equiv-routed-pxt_assign``
    * - ``pxt_result``
-     - not rerun (routed netlist checked)
      - equivalent, on the RTL of this release
+     - not run on the layout of this release
      - ``make equiv-pxt_result``, ``make equiv-routed-pxt_result``
    * - ``pxt_regs``
-     - not rerun (routed netlist checked)
      - equivalent, on the RTL of this release
+     - not run on the layout of this release
      - ``make equiv-pxt_regs``, ``make equiv-routed-pxt_regs``
    * - ``pxt_matcher``
      - not rerun (routed netlist checked)
@@ -351,8 +358,8 @@ were taken as don't-care.
      - equivalent
      - ``make equiv-pxt_cal_fetch``, ``make equiv-routed-pxt_cal_fetch``
    * - ``pxt_state``
-     - equivalent (release 1.1)
      - equivalent, on the RTL of this release
+     - not run on the layout of this release
      - ``make equiv-pxt_state``, ``make equiv-routed-pxt_state``
 
 Layout
@@ -439,12 +446,17 @@ The whole design is far past 40,000 cells, so every unit is laid out on
 its own with the same configuration and constraints, each as a flat block
 of its own size. Every figure of a routed layout below is measured after
 detailed routing with extracted parasitics. Setup is at WC and hold at BC.
-The units that the micromotion estimator and the level window changed
-(``pxt_fitter``, ``pxt_track``, ``pxt_result``, ``pxt_regs`` and
-``pxt_state``) were laid out again on the RTL of this release. The other
-seven, whose own files did not change, keep the layouts of release 1.1,
-marked ``1.1`` in the RTL column. The package they share gained fields
-that these units do not read. The fitter was laid out again after its
+The units whose own files changed on this release (``pxt_fitter``,
+``pxt_track``, ``pxt_result``, ``pxt_regs`` and ``pxt_state``) were laid
+out again on its final RTL, marked ``1.3`` in the RTL column. The other
+seven keep the layouts of release 1.1, marked ``1.1``,
+because none of their own files has changed since then. They were not laid
+out again although the shared package has grown. ``pxt_ingest``,
+``pxt_cal_fetch``, ``pxt_detector`` and ``pxt_matcher`` carry the wider
+frame context and live parameters of this release in their ports (the
+rotating-mode fields and the two-bit mode), and ``pxt_perm`` receives the
+two-bit mode in its job. The ports of ``pxt_frame_store`` and
+``pxt_assign`` did not change. The fitter was laid out again after its
 multiply units came to register their operands a cycle ahead. Its worst
 setup path now runs from the window-row input (``match_fit_beat``, with
 the 900 ps budgeted outside the port) to the saturated-pixel marks of the
@@ -527,25 +539,25 @@ um.
      - 1.2
      - ``make pnr-pxt_fitter``
    * - ``pxt_state``
-     - 44,950
+     - 48,130
      - 1
-     - 113.4 x 113.4
-     - +974.7
-     - +17.5
+     - 113.7 x 113.7
+     - +864.7
+     - +17.6
      - 0
      - 0
-     - 1.2
-     - ``make pnr-pxt_state``
+     - 1.3
+     - ``make pnr-pxt_state PNR_CORES=3``
    * - ``pxt_track``
-     - 252,287
+     - 327,855
      - 0
-     - 249.1 x 249.1
-     - +718.1
-     - +17.0
+     - 288.7 x 288.7
+     - +550.0
+     - +14.2
      - 0
      - 0
-     - 1.2
-     - ``make pnr-pxt_track``
+     - 1.3
+     - ``make pnr-pxt_track PNR_CORES=3``
    * - ``pxt_assign``
      - 163,078
      - 18
@@ -567,25 +579,25 @@ um.
      - 1.1
      - ``make pnr-pxt_perm``
    * - ``pxt_result``
-     - 16,136
+     - 17,536
      - 4
-     - 80.5 x 80.5
-     - +645.0
-     - +19.1
+     - 81.3 x 81.3
+     - +625.4
+     - +15.7
      - 0
      - 0
-     - 1.2
-     - ``make pnr-pxt_result``
+     - 1.3
+     - ``make pnr-pxt_result PNR_CORES=3``
    * - ``pxt_regs``
-     - 16,156
+     - 17,883
      - 0
-     - 70.6 x 70.6
-     - +698.0
-     - +21.6
+     - 73.9 x 73.9
+     - +626.4
+     - +22.2
      - 0
      - 0
-     - 1.2
-     - ``make pnr-pxt_regs``
+     - 1.3
+     - ``make pnr-pxt_regs PNR_CORES=3``
 
 .. list-table:: Utilization, power and run time of the unit layouts
    :header-rows: 1
@@ -634,17 +646,17 @@ um.
      - 5.6 GB
      - ``make pnr-pxt_fitter``
    * - ``pxt_state``
-     - 54%
+     - 57%
      - 7.68
-     - 5:30
-     - 0.7 GB
-     - ``make pnr-pxt_state``
+     - 11:34
+     - 0.8 GB
+     - ``make pnr-pxt_state PNR_CORES=3``
    * - ``pxt_track``
-     - 55%
-     - 24.1
-     - 15:05
-     - 3.4 GB
-     - ``make pnr-pxt_track``
+     - 54%
+     - 24.3
+     - 1:38:24
+     - 4.5 GB
+     - ``make pnr-pxt_track PNR_CORES=3``
    * - ``pxt_assign``
      - 51%
      - 42.5
@@ -658,23 +670,25 @@ um.
      - 1.4 GB
      - ``make pnr-pxt_perm``
    * - ``pxt_result``
-     - 55%
-     - 9.44
-     - 3:03
+     - 56%
+     - 9.64
+     - 16:53
      - 0.5 GB
-     - ``make pnr-pxt_result``
+     - ``make pnr-pxt_result PNR_CORES=3``
    * - ``pxt_regs``
-     - 54%
-     - 1.82
-     - 2:10
+     - 53%
+     - 1.90
+     - 10:43
      - 0.5 GB
-     - ``make pnr-pxt_regs``
+     - ``make pnr-pxt_regs PNR_CORES=3``
 
 Power is that of the flow's final report, with its default switching
 activity. Wall time and peak memory are those of the flow in the make
 call, on a machine shared with other jobs: 8 threads for the rows of
-release 1.1, and 2 to 4 threads (``PNR_CORES``) for the five units laid
-out again on this release.
+release 1.1, and for the rows of this release the ``PNR_CORES`` that
+their ``Measured by`` column names. The four units other than the fitter
+were laid out at a load average of 10 to 25 on the eight cores, where
+``pxt_track`` took 98 minutes.
 
 Routing at the register-file macros
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -778,9 +792,11 @@ drive. Resizing and buffering in the same step brought the worst slack to
 The routed netlist is flat, so ``make equiv-routed-<top>`` checks a unit
 on a layout of its own, against a reference written from the sources that
 its synthesis read. No hints are given to the checker unless the table
-says so. The rows of ``pxt_fitter``, ``pxt_state``, ``pxt_track``,
-``pxt_result`` and ``pxt_regs`` were checked on the layouts and RTL of
-this release, the others on those of release 1.1.
+says so. The row of ``pxt_fitter`` was checked on the layout and RTL of
+this release, the rows of the seven units that were not laid out again on
+those of release 1.1. The routed netlists of ``pxt_state``, ``pxt_track``,
+``pxt_result`` and ``pxt_regs`` were not checked on the layouts of this
+release.
 
 .. list-table:: Equivalence of routed netlist and RTL
    :header-rows: 1
@@ -815,12 +831,12 @@ this release, the others on those of release 1.1.
      - don't-care
      - ``make equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1``
    * - ``pxt_state``
-     - equivalent
-     - don't-care
+     - not run
+     - -
      - ``make equiv-routed-pxt_state``
    * - ``pxt_track``
-     - equivalent
-     - don't-care
+     - not run
+     - -
      - ``make equiv-routed-pxt_track``
    * - ``pxt_assign``
      - equivalent
@@ -831,12 +847,12 @@ this release, the others on those of release 1.1.
      - don't-care
      - ``make equiv-routed-pxt_perm EQ_ROUTED_HINTS=1``
    * - ``pxt_result``
-     - equivalent
-     - don't-care
+     - not run
+     - -
      - ``make equiv-routed-pxt_result``
    * - ``pxt_regs``
-     - equivalent
-     - don't-care
+     - not run
+     - -
      - ``make equiv-routed-pxt_regs``
 
 Without hints, the checks of the routed fitter and the routed permutation

@@ -51,11 +51,9 @@ or ``ID::testcase`` for one testcase.
        (exit 2) when its 4,000 s ran out. The kernel had stopped the
        checker's first process when the machine ran short of memory
        beside other jobs, and the checker started the whole run again
-       without its staged search. The run was not repeated.
-   * - Routed equivalence of the units laid out on this release
-     - ``make equiv-routed-<unit>`` was not run on the layouts of this
-       release of ``pxt_track``, ``pxt_result``, ``pxt_regs`` and
-       ``pxt_state``.
+       without its staged search. The run was not repeated. The routed
+       netlist was proved equal to the RTL with the stages of that run as
+       hints (see :doc:`synthesis`, Results).
 
 .. list-table:: Missed targets and weaknesses
    :header-rows: 1

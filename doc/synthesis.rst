@@ -291,7 +291,13 @@ out (``make equiv-pxt_track EQ_WALL_S=4000``, exit 2), which counts as a
 failure. The machine ran short of memory during that run, the kernel
 stopped the checker's first process after about 16 minutes, and the
 checker then started the whole run again without its staged search. The
-routed netlists of these four units were not checked. The routed fitter,
+routed netlists of all four were proved equal to the final RTL. The
+routed ``pxt_track`` was checked with the stages of ``make
+equiv-pxt_track`` as hints, because that run wrote, byte for byte, the
+netlist that was laid out (``make equiv-routed-pxt_track EQ_ROUTED_HINTS=1
+EQ_WALL_S=4500``, 57 minutes on 3 threads with a peak of 8.1 GB), and
+was not checked without them. The other three needed no hints and took
+under a minute each. The routed fitter,
 laid out after its multiply units
 came to register their operands, was proved equal to its RTL with the
 stages of ``make equiv-pxt_fitter`` as hints (``make
@@ -327,19 +333,19 @@ were taken as don't-care.
      - ``make equiv-pxt_detector``, ``make equiv-routed-pxt_detector``
    * - ``pxt_track``
      - no answer in 4,000 s, on the RTL of this release
-     - not run on the layout of this release
-     - ``make equiv-pxt_track EQ_WALL_S=4000``, ``make equiv-routed-pxt_track``
+     - equivalent (with hints), on the RTL of this release
+     - ``make equiv-pxt_track EQ_WALL_S=4000``, ``make equiv-routed-pxt_track EQ_ROUTED_HINTS=1``
    * - ``pxt_assign``
      - not rerun (routed netlist checked)
      - equivalent
      - ``make equiv-pxt_assign``, ``make equiv-routed-pxt_assign``
    * - ``pxt_result``
      - equivalent, on the RTL of this release
-     - not run on the layout of this release
+     - equivalent, on the RTL of this release
      - ``make equiv-pxt_result``, ``make equiv-routed-pxt_result``
    * - ``pxt_regs``
      - equivalent, on the RTL of this release
-     - not run on the layout of this release
+     - equivalent, on the RTL of this release
      - ``make equiv-pxt_regs``, ``make equiv-routed-pxt_regs``
    * - ``pxt_matcher``
      - not rerun (routed netlist checked)
@@ -359,7 +365,7 @@ were taken as don't-care.
      - ``make equiv-pxt_cal_fetch``, ``make equiv-routed-pxt_cal_fetch``
    * - ``pxt_state``
      - equivalent, on the RTL of this release
-     - not run on the layout of this release
+     - equivalent, on the RTL of this release
      - ``make equiv-pxt_state``, ``make equiv-routed-pxt_state``
 
 Layout
@@ -792,11 +798,9 @@ drive. Resizing and buffering in the same step brought the worst slack to
 The routed netlist is flat, so ``make equiv-routed-<top>`` checks a unit
 on a layout of its own, against a reference written from the sources that
 its synthesis read. No hints are given to the checker unless the table
-says so. The row of ``pxt_fitter`` was checked on the layout and RTL of
-this release, the rows of the seven units that were not laid out again on
-those of release 1.1. The routed netlists of ``pxt_state``, ``pxt_track``,
-``pxt_result`` and ``pxt_regs`` were not checked on the layouts of this
-release.
+says so. The rows of ``pxt_fitter``, ``pxt_state``, ``pxt_track``,
+``pxt_result`` and ``pxt_regs`` were checked on the layouts and RTL of
+this release, the others on those of release 1.1.
 
 .. list-table:: Equivalence of routed netlist and RTL
    :header-rows: 1
@@ -831,13 +835,13 @@ release.
      - don't-care
      - ``make equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1``
    * - ``pxt_state``
-     - not run
-     - -
+     - equivalent
+     - don't-care
      - ``make equiv-routed-pxt_state``
    * - ``pxt_track``
-     - not run
-     - -
-     - ``make equiv-routed-pxt_track``
+     - equivalent, with hints
+     - don't-care
+     - ``make equiv-routed-pxt_track EQ_ROUTED_HINTS=1``
    * - ``pxt_assign``
      - equivalent
      - don't-care
@@ -847,12 +851,12 @@ release.
      - don't-care
      - ``make equiv-routed-pxt_perm EQ_ROUTED_HINTS=1``
    * - ``pxt_result``
-     - not run
-     - -
+     - equivalent
+     - don't-care
      - ``make equiv-routed-pxt_result``
    * - ``pxt_regs``
-     - not run
-     - -
+     - equivalent
+     - don't-care
      - ``make equiv-routed-pxt_regs``
 
 Without hints, the checks of the routed fitter and the routed permutation

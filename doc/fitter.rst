@@ -1755,19 +1755,22 @@ write (``c_out_bypass_write``).
    * - ``make fit-study``
      - Not rerun since the width rounds, which do not change positions
    * - ``make synth-pxt_fitter``
-     - 379,159 cells, 76,384 um² of which 22,532 um² of macros (58, with 3
+     - 379,936 cells, 76,488 um² of which 22,532 um² of macros (58, with 3
        for the width tables and 3 more for the neighbour store), layout
-       estimate +1 ps (met), ideal-clock slack -252 ps (marginal, see
-       :doc:`known_issues`) from the slice products to the rounded sum of a
-       multiply unit. Before its multiply units registered their operands,
-       the fitter had 375,665 cells and 75,798 um², and before the width
-       rounds 359,309 cells and 72,418 um²
+       estimate +2 ps (met), ideal-clock slack -264 ps (marginal, see
+       :doc:`known_issues`) from the row factor of a neighbour lane to the
+       slice products of its column multipliers, in 6:35 of wall time and
+       1.24 GB. Before its multiply units registered their operands, the
+       fitter had 375,665 cells and 75,798 um², and before the width rounds
+       359,309 cells and 72,418 um²
    * - ``make equiv-pxt_fitter``
      - Equivalent (exit 0), the 58 macros compared at their pins, in 17
        minutes of checking beside the layout run
    * - ``make pnr-pxt_fitter``
-     - 447,944 cells routed with no DRC fault or unrouted net, setup
-       +217.2 ps at WC and hold +13.0 ps at BC (before the registered
+     - 439,106 cells and 58 macros routed on a die of 419.4 x 419.4 um at
+       48% utilization, with no DRC fault or unrouted net. Setup +58.5 ps
+       at WC, hold +7.4 ps at BC, 139 mW at WC, in 1:38:42 of wall time and
+       4.8 GB on 3 threads beside other jobs (before the registered
        operands +12.1 ps and +7.2 ps)
    * - ``make equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1``
      - Equivalent (exit 0), with the stages of ``make equiv-pxt_fitter``

@@ -97,24 +97,37 @@ or ``ID::testcase`` for one testcase.
        of a few percent. ``make fit-study`` measures the rounds on 100
        frames a scene.
    * - Fitter timing before layout
-     - ``make synth-pxt_fitter`` meets the layout estimate by 1 ps, but its
-       ideal-clock slack is -252 ps, from the slice products to the rounded
-       sum of a multiply unit of the solver (``u_mac.part_q`` to
-       ``prod_q``). None of the four RTL variants tried reached a positive
-       ideal-clock slack. The solver's multiply units now register their
-       operands a cycle ahead of the product, which took the operand select
-       off the path of -226 ps, and multiply 14-bit slices of both
-       operands. Synthesis then trades the time freed for area until the
-       estimate is just met again, and on the chains of full adders that it
-       builds the ideal clock gives each cell about 5% more delay than the
-       estimate does. With the operands registered and only b sliced, the
-       worst path was the slice product, at -313 ps, and slices of a of 20
-       and 27 bits gave -262 and -294 ps. A synthesis run aimed at 92% of
-       the clock, a setting of the synthesis script that ``make
-       synth-pxt_fitter`` does not use, gave +3 ps with an ideal clock and
-       +301 ps by the estimate for 0.3% more area. The routed fitter meets
-       setup at WC by 217.2 ps, where it met it by 12.1 ps before (see
+     - The fitter misses the target of a positive ideal-clock slack in
+       synthesis. On the final RTL, ``make synth-pxt_fitter`` gives -264 ps
+       with an ideal clock and meets the layout estimate by 2 ps. The worst
+       path now lies in a neighbour lane. The row factor g leaves the delay
+       line of the lane's exponential unit (``pxt_fit_exp``), is broadcast
+       to the nine column multipliers of the lane with a fan-out of 189 and
+       ends in the slice product ``part_q`` of a column multiplier
+       (``pxt_fit_mul``). The broadcast and the partial-product select take
+       about 1.27 ns of it before the adder chain starts. The solver's
+       multiply units still miss by up to 246 ps, from ``part_q`` to
+       ``prod_q`` of ``pxt_fit_mac``. The RTL is left as it is, and the
+       fitter's timing is judged on the routed design, which meets setup at
+       WC by 58.5 ps and hold at BC by 7.4 ps (``make pnr-pxt_fitter``, see
        :doc:`synthesis`, Layout).
+
+       These attempts were made. Log-depth adders and a separate step
+       shifter took an early fitter from -194 to +70 ps, and multipliers
+       and row sums written as operators with pipeline registers took a
+       later one from -316 to -228 ps. Both came before the neighbour lanes
+       and the width rounds. Registering the solver's multiply operands a
+       cycle ahead of the product took the operand select off the path of
+       -226 ps, and 14-bit slices of both operands then gave -252 ps, on
+       the package of before rotating mode. With the operands
+       registered and only b sliced, the worst path was the slice product,
+       at -313 ps, and slices of a of 20 and 27 bits gave -262 and -294 ps.
+       Synthesis trades the time freed for area until the estimate is just
+       met again, and on the chains of full adders that it builds the ideal
+       clock gives each cell about 5% more delay than the estimate does. A
+       synthesis run aimed at 92% of the clock, a setting of the synthesis
+       script that ``make synth-pxt_fitter`` does not use, gave +3 ps with
+       an ideal clock and +301 ps by the estimate for 0.3% more area.
    * - Stray read beats at the calibration fetch
      - A read beat that arrives while an accepted burst still owes beats
        cannot be told from that burst's data, because every read uses ID 0.

@@ -144,10 +144,13 @@ The spare time is that of a build for speed, from the ``clock`` line. Area
 includes the macros. Before the micromotion estimator, ``make synth`` on
 release 1.1 gave 1,008,413 cells for ``pxt_top``, 359,309 for
 ``pxt_fitter`` and 138,367 for ``pxt_track``. The ``pxt_fitter`` row is
-that of the fitter whose multiply units register their operands a cycle
-ahead (see :doc:`fitter`, Solver). Before that change it had 375,665 cells,
-75,798 um² and an ideal-clock slack of -226 ps, and the ``pxt_top`` row
-is still that of the earlier fitter.
+that of the final fitter RTL, whose multiply units register their operands
+a cycle ahead (see :doc:`fitter`, Solver), with the frame context widened
+for rotating mode. Its worst ideal-clock path lies in a neighbour lane,
+as :doc:`known_issues` describes. The same fitter files with the package
+of before rotating mode gave 379,159 cells, 76,384 um² and -252 ps, and
+before the registered operands the fitter had 375,665 cells, 75,798 um²
+and -226 ps. The ``pxt_top`` row is still that of the earlier fitter.
 
 .. list-table:: Slow corner (SS, RVT), 3.0 ns clock
    :header-rows: 1
@@ -244,10 +247,10 @@ is still that of the earlier fitter.
      - 8 ``fakeregfile_64x64``
      - ``make synth-pxt_matcher``
    * - ``pxt_fitter``
-     - 379,159
-     - 76,384
-     - -252
-     - 1
+     - 379,936
+     - 76,488
+     - -264
+     - 2
      - -
      - marginal
      - 6 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``, 43 ``fakeregfile_32x46``
@@ -444,13 +447,19 @@ The units that the micromotion estimator and the level window changed
 ``pxt_state``) were laid out again on the RTL of this release. The other
 seven, whose own files did not change, keep the layouts of release 1.1,
 marked ``1.1`` in the RTL column. The package they share gained fields
-that these units do not read. The fitter was laid out again after its
-multiply units came to register their operands a cycle ahead. Its worst
-setup path now runs from the window-row input (``match_fit_beat``, with
-the 900 ps budgeted outside the port) to the saturated-pixel marks of the
-width rounds. The layout of the fitter before that change met setup by
-12.1 ps and hold by 7.2 ps, with 439,626 cells on a die of 417.5 x 417.5
-um.
+that these units do not read. The fitter was laid out again on its final
+RTL, from the netlist of ``make synth-pxt_fitter`` whose ideal-clock slack
+is -264 ps, and the routed design meets the clock. It ran on 3 threads
+beside an equivalence check, gate-level simulations and other layouts, at
+a load of about 19 on the eight cores. Its worst setup path
+runs from the window-row input (``match_fit_beat``, with the 900 ps
+budgeted outside the port) to the saturated-pixel marks of the width
+rounds, and its worst hold path from the solver's update stage to a
+window-row macro. The same fitter files with the package of before
+rotating mode met setup by 217.2 ps and hold by 13.0 ps with 447,944
+cells, and before its multiply units registered their operands the fitter
+met them by 12.1 ps and 7.2 ps with 439,626 cells on a die of 417.5 x
+417.5 um.
 
 .. list-table:: Unit layouts
    :header-rows: 1
@@ -517,11 +526,11 @@ um.
      - 1.1
      - ``make pnr-pxt_matcher``
    * - ``pxt_fitter``
-     - 447,944
+     - 439,106
      - 58
-     - 419.1 x 419.1
-     - +217.2
-     - +13.0
+     - 419.4 x 419.4
+     - +58.5
+     - +7.4
      - 0
      - 0
      - 1.2
@@ -628,10 +637,10 @@ um.
      - 3.1 GB
      - ``make pnr-pxt_matcher``
    * - ``pxt_fitter``
-     - 49%
-     - 138
-     - 34:34
-     - 5.6 GB
+     - 48%
+     - 139
+     - 1:38:42
+     - 4.8 GB
      - ``make pnr-pxt_fitter``
    * - ``pxt_state``
      - 54%

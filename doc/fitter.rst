@@ -1764,8 +1764,13 @@ write (``c_out_bypass_write``).
        fitter had 375,665 cells and 75,798 um², and before the width rounds
        359,309 cells and 72,418 um²
    * - ``make equiv-pxt_fitter``
-     - Equivalent (exit 0), the 58 macros compared at their pins, in 17
-       minutes of checking beside the layout run
+     - No answer (exit 2), which fails. The checker was stopped by the
+       kernel for want of memory after 12 minutes beside the layout run
+       and other jobs, and its restart used the rest of the 4,000 s without
+       a proof. It was not run again. Its synthesis wrote, byte for byte,
+       the netlist that was laid out. The same fitter files with the
+       package of before rotating mode were proved equivalent in 17 minutes
+       of checking
    * - ``make pnr-pxt_fitter``
      - 439,106 cells and 58 macros routed on a die of 419.4 x 419.4 um at
        48% utilization, with no DRC fault or unrouted net. Setup +58.5 ps
@@ -1774,4 +1779,4 @@ write (``c_out_bypass_write``).
        operands +12.1 ps and +7.2 ps)
    * - ``make equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1``
      - Equivalent (exit 0), with the stages of ``make equiv-pxt_fitter``
-       as hints, in about 10 minutes
+       as hints, in 53 minutes of checking on 4 threads and 11.9 GB

@@ -288,15 +288,19 @@ stronger check, because the router only adds buffers, resizes cells and
 builds the clock tree on the synthesized netlist. Of the five units laid
 out again on this release, the routed netlists of ``pxt_track``,
 ``pxt_result``, ``pxt_regs`` and ``pxt_state`` were proved equal to the
-RTL of this release. The routed fitter, laid out after its multiply units
-came to register their operands, was proved equal to its RTL with the
-stages of ``make equiv-pxt_fitter`` as hints (``make
-equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1 EQ_WALL_S=5400``, about 10
-minutes on 8 threads beside other jobs). The hints apply because that run
-wrote, byte for byte, the netlist of ``make synth-pxt_fitter`` that was
-laid out. Its synthesized netlist was proved equal as well (``make
-equiv-pxt_fitter EQ_WALL_S=4000``, 17 minutes of checking beside the
-layout run). The other seven units keep the checks of release 1.1, where every
+RTL of this release. The routed fitter of the final RTL was proved equal
+to its RTL with the stages of ``make equiv-pxt_fitter`` as hints (``make
+equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1 EQ_WALL_S=5400``, 53 minutes of
+checking on 4 threads beside other jobs). The hints apply because ``make
+equiv-pxt_fitter`` wrote, byte for byte, the netlist of ``make
+synth-pxt_fitter`` that was laid out. That run's own check of the netlist
+(``make equiv-pxt_fitter EQ_WALL_S=4000``) ended without an answer, which
+fails. Beside the layout run and other jobs the machine ran out of memory,
+the kernel stopped the checker after 12 minutes, and its restart used the
+rest of the 4,000 s without a proof. It was not run again. The same fitter
+files with the package of before rotating mode were proved equal in 17
+minutes of checking.
+The other seven units keep the checks of release 1.1, where every
 routed check ended with a proof, ``pxt_perm`` with hints. Where the
 reference holds constant unknown values, which its findings list, they
 were taken as don't-care.
@@ -342,8 +346,8 @@ were taken as don't-care.
      - equivalent
      - ``make equiv-pxt_matcher``, ``make equiv-routed-pxt_matcher``
    * - ``pxt_fitter``
-     - equivalent, on the RTL of this release
-     - equivalent (with hints), on the RTL of this release
+     - no answer (fails), on the final RTL
+     - equivalent (with hints), on the final RTL
      - ``make equiv-pxt_fitter``, ``make equiv-routed-pxt_fitter``
    * - ``pxt_perm``
      - equivalent
@@ -855,9 +859,9 @@ the permutation unit's used up its 1,800 s with five compare points
 undecided. ``EQ_ROUTED_HINTS=1`` gives the checker the stages of
 ``make equiv-<unit>`` as hints. For both units that run wrote the same
 netlist, byte for byte, as the synthesis that fed the layout, and with its
-hints the check passed in about 10 minutes on 8 threads for the fitter of
-this release and in about 5 minutes on 4 threads for the permutation unit
-of release 1.1.
+hints the check passed in 53 minutes on 4 threads for the fitter's
+final RTL and in about 5 minutes on 4 threads for the permutation unit of
+release 1.1.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

@@ -1769,7 +1769,7 @@ write (``c_out_bypass_write``).
        and other jobs, and its restart used the rest of the 4,000 s without
        a proof. It was not run again. Its synthesis wrote, byte for byte,
        the netlist that was laid out. The same fitter files with the
-       package of before rotating mode were proved equivalent in 17 minutes
+       package without the rotating-mode fields were proved equivalent in 17 minutes
        of checking
    * - ``make pnr-pxt_fitter``
      - 439,106 cells and 58 macros routed on a die of 419.4 x 419.4 um at

@@ -119,7 +119,7 @@ or ``ID::testcase`` for one testcase.
        and the width rounds. Registering the solver's multiply operands a
        cycle ahead of the product took the operand select off the path of
        -226 ps, and 14-bit slices of both operands then gave -252 ps, on
-       the package of before rotating mode. With the operands
+       the package without the rotating-mode fields. With the operands
        registered and only b sliced, the worst path was the slice product,
        at -313 ps, and slices of a of 20 and 27 bits gave -262 and -294 ps.
        Synthesis trades the time freed for area until the estimate is just

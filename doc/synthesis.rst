@@ -148,7 +148,7 @@ that of the final fitter RTL, whose multiply units register their operands
 a cycle ahead (see :doc:`fitter`, Solver), with the frame context widened
 for rotating mode. Its worst ideal-clock path lies in a neighbour lane,
 as :doc:`known_issues` describes. The same fitter files with the package
-of before rotating mode gave 379,159 cells, 76,384 um² and -252 ps, and
+without the rotating-mode fields gave 379,159 cells, 76,384 um² and -252 ps, and
 before the registered operands the fitter had 375,665 cells, 75,798 um²
 and -226 ps. The ``pxt_top`` row is still that of the earlier fitter.
 
@@ -298,7 +298,7 @@ synth-pxt_fitter`` that was laid out. That run's own check of the netlist
 fails. Beside the layout run and other jobs the machine ran out of memory,
 the kernel stopped the checker after 12 minutes, and its restart used the
 rest of the 4,000 s without a proof. It was not run again. The same fitter
-files with the package of before rotating mode were proved equal in 17
+files with the package without the rotating-mode fields were proved equal in 17
 minutes of checking.
 The other seven units keep the checks of release 1.1, where every
 routed check ended with a proof, ``pxt_perm`` with hints. Where the
@@ -459,8 +459,8 @@ a load of about 19 on the eight cores. Its worst setup path
 runs from the window-row input (``match_fit_beat``, with the 900 ps
 budgeted outside the port) to the saturated-pixel marks of the width
 rounds, and its worst hold path from the solver's update stage to a
-window-row macro. The same fitter files with the package of before
-rotating mode met setup by 217.2 ps and hold by 13.0 ps with 447,944
+window-row macro. The same fitter files with the package without the
+rotating-mode fields met setup by 217.2 ps and hold by 13.0 ps with 447,944
 cells, and before its multiply units registered their operands the fitter
 met them by 12.1 ps and 7.2 ps with 439,626 cells on a die of 417.5 x
 417.5 um.

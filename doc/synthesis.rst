@@ -144,10 +144,13 @@ The spare time is that of a build for speed, from the ``clock`` line. Area
 includes the macros. Before the micromotion estimator, ``make synth`` on
 release 1.1 gave 1,008,413 cells for ``pxt_top``, 359,309 for
 ``pxt_fitter`` and 138,367 for ``pxt_track``. The ``pxt_fitter`` row is
-that of the fitter whose multiply units register their operands a cycle
-ahead (see :doc:`fitter`, Solver). Before that change it had 375,665 cells,
-75,798 um² and an ideal-clock slack of -226 ps, and the ``pxt_top`` row
-is still that of the earlier fitter.
+that of the final fitter RTL, whose multiply units register their operands
+a cycle ahead (see :doc:`fitter`, Solver), with the frame context widened
+for rotating mode. Its worst ideal-clock path lies in a neighbour lane,
+as :doc:`known_issues` describes. The same fitter files with the package
+without the rotating-mode fields gave 379,159 cells, 76,384 um² and -252 ps, and
+before the registered operands the fitter had 375,665 cells, 75,798 um²
+and -226 ps. The ``pxt_top`` row is still that of the earlier fitter.
 
 .. list-table:: Slow corner (SS, RVT), 3.0 ns clock
    :header-rows: 1
@@ -244,10 +247,10 @@ is still that of the earlier fitter.
      - 8 ``fakeregfile_64x64``
      - ``make synth-pxt_matcher``
    * - ``pxt_fitter``
-     - 379,159
-     - 76,384
-     - -252
-     - 1
+     - 379,936
+     - 76,488
+     - -264
+     - 2
      - -
      - marginal
      - 6 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``, 43 ``fakeregfile_32x46``
@@ -285,28 +288,28 @@ stronger check, because the router only adds buffers, resizes cells and
 builds the clock tree on the synthesized netlist. Of the five units laid
 out again on this release, ``pxt_result``, ``pxt_regs`` and ``pxt_state``
 had their synthesized netlists proved equal to its final RTL (``make
-equiv-<unit>``, about two minutes each on 3 threads). The check of the
-synthesized ``pxt_track`` ended without an answer when its 4,000 s ran
-out (``make equiv-pxt_track EQ_WALL_S=4000``, exit 2), which counts as a
-failure. The machine ran short of memory during that run, the kernel
-stopped the checker's first process after about 16 minutes, and the
-checker then started the whole run again without its staged search. The
-routed netlists of all four were proved equal to the final RTL. The
-routed ``pxt_track`` was checked with the stages of ``make
-equiv-pxt_track`` as hints, because that run wrote, byte for byte, the
-netlist that was laid out (``make equiv-routed-pxt_track EQ_ROUTED_HINTS=1
-EQ_WALL_S=4500``, 57 minutes on 3 threads with a peak of 8.1 GB), and
-was not checked without them. The other three needed no hints and took
-under a minute each. The routed fitter,
-laid out after its multiply units
-came to register their operands, was proved equal to its RTL with the
-stages of ``make equiv-pxt_fitter`` as hints (``make
-equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1 EQ_WALL_S=5400``, about 10
-minutes on 8 threads beside other jobs). The hints apply because that run
-wrote, byte for byte, the netlist of ``make synth-pxt_fitter`` that was
-laid out. Its synthesized netlist was proved equal as well (``make
-equiv-pxt_fitter EQ_WALL_S=4000``, 17 minutes of checking beside the
-layout run). The other seven units keep the checks of release 1.1, where every
+equiv-<unit>``, about two minutes each on 3 threads). The checks of the
+synthesized ``pxt_track`` and ``pxt_fitter`` ended without an answer
+(``make equiv-pxt_track EQ_WALL_S=4000`` and ``make equiv-pxt_fitter
+EQ_WALL_S=4000``, exit 2), which counts as a failure. The machine ran
+short of memory during both runs, the kernel stopped each checker's first
+process after 12 to 16 minutes, and each checker then started the whole
+run again without its staged search and used the rest of its 4,000 s
+without a proof. Neither was run again. The same fitter files with the
+package without the rotating-mode fields were proved equal in 17 minutes
+of checking.
+
+The routed netlists of all five units were proved equal to the final RTL.
+The routed ``pxt_track`` and ``pxt_fitter`` were checked with the stages
+of ``make equiv-pxt_track`` and ``make equiv-pxt_fitter`` as hints,
+because those runs wrote, byte for byte, the netlists that were laid out
+(``make equiv-routed-pxt_track EQ_ROUTED_HINTS=1 EQ_WALL_S=4500``, 57
+minutes on 3 threads with a peak of 8.1 GB, and ``make
+equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1 EQ_WALL_S=5400``, 53 minutes of
+checking on 4 threads with a peak of 11.9 GB, both beside other jobs).
+They were not checked without hints. The other three needed no hints and
+took under a minute each. The other seven units keep the checks of
+release 1.1, where every
 routed check ended with a proof, ``pxt_perm`` with hints. Where the
 reference holds constant unknown values, which its findings list, they
 were taken as don't-care.
@@ -352,8 +355,8 @@ were taken as don't-care.
      - equivalent
      - ``make equiv-pxt_matcher``, ``make equiv-routed-pxt_matcher``
    * - ``pxt_fitter``
-     - equivalent, on the RTL of this release
-     - equivalent (with hints), on the RTL of this release
+     - no answer (fails), on the final RTL
+     - equivalent (with hints), on the final RTL
      - ``make equiv-pxt_fitter``, ``make equiv-routed-pxt_fitter``
    * - ``pxt_perm``
      - equivalent
@@ -462,13 +465,20 @@ out again although the shared package has grown. ``pxt_ingest``,
 frame context and live parameters of this release in their ports (the
 rotating-mode fields and the two-bit mode), and ``pxt_perm`` receives the
 two-bit mode in its job. The ports of ``pxt_frame_store`` and
-``pxt_assign`` did not change. The fitter was laid out again after its
-multiply units came to register their operands a cycle ahead. Its worst
-setup path now runs from the window-row input (``match_fit_beat``, with
-the 900 ps budgeted outside the port) to the saturated-pixel marks of the
-width rounds. The layout of the fitter before that change met setup by
-12.1 ps and hold by 7.2 ps, with 439,626 cells on a die of 417.5 x 417.5
-um.
+``pxt_assign`` did not change.
+
+The fitter was laid out from the netlist of ``make synth-pxt_fitter``,
+whose ideal-clock slack is -264 ps, and the routed design meets the clock.
+It ran on 3 threads beside an equivalence check, gate-level simulations
+and other layouts, at a load of about 19 on the eight cores. Its worst
+setup path runs from the window-row input (``match_fit_beat``, with the
+900 ps budgeted outside the port) to the saturated-pixel marks of the
+width rounds, and its worst hold path from the solver's update stage to a
+window-row macro. The same fitter files with the package without the
+rotating-mode fields met setup by 217.2 ps and hold by 13.0 ps with
+447,944 cells, and before its multiply units registered their operands
+the fitter met them by 12.1 ps and 7.2 ps with 439,626 cells on a die of
+417.5 x 417.5 um.
 
 .. list-table:: Unit layouts
    :header-rows: 1
@@ -535,11 +545,11 @@ um.
      - 1.1
      - ``make pnr-pxt_matcher``
    * - ``pxt_fitter``
-     - 447,944
+     - 439,106
      - 58
-     - 419.1 x 419.1
-     - +217.2
-     - +13.0
+     - 419.4 x 419.4
+     - +58.5
+     - +7.4
      - 0
      - 0
      - 1.2
@@ -646,10 +656,10 @@ um.
      - 3.1 GB
      - ``make pnr-pxt_matcher``
    * - ``pxt_fitter``
-     - 49%
-     - 138
-     - 34:34
-     - 5.6 GB
+     - 48%
+     - 139
+     - 1:38:42
+     - 4.8 GB
      - ``make pnr-pxt_fitter``
    * - ``pxt_state``
      - 57%
@@ -866,9 +876,9 @@ the permutation unit's used up its 1,800 s with five compare points
 undecided. ``EQ_ROUTED_HINTS=1`` gives the checker the stages of
 ``make equiv-<unit>`` as hints. For both units that run wrote the same
 netlist, byte for byte, as the synthesis that fed the layout, and with its
-hints the check passed in about 10 minutes on 8 threads for the fitter of
-this release and in about 5 minutes on 4 threads for the permutation unit
-of release 1.1.
+hints the check passed in 53 minutes on 4 threads for the fitter's
+final RTL and in about 5 minutes on 4 threads for the permutation unit of
+release 1.1.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

@@ -552,7 +552,7 @@ the fitter met them by 12.1 ps and 7.2 ps with 439,626 cells on a die of
      - +7.4
      - 0
      - 0
-     - 1.2
+     - 1.3
      - ``make pnr-pxt_fitter``
    * - ``pxt_state``
      - 48,130
@@ -660,7 +660,7 @@ the fitter met them by 12.1 ps and 7.2 ps with 439,626 cells on a die of
      - 139
      - 1:38:42
      - 4.8 GB
-     - ``make pnr-pxt_fitter``
+     - ``make pnr-pxt_fitter PNR_CORES=3``
    * - ``pxt_state``
      - 57%
      - 7.68

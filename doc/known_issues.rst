@@ -53,15 +53,15 @@ or ``ID::testcase`` for one testcase.
        None of their own files has changed since release 1.1, so their
        layout figures and routed equivalence checks are those of release
        1.1 (see :doc:`synthesis`, Layout).
-   * - Equivalence of the synthesized ``pxt_track``
-     - ``make equiv-pxt_track EQ_WALL_S=4000`` ended without an answer
-       (exit 2) when its 4,000 s ran out. The kernel had stopped the
-       checker's first process when the machine ran short of memory
-       beside other jobs, and the checker started the whole run again
-       without its staged search. The run was not repeated. The routed
-       netlist was proved equal to the RTL with the stages of that run as
-       hints (see :doc:`synthesis`, Results).
-
+   * - Equivalence of the synthesized ``pxt_track`` and ``pxt_fitter``
+     - ``make equiv-pxt_track EQ_WALL_S=4000`` and ``make equiv-pxt_fitter
+       EQ_WALL_S=4000`` ended without an answer (exit 2). In both runs the
+       kernel stopped the checker's first process when the machine ran
+       short of memory beside other jobs, and the checker started the whole
+       run again without its staged search and used the rest of its 4,000 s
+       without a proof. Neither run was repeated. The routed netlists of
+       both units were proved equal to the RTL with the stages of those
+       runs as hints (see :doc:`synthesis`, Results).
    * - Line and branch coverage of the whole design
      - ``make coverage`` was not run on the RTL with rotating mode. It takes
        about 86 minutes and did not fit beside the layouts and gate-level

@@ -34,8 +34,8 @@ Every result goes to ``build/syn/<top>/``, and ``make synth`` writes the
 table to ``build/syn/summary.txt``. These targets are not part of ``make lint
 test elab``. A run of all tops took about 25 minutes with three tops at a
 time on a loaded eight-core machine, most of it for ``pxt_top``.
-``make synth-pxt_top SYN_THREADS=2`` alone took 25 minutes on the loaded
-machine and held 2.8 GB. You can
+``make synth-pxt_top SYN_THREADS=4`` alone took 26 minutes on the loaded
+machine and held 3.9 GB. You can
 set ``SYN_DIR`` (output folder), ``SYN_THREADS`` (threads for each top, default
 8) and ``SYN_FLIST`` (file list) on the command line. ``make synth`` fails if a
 top did not build, after it has printed the table.
@@ -146,8 +146,14 @@ release 1.1 gave 1,008,413 cells for ``pxt_top``, 359,309 for
 ``pxt_fitter`` and 138,367 for ``pxt_track``. The ``pxt_fitter`` row is
 that of the fitter whose multiply units register their operands a cycle
 ahead (see :doc:`fitter`, Solver). Before that change it had 375,665 cells,
-75,798 um² and an ideal-clock slack of -226 ps, and the ``pxt_top`` row
-is still that of the earlier fitter.
+75,798 um² and an ideal-clock slack of -226 ps.
+
+The ``pxt_top`` row is that of the RTL of this release, rotating mode
+included. Release 1.2 gave 1,070,165 cells, 302,328 um², an ideal-clock
+slack of -292 ps and an estimate of 0 ps. The worst ideal-clock path of
+this release runs inside a neighbour lane of the fitter, from the delay
+line of its exponential unit to a partial product of its model multiply
+unit (47 cells, 19 of them full adders).
 
 .. list-table:: Slow corner (SS, RVT), 3.0 ns clock
    :header-rows: 1
@@ -163,10 +169,10 @@ is still that of the earlier fitter.
      - Macros
      - Measured by
    * - ``pxt_top``
-     - 1,070,165
-     - 302,328
-     - -292
-     - 0
+     - 1,146,044
+     - 313,052
+     - -210
+     - 2
      - -
      - marginal
      - 32 ``fakeram7_2048x39``, 6 ``fakeram7_256x256``, 55 ``fakeregfile_128x64``, 43 ``fakeregfile_32x46``, 26 ``fakeregfile_64x64``

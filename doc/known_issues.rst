@@ -34,9 +34,12 @@ or ``ID::testcase`` for one testcase.
        cells.
    * - Gate-level simulation of a routed ``pxt_top``
      - No routed ``pxt_top`` exists, so the synthesized netlist of this
-       release was run instead (``make gate-sim GATE_NETLIST=synth``, rows
-       ``gate.top.reset``, ``gate.top.linear`` and ``gate.top.2d``, with two
-       width rounds on every ion), and every row passed.
+       release was run instead (``make gate-sim GATE_NETLIST=synth``, with
+       two width rounds on every ion). The rows ``gate.top.reset`` and
+       ``gate.top.linear`` passed. The row ``gate.top.2d`` was not run, for
+       lack of free memory, and passed on the netlist of release 1.2. The
+       row ``gate.top.rotate`` was stopped unfinished for lack of time, so
+       rotating mode is not checked on a netlist.
 
 .. list-table:: Missed targets and weaknesses
    :header-rows: 1

@@ -861,37 +861,56 @@ Gate-level simulation
 
 ``make gate-sim`` runs ``dv/top/test_top_gate.py`` on the netlist of
 ``pxt_top`` with the kit's RVT cell models, without their specify blocks,
-from unknown values. Its three tests check that every control output of
-the ports is 0 or 1 on each of the first 32 cycles after reset, and run two
-64x16 frames with three ions in linear mode and in 2D mode, with every
-record compared with the model. The netlist has no name for the fitter's
-ion stream, which the model takes its ions from, so the module runs on the
-RTL first (row ``gate.rtl`` of ``dv/top/gate.list``) and its ion frames are
-replayed on the netlist run. The row ``top.gate_random`` runs the same
+from unknown values. Its four tests check that every control output of
+the ports is 0 or 1 on each of the first 32 cycles after reset, run two
+64x16 frames with three ions in linear mode and in 2D mode, and run three
+such frames in rotating mode about the middle of the window, with every
+record compared with the model. The rotating run also checks that every
+record carries the rotating-mode status bits. The netlist has no name for
+the fitter's ion stream, which the model takes its ions from, so the module
+runs on the RTL first (row ``gate.rtl`` of ``dv/top/gate.list``) and its
+ion frames are replayed on the netlist run. The row ``top.gate_random`` runs the same
 module on the RTL from a random two-state start, in CI.
 
 On the netlist, each test has a row of its own, run in this order:
-``gate.top.reset``, ``gate.top.linear`` and ``gate.top.2d``. Each row is
-judged as soon as it ends, so the reset check reports within minutes and
-does not wait for the two long tests. Every row reads the netlist again,
-which takes about 4 minutes. ``GATE_ROWS`` picks the rows, for example:
+``gate.top.reset``, ``gate.top.linear``, ``gate.top.2d`` and
+``gate.top.rotate``. Each row is judged as soon as it ends, so the reset
+check reports within minutes and does not wait for the long tests. Every
+row reads the netlist again, which takes 1.5 to 4 minutes and about 9 GB.
+``GATE_ROWS`` picks the rows, and two calls can run side by side when each
+has its own ``PXT_BUILD`` (the folder of the RTL run) and ``GATE_DIR``, for
+example:
 
 .. code-block:: text
 
     make gate-sim GATE_NETLIST=synth GATE_ROWS=gate.top.2d
+    PXT_BUILD=$PWD/build/ga make gate-sim GATE_NETLIST=synth \
+        GATE_DIR=build/gateA GATE_ROWS="gate.top.reset gate.top.linear"
+
+Check ``free -g`` first. A row that the kernel stops for lack of memory
+fails with the testcase ``simulator`` (exit -9), even when its test has
+already passed.
 
 Note that ``make -n gate-sim`` runs the simulations too, because the loop
 over the netlist rows is marked recursive for make to show each verdict as
 it comes.
 
-No routed netlist of ``pxt_top`` exists, so the run was made on the
+No routed netlist of ``pxt_top`` exists, so the runs were made on the
 synthesized one (``make gate-sim GATE_NETLIST=synth``), the netlist of this
-release from ``make synth-pxt_top`` in the table above (1,070,165 cells).
+release from ``make synth-pxt_top`` in the table above (1,146,044 cells).
 The tests run two width rounds on every ion and check that the records
-carry motion estimates (six entries of the two records in each mode). The
-linear row took 3,154 s on one core, beside a coverage run. The 2D row
-took 2,275 s with a peak of 14.3 GB, beside a coverage run and the CI run,
-so it is run after the others and away from other large jobs.
+carry motion estimates. The rows ran as two calls side by side on a
+machine whose other jobs kept a load of about 18 and left little memory.
+The first tries of the reset and rotating rows were stopped by the kernel
+for lack of memory and failed. The reset row passed when run again, in
+116 s with a peak of 9.5 GB. The linear row took 6,450 s with a peak of
+8.9 GB (release 1.2: 3,154 s, beside a coverage run). The 2D row was not
+run on this netlist, because 16 GB never became free, and on release 1.2
+it took 2,275 s with a peak of 14.3 GB. The rotating row, run again
+after its first try, was stopped unfinished after 5,560 s for lack of time,
+with a peak of 9.7 GB. It had published its first record on cycle 3,300,
+the same cycle as in the RTL run, but the test compares the records with
+the model only at its end, so the row has no verdict.
 
 .. list-table:: Gate-level run of the synthesized ``pxt_top``
    :header-rows: 1
@@ -901,22 +920,29 @@ so it is run after the others and away from other large jobs.
      - Result
      - Measured by
    * - Control outputs known after reset
-     - passed, all 12 known on each of the 32 cycles
+     - passed on the second try, all 12 known on each of the 32 cycles (the
+       first try passed its test, then the kernel stopped the simulator for
+       lack of memory)
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.reset``
    * - Linear mode, two 64x16 frames with two width rounds
-     - passed, both records equal to the model's and on the same cycles as
-       in the RTL run (3,294 and 4,370), six entries with a motion estimate
+     - passed, both records and all five events equal to the model's, the
+       records on the same cycles as in the RTL run (3,294 and 4,370), six
+       entries with a motion estimate
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.linear``
    * - 2D mode, two 64x16 frames with two width rounds
-     - passed, both records equal to the model's and on the same cycles as
-       in the RTL run (3,294 and 4,370), six entries with a motion estimate
+     - not run on this netlist (no 16 GB free); passed on the netlist of
+       release 1.2
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.2d``
+   * - Rotating mode, three 64x16 frames with two width rounds
+     - not finished, stopped after the first of three records (published on
+       cycle 3,300, as in the RTL run) and before any comparison
+     - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.rotate``
 
-The RTL run of the same module (row ``gate.rtl``) passed all three tests,
+The RTL run of the same module (row ``gate.rtl``) passed all four tests,
 and ``m_axi_wlast`` is known from reset in both runs. Synthesis turns register
 bits without reset that it finds constant into constants, taking their
-power-up value to be that constant (1,840 bits in the netlist that ``make
-synth-pxt_top`` gave for an earlier RTL, not counted in this one). On those bits the
+power-up value to be that constant (1,106 bits in the netlist of this
+release, from ``make synth-pxt_top``). On those bits the
 netlist started from unknown values is more defined than the RTL, and the
 RTL run from unknown values passes the reset check as well. The check covers the 12 one-bit
 control outputs, not data outputs such as ``prdata`` or ``m_axi_awaddr``.
@@ -929,6 +955,12 @@ The following was not run or did not finish, so no figure above covers it:
 * Place and route of ``pxt_top`` past global placement, on any RTL, and
   with it the equivalence check of its routed netlist
   (``make equiv-routed``) and a gate-level run of a routed netlist.
+* The 2D row of the gate-level run (``make gate-sim GATE_NETLIST=synth``,
+  row ``gate.top.2d``) on the netlist of this release, for lack of free
+  memory and time.
+* The rotating row of the gate-level run (row ``gate.top.rotate``) to its
+  end. It was stopped for lack of time, so rotating mode is not checked on
+  a netlist.
 * KLayout's DRC deck on the GDS (the flow's ``make drc``). The DRC count
   above is the router's own check.
 * Power with the switching activity of a test. The power figures use the

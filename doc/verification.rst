@@ -390,8 +390,8 @@ lists every testcase.
        each followed by an access in the first cycle
    * - ``top.gate_random``
      - The short runs of the gate-level test (control outputs known after
-       reset, a linear and a 2D run of 64x16 frames) on the RTL with every
-       flop starting from a random value
+       reset, a linear, a 2D and a rotating run of 64x16 frames) on the RTL
+       with every flop starting from a random value
    * - ``top.state_scenes``
      - State discrimination of ions on the window edges with clipped 9x9
        apertures, of an ion that saturates the camera whenever it is bright

@@ -34,8 +34,9 @@ or ``ID::testcase`` for one testcase.
      - ``make pnr`` was started on the 1.14 M-cell netlist of the earlier
        fitter and stopped in global placement after about 39 minutes, with
        the machine short of memory (placement held 7.5 GB beside other runs).
-       It was not tried again on the 1,008,413-cell netlist of release 1.1
-       or the 1,070,165-cell netlist of this release. All 12 units are
+       It was not tried again on the 1,008,413-cell netlist of release 1.1,
+       the 1,070,165-cell netlist of release 1.2 or the 1,146,044-cell
+       netlist of this release. All 12 units are
        routed one by one from the same configuration and constraints
        instead (see :doc:`synthesis`, Layout), which is allowed past 40,000
        cells.

@@ -1739,7 +1739,9 @@ write (``c_out_bypass_write``).
        equal to the rules of `Reciprocal square root`_
    * - ``make test-fit.motion_review``
      - 5 of 5 testcases pass, including the cycle rules of `Timing`_ for
-       width rounds over enabled and disabled species, exact on every frame
+       width rounds over enabled and disabled species, exact on every frame.
+       On the fitter with the width-table bypass the 64-ion frame with two
+       width rounds still takes 32,500 cycles
    * - ``make test-top.measure``
      - 5 of 5 testcases pass with four position and two width rounds and
        every species estimated. The 32-ion linear record leaves at most
@@ -1749,9 +1751,36 @@ write (``c_out_bypass_write``).
        of the compact crystal at two widths only 3 of 64 ions reach the
        fitter, so that row does not load the lanes. The fitter's worst case
        is the 32,500-cycle frame of `Timing`_
+   * - ``make test-top.motion`` and ``make test-top.measure`` at
+       ``PXT_TB_SEED`` 1 to 4, on the fitter with the width-table bypass
+     - ``random_motion_segments``, ``random_motion_segments_2d`` and
+       ``throughput_compact_crystal_2d``, which read the width table at the
+       address being written before the bypass, pass at every seed, each
+       run on its own with cocotb's test filter. Positions lie within
+       0.00202 pixel of the model, and the estimates of the random segments
+       within 0.00145 px². The whole ``top.motion`` row did not end within
+       its limit on a loaded machine, and its
+       ``registers_changed_between_frames`` fails on a check of the
+       testbench, not of the block (see :doc:`verification`)
+   * - ``dv/scripts/coverage.py``, the script of ``make coverage``, on
+       ``fit.motion`` and on ``top.measure``
+     - ``c_out_bypass`` is hit 24 times and ``c_out_bypass_write`` 12 times
+       in ``fit.motion``, and 2 times and once in
+       ``throughput_compact_crystal_2d`` at ``PXT_TB_SEED`` 2. ``make test``
+       counts no cover point
+   * - ``PXT_SEED=N make test-fit.<row>`` at ``N`` of 2, 3 and 4, on the
+       fitter with the width-table bypass
+     - At seed 2 every fitter row passes except
+       ``fit.motion::test_estimate_lane_counts``, whose position of
+       :doc:`known_issues` is unchanged. At seeds 3 and 4 ``fit.motion``,
+       ``fit.motion_review``, ``fit.unit``, ``fit.review`` and
+       ``fit.neighbours`` pass, and the other rows were not run
    * - ``make accuracy``
      - Passes with width rounds on (see `Micromotion study`_ for the
-       motion part): every position within 1/64 pixel of the model
+       motion part): every position within 1/64 pixel of the model. On the
+       fitter with the width-table bypass every figure of
+       `Fixed-point estimates`_ is unchanged, and the 6,055 positions lie
+       within 0.00402 pixel of the model
    * - ``make fit-study``
      - Not rerun since the width rounds, which do not change positions
    * - ``make synth-pxt_fitter``

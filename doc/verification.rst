@@ -610,6 +610,51 @@ passed all 16 testcases at the default seeds and at ``PXT_TB_SEED`` 4,
 where the log notes that ion as judged on the tied placement in both random
 segment testcases. Seeds 2, 3 and 5 were not run again after that change.
 
+The fitter's output now takes the squared widths of every pending
+width-table update, so that no read meets the table write, and the rows
+were run again on that RTL. ``top.motion::random_motion_segments``,
+``top.motion::random_motion_segments_2d`` and
+``top.measure::throughput_compact_crystal_2d`` passed at ``PXT_TB_SEED`` 1,
+2, 3 and 4 with no checker assertion, each run on its own with cocotb's
+test filter (``COCOTB_TEST_FILTER=random_motion_segments
+PXT_TB_SEED=N make test-top.motion``). Their positions lay within 0.00202
+pixel of the model, and the estimates of the random segments within
+0.00145 px². At ``PXT_SEED`` 2, which at the top level changes the
+checkers' draws but not the scenes, ``throughput_compact_crystal_2d``
+passed as well. The random segments at ``PXT_SEED`` 2, 3 and 4 and the
+compact crystal at ``PXT_SEED`` 3 and 4 were not run, for lack of time on
+the shared machine.
+
+Every fitter row passed at ``PXT_SEED`` 2 except
+``fit.motion::test_estimate_lane_counts``, which again found the position
+0.0161 pixel from the model listed in :doc:`known_issues`. At seeds 3
+and 4, ``fit.motion``, ``fit.motion_review``, ``fit.unit``, ``fit.review``
+and ``fit.neighbours`` passed, and the other seven fitter rows were not
+run. ``fit.motion_review`` measured the 64-ion frame with two width rounds
+at 32,500 cycles at seeds 1 to 4. The unit benches do not read
+``PXT_TB_SEED``, so the fitter rows were not run at its values.
+
+The whole ``top.motion`` row was started at ``PXT_TB_SEED`` 2 and 3 on a
+machine shared with other work, at a load of about 20 on eight cores, and
+reached its 2,400 s limit in the fourteenth of its 16 testcases. The 13
+testcases before it ran at both seeds, and 12 passed.
+``registers_changed_between_frames`` failed at both. It checks that the
+model's motion words are zero in the frames with the estimator off, but
+it takes every word after the entries, and the record now ends in the two
+rotation words as well, so six words are compared with four zeros. Read
+from the check, it fails whatever the scene (it was not run at the default
+seeds), while the block's records of those frames held zero motion words.
+``warm_up_weighs_early_estimates_alike``, the other testcases of
+``top.motion`` at ``PXT_TB_SEED`` 1 and 4, and ``top.motion_scenes`` at
+any seed were not run on this RTL.
+
+``make test`` counts no cover point, so the width-table bypass was
+counted with the script of ``make coverage`` on single rows
+(``dv/scripts/coverage.py --out DIR ROW``). ``c_out_bypass`` was hit 24
+times and ``c_out_bypass_write`` 12 times in ``fit.motion``, and 2 times
+and once in ``top.measure::throughput_compact_crystal_2d`` at
+``PXT_TB_SEED`` 2.
+
 Mutation testing
 ----------------
 

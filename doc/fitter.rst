@@ -1760,8 +1760,9 @@ write (``c_out_bypass_write``).
        0.00202 pixel of the model, and the estimates of the random segments
        within 0.00145 px². The whole ``top.motion`` row did not end within
        its limit on a loaded machine, and its
-       ``registers_changed_between_frames`` fails on a check of the
-       testbench, not of the block (see :doc:`verification`)
+       ``registers_changed_between_frames`` failed on a check of the
+       testbench, not of the block, which was then mended (see
+       :doc:`verification`)
    * - ``dv/scripts/coverage.py``, the script of ``make coverage``, on
        ``fit.motion`` and on ``top.measure``
      - ``c_out_bypass`` is hit 24 times and ``c_out_bypass_write`` 12 times

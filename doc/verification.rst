@@ -707,8 +707,11 @@ testcases before it ran at both seeds, and 12 passed.
 model's motion words are zero in the frames with the estimator off, but
 it takes every word after the entries, and the record now ends in the two
 rotation words as well, so six words are compared with four zeros. Read
-from the check, it fails whatever the scene (it was not run at the default
-seeds), while the block's records of those frames held zero motion words.
+from the check, it failed whatever the scene, while the block's records of
+those frames held zero motion words. The check now takes the motion words
+alone, and the testcase then passed at the default seeds
+(``COCOTB_TEST_FILTER=registers_changed_between_frames make
+test-top.motion``). It was not run again at ``PXT_TB_SEED`` 2 and 3.
 ``warm_up_weighs_early_estimates_alike``, the other testcases of
 ``top.motion`` at ``PXT_TB_SEED`` 1 and 4, and ``top.motion_scenes`` at
 any seed were not run on this RTL.

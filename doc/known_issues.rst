@@ -66,6 +66,22 @@ or ``ID::testcase`` for one testcase.
        without a proof. Neither run was repeated. The routed netlists of
        both units were proved equal to the RTL with the stages of those
        runs as hints (see :doc:`synthesis`, Results).
+   * - Rows that reached their wall-clock limits
+     - ``make check`` was run once on a clean clone through ``.ci/run``,
+       beside two gate-level simulations, at a load of 10 to 14 on the
+       eight cores. It was stopped after its tests, so its formal proofs,
+       synthesis lint and mutants did not run. Of its rows,
+       ``fit.accuracy_ci``, ``top.events``, ``top.random``, ``top.review``,
+       ``top.order``, ``top.state_levels`` and ``top.measure`` reached their
+       wall-clock limits (600, 600, 1,500, 1,500, 1,800, 1,800 and 2,700 s)
+       and failed on that alone. Their limits are now 1,200, 900, 2,400,
+       2,400, 2,700, 2,700 and 4,000 s. In other runs on the final RTL,
+       ``top.events`` passed in 514 s, ``fit.accuracy_ci`` passed at
+       ``PXT_SEED`` 2 in 587 s, and ``top.measure`` passed its first five
+       testcases. ``top.random``, ``top.review``, ``top.order``,
+       ``top.state_levels`` and
+       ``top.measure::throughput_64_ions_rotating`` were not run to their
+       end on the final RTL.
    * - Line and branch coverage of the whole design
      - ``make coverage`` was not run on the RTL with rotating mode. It takes
        about 86 minutes and did not fit beside the layouts and gate-level

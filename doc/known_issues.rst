@@ -69,8 +69,9 @@ or ``ID::testcase`` for one testcase.
    * - Rows that reached their wall-clock limits
      - ``make check`` was run once on a clean clone through ``.ci/run``,
        beside two gate-level simulations, at a load of 10 to 14 on the
-       eight cores. It was stopped after its tests, so its formal proofs,
-       synthesis lint and mutants did not run. Of its rows,
+       eight cores. It was stopped before its last row (``top.motion``)
+       ended, so its formal proofs, synthesis lint and mutants did not run.
+       Of its rows,
        ``fit.accuracy_ci``, ``top.events``, ``top.random``, ``top.review``,
        ``top.order``, ``top.state_levels`` and ``top.measure`` reached their
        wall-clock limits (600, 600, 1,500, 1,500, 1,800, 1,800 and 2,700 s)

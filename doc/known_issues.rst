@@ -43,10 +43,10 @@ or ``ID::testcase`` for one testcase.
    * - Gate-level simulation of a routed ``pxt_top``
      - No routed ``pxt_top`` exists, so the synthesized netlist of this
        release was run instead (``make gate-sim GATE_NETLIST=synth``, with
-       two width rounds on every ion). The rows ``gate.top.reset`` and
-       ``gate.top.linear`` passed. The row ``gate.top.2d`` was not run, for
-       lack of free memory, and passed on the netlist of release 1.2. The
-       row ``gate.top.rotate`` was stopped unfinished for lack of time, so
+       two width rounds on every ion). The rows ``gate.top.reset``,
+       ``gate.top.linear`` and ``gate.top.2d`` passed. The row
+       ``gate.top.rotate`` did not run to its end in two tries for lack of
+       time (its first record came on the same cycle as in the RTL run), so
        rotating mode is not checked on a netlist.
    * - Layout of the units that only carry the wider frame context
      - ``pxt_ingest``, ``pxt_cal_fetch``, ``pxt_detector``, ``pxt_matcher``

@@ -935,11 +935,13 @@ machine whose other jobs kept a load of about 18 and left little memory.
 The first tries of the reset and rotating rows were stopped by the kernel
 for lack of memory and failed. The reset row passed when run again, in
 116 s with a peak of 9.5 GB. The linear row took 6,450 s with a peak of
-8.9 GB (release 1.2: 3,154 s, beside a coverage run). The 2D row was not
-run on this netlist, because 16 GB never became free, and on release 1.2
-it took 2,275 s with a peak of 14.3 GB. The rotating row, run again
-after its first try, was stopped unfinished after 5,560 s for lack of time,
-with a peak of 9.7 GB. It had published its first record on cycle 3,300,
+8.9 GB (release 1.2: 3,154 s, beside a coverage run). The 2D row ran
+later in a call of its own beside ``make check`` and passed in 5,806 s
+with a peak of 10.2 GB of resident memory, part of it swapped out
+(release 1.2: 2,275 s and 14.3 GB). The rotating row, run again after its
+first try, was stopped unfinished after 5,560 s for lack of time, with a
+peak of 9.7 GB. A third try, beside the 2D row, had not ended when the
+work of this release stopped. It had published its first record on cycle 3,300,
 the same cycle as in the RTL run, but the test compares the records with
 the model only at its end, so the row has no verdict.
 
@@ -961,8 +963,8 @@ the model only at its end, so the row has no verdict.
        entries with a motion estimate
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.linear``
    * - 2D mode, two 64x16 frames with two width rounds
-     - not run on this netlist (no 16 GB free); passed on the netlist of
-       release 1.2
+     - passed, both records and all five events equal to the model's, six
+       entries with a motion estimate
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.2d``
    * - Rotating mode, three 64x16 frames with two width rounds
      - not finished, stopped after the first of three records (published on
@@ -986,9 +988,6 @@ The following was not run or did not finish, so no figure above covers it:
 * Place and route of ``pxt_top`` past global placement, on any RTL, and
   with it the equivalence check of its routed netlist
   (``make equiv-routed``) and a gate-level run of a routed netlist.
-* The 2D row of the gate-level run (``make gate-sim GATE_NETLIST=synth``,
-  row ``gate.top.2d``) on the netlist of this release, for lack of free
-  memory and time.
 * The rotating row of the gate-level run (row ``gate.top.rotate``) to its
   end. It was stopped for lack of time, so rotating mode is not checked on
   a netlist.

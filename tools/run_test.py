@@ -2,7 +2,9 @@
 """Run one cocotb test module on poppy in its own build folder.
 
   run_test.py ID      run the row ID of dv/units/tests.list or dv/top/tests.list
-  run_test.py --ids   print every test id, one a line
+  run_test.py --ids [ci|long]
+                      print every test id, one a line, or only the rows
+                      that make test runs (ci) or only those marked long
   run_test.py --list LIST [--flist F] ID
                       run the row ID of a list outside CI, with the file
                       list F where its sources are made at run time (the
@@ -14,7 +16,8 @@ extra words. An extra word timeout=S sets the wall-clock limit in seconds
 top from a random two-state value drawn with seed N; no_specify turns the
 specify blocks of cell models off; tests=REGEX runs only the tests of the
 module whose names match REGEX (cocotb's test filter), so that a long
-module can be split over several rows; every other extra word
+module can be split over several rows; long leaves the row out of make
+test (CI) for make test-long; every other extra word
 goes to poppy (+define+NAME=V, -GName=V, plusargs).
 
 Outputs in build/tests/ID/: files.f (the flat file list), sim.log,
@@ -124,6 +127,8 @@ def run(row):
             extra.append("-nospecify")
         elif w.startswith("tests="):
             test_filter = w.split("=", 1)[1]
+        elif w == "long":
+            continue
         else:
             extra.append(w)
     seed = os.environ.get("PXT_SEED", "1")
@@ -186,9 +191,14 @@ def main(argv):
             flist = argv[2]
             argv = [argv[0], argv[3]]
     rows = read_rows(lists)
-    if len(argv) == 2 and argv[1] == "--ids":
+    if len(argv) in (2, 3) and argv[1] == "--ids":
+        which = argv[2] if len(argv) == 3 else "all"
+        if which not in ("all", "ci", "long"):
+            print(__doc__)
+            return 2
         for r in rows:
-            print(r["id"])
+            if which == "all" or (which == "long") == ("long" in r["extra"]):
+                print(r["id"])
         return 0
     if len(argv) != 2:
         print(__doc__)

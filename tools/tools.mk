@@ -10,6 +10,8 @@ ELAB_SYNTH_LINT = $(GATESYN) lint --top $(2) --rules chip --no-latches \
 
 # Tests: one id a row of dv/units/tests.list and dv/top/tests.list
 TEST_IDS      := $(shell $(PYTHON) tools/run_test.py --ids)
+CI_TEST_IDS   := $(shell $(PYTHON) tools/run_test.py --ids ci)
+LONG_TEST_IDS := $(shell $(PYTHON) tools/run_test.py --ids long)
 RUN_TEST       = $(PYTHON) tools/run_test.py
 CHECK_RESULTS  = $(PYTHON) dv/check_results.py
 

@@ -38,7 +38,7 @@ MAKEFLAGS += --jobs=$(JOBS) --output-sync=target --keep-going --no-builtin-rules
 
 BUILD_NAMES := $(foreach b,$(LINT_BUILDS),$(call build_name,$(b)))
 
-.PHONY: help check lint test elab versions clean run-model
+.PHONY: help check lint test test-long elab versions clean run-model
 .PHONY: $(addprefix lint-,$(BUILD_NAMES)) $(addprefix elab-,$(BUILD_NAMES))
 .PHONY: $(addprefix run-,$(TEST_IDS)) $(addprefix test-,$(TEST_IDS))
 
@@ -46,7 +46,8 @@ help:
 	@echo "Targets:"
 	@echo "  check       lint, test, elab and formal, then mutants: what CI runs"
 	@echo "  lint        Verilator -Wall and slang on each lint build (pxt_top, common)"
-	@echo "  test        every unit and top-level test, then dv/check_results.py"
+	@echo "  test        every unit and top-level test but the long rows, then dv/check_results.py"
+	@echo "  test-long   the rows marked long, outside CI"
 	@echo "  elab        synthesis lint with latches, loops and bad drivers refused, on each build"
 	@echo "  test-<id>   one test run and its results, e.g. make test-common.skid"
 	@echo "  lint-<b>, elab-<b>   one build: $(BUILD_NAMES)"
@@ -73,7 +74,7 @@ help:
 # Run the mutants only after the tests, so that both do not share the cores
 check:
 	$(MAKE) lint test elab formal
-	$(MAKE) mutants
+	$(MAKE) mutants MUTANT_BASELINE=$(or $(PXT_BUILD),build)
 
 versions:
 	@$(TOOL_VERSIONS)
@@ -82,8 +83,12 @@ lint: $(addprefix lint-,$(BUILD_NAMES))
 
 elab: $(addprefix elab-,$(BUILD_NAMES))
 
-test: $(addprefix run-,$(TEST_IDS)) run-model
+test: $(addprefix run-,$(CI_TEST_IDS)) run-model
 	@$(CHECK_RESULTS)
+
+# The rows marked long, left out of CI for its hour
+test-long: $(addprefix run-,$(LONG_TEST_IDS))
+	@$(CHECK_RESULTS) --long
 
 # One lint and one elab target per build (explicit rules: phony targets
 # take no pattern rules)
@@ -139,7 +144,7 @@ equiv-routed: equiv-routed-pxt_top
 # build/mutants/, failing unless every row is killed or waived
 .PHONY: mutants
 mutants:
-	@$(PYTHON) dv/mutants/mutants.py run -j $(JOBS)
+	@$(PYTHON) dv/mutants/mutants.py run -j $(JOBS) $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE))
 
 # Formal proofs: every SymbiYosys file in dv/formal/, work folders in
 # build/formal/, failing on any failed or undecided proof

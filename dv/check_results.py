@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Read the results of every listed test and judge the run.
 
-  check_results.py [--build DIR] [ID..]
+  check_results.py [--build DIR] [--long | ID..]
 
 For each test id (default: every row of dv/units/tests.list and
-dv/top/tests.list) it reads DIR/tests/<id>/results.xml (DIR defaults to
+dv/top/tests.list that make test runs, with --long the rows marked long,
+which only make test-long runs) it reads DIR/tests/<id>/results.xml (DIR defaults to
 PXT_BUILD, else build/) and prints one line per testcase:
 
   PASS  <id>::<testcase>
@@ -91,8 +92,14 @@ def main(argv):
     if len(args) >= 2 and args[0] == "--build":
         build = os.path.abspath(args[1])
         args = args[2:]
+    long_rows = args == ["--long"]
+    if long_rows:
+        args = []
     rows = [] if args else list_rows()
-    ids = args or [r["id"] for r in rows] + PYTEST_IDS
+    if long_rows:
+        ids = [r["id"] for r in rows if "long" in r["extra"]]
+    else:
+        ids = args or [r["id"] for r in rows if "long" not in r["extra"]] + PYTEST_IDS
     known = known_issues(os.path.join(ROOT, "doc", "known_issues.rst"))
     passed = failed = skipped = 0
     for tid in ids:
@@ -133,7 +140,7 @@ def main(argv):
                 skipped += 1
         if module_known and not any(c[0] == "FAIL" for c in cases):
             print(f"XPASS {tid}  known issue passed: remove its row")
-    if not args:
+    if not args and not long_rows:
         for rel in unlisted(rows):
             name = f"{rel}::unlisted"
             if name in known:

@@ -123,7 +123,7 @@ def split_extra(row):
             build.append(word)
         elif word.startswith("+"):
             plusargs.append(word)
-        elif word.startswith("tests="):
+        elif word.startswith("tests=") or word == "long":
             continue
         else:
             raise SystemExit(f"{row['id']}: extra word {word} has no Verilator meaning")

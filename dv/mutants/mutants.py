@@ -4,7 +4,8 @@
   mutants.py draw [NAME]        draw the mutants of DRAWS[NAME] (default main)
                                 once and add them to mutants.tsv
   mutants.py list               print mutants.tsv
-  mutants.py run [-j N] [ID..]  run each mutant (default: all), update status;
+  mutants.py run [-j N] [--baseline DIR] [ID..]
+                                run each mutant (default: all), update status;
                                 exits 1 unless every row is killed or waived
   mutants.py drop ID..          take out rows that do not build or are stale
   mutants.py prove ID           prove a row equivalent to the product with eqy
@@ -34,7 +35,11 @@ waived (note gives the reason), build_error, timeout, baseline_fail or
 stale (the line no longer holds the old text).
 
 run: each distinct catching test first runs on an unmutated copy (the
-baseline). Each mutant is applied to its own copy of the tree in
+baseline), or, with --baseline DIR, its results of a run of this tree in
+DIR/tests/ are read instead (make check passes the test run it has just
+made); a test without results there runs as usual. The mutants of a test
+start as soon as its baseline has passed, longest test first. Each mutant
+is applied to its own copy of the tree in
 build/mutants/<id>/ (never to the product) and its test runs there through
 tools/run_test.py, with the time limit MUTANT_TIMEOUT seconds (default four
 times the baseline, at least 120 s). Any failing cocotb testcase, a failed
@@ -509,7 +514,17 @@ def judge(copy, test, first_failure=True):
     env["COCOTB_MAX_FAILURES"] = "1" if first_failure else "0"
     subprocess.run([sys.executable, "tools/run_test.py", test], cwd=copy, check=False,
                    stdout=subprocess.DEVNULL, stdin=subprocess.DEVNULL, env=env)
-    path = os.path.join(copy, "build", "tests", test, "results.xml")
+    verdict = verdict_of(os.path.join(copy, "build"), test)
+    if verdict == "stopped":
+        # Stopped on a listed failure: the testcases after it did not run
+        return judge(copy, test, first_failure=False)
+    return verdict
+
+
+def verdict_of(build, test):
+    """Verdict of the results in build/tests/test: killed, survived, stopped,
+    build_error or timeout."""
+    path = os.path.join(build, "tests", test, "results.xml")
     try:
         cases = list(ET.parse(path).getroot().iter("testcase"))
     except (FileNotFoundError, ET.ParseError):
@@ -518,7 +533,7 @@ def judge(copy, test, first_failure=True):
     real = [c for c in cases if c.get("name") not in ("simulator", "timeout")]
     if "timeout" in names:
         # A checker assertion that fired before the time limit is still a kill
-        log = os.path.join(copy, "build", "tests", test, "sim.log")
+        log = os.path.join(build, "tests", test, "sim.log")
         if os.path.isfile(log):
             with open(log, encoding="utf-8", errors="replace") as fh:
                 if any(CHECKER_ERROR.match(line) for line in fh):
@@ -531,9 +546,8 @@ def judge(copy, test, first_failure=True):
            and not stopped(c)]
     if any(f"{test}::{c.get('name')}" not in known for c in bad):
         return "killed"
-    if bad and first_failure:
-        # Stopped on a listed failure: the testcases after it did not run
-        return judge(copy, test, first_failure=False)
+    if any(stopped(c) for c in cases):
+        return "stopped"
     return "survived"
 
 
@@ -543,6 +557,18 @@ def run_baseline(test):
     start = time.time()
     verdict = judge(copy, test)
     return verdict, time.time() - start
+
+
+def read_baseline(build, test):
+    """The verdict and run time of test in an earlier run of this tree, None without one."""
+    folder = os.path.join(build, "tests", test)
+    try:
+        # From the flat file list, written first, to the end of the log
+        took = (os.path.getmtime(os.path.join(folder, "sim.log"))
+                - os.path.getmtime(os.path.join(folder, "files.f")))
+    except FileNotFoundError:
+        return None
+    return verdict_of(build, test), took
 
 
 def write_fault(row, source, target):
@@ -582,11 +608,14 @@ def summary(rows):
 
 def run(args):
     jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2))
+    earlier = None
     ids = []
     while args:
         word = args.pop(0)
         if word in ("-j", "--jobs"):
             jobs = int(args.pop(0))
+        elif word == "--baseline":
+            earlier = os.path.abspath(args.pop(0))
         else:
             ids.append(word)
     rows = read_tsv()
@@ -594,36 +623,56 @@ def run(args):
         raise SystemExit(f"{os.path.relpath(TSV, ROOT)} has no rows: draw first")
     chosen = [r for r in rows if not ids or r["id"] in ids]
     os.makedirs(BUILD, exist_ok=True)
-
-    # Baselines: every catching test once on an unmutated copy
-    tests = sorted({r["test"] for r in chosen})
-    baseline = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for test, (verdict, took) in zip(tests, pool.map(run_baseline, tests)):
-            baseline[test] = (verdict, took)
-            state = "pass" if verdict == "survived" else f"fail ({verdict})"
-            print(f"baseline {test}: {state} in {took:.0f} s", flush=True)
-
-    # Mutants, each in its own copy
     limit_env = os.environ.get("MUTANT_TIMEOUT")
-    futures = {}
+    tests = sorted({r["test"] for r in chosen})
+
+    # Read the earlier baselines
+    baseline = {}
+    for test in tests:
+        found = read_baseline(earlier, test) if earlier else None
+        if found:
+            baseline[test] = found
+            state = "pass" if found[0] == "survived" else f"fail ({found[0]})"
+            print(f"baseline {test}: {state} in {found[1]:.0f} s, read from "
+                  f"{os.path.relpath(earlier, ROOT)}", flush=True)
+
+    # Run the other baselines, then each test's mutants, longest test first
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row in chosen:
-            verdict, took = baseline[row["test"]]
-            if verdict != "survived":
-                row["status"] = "baseline_fail"
-                print(f"{row['id']} {row['test']}: baseline_fail", flush=True)
-                continue
-            limit = int(limit_env) if limit_env else max(120, int(4 * took))
-            futures[pool.submit(run_mutant, row, limit)] = row
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            verdict = future.result()
-            if not (row["status"] == "waived" and verdict == "survived"):
-                row["status"] = verdict
-            print(f"{row['id']} {row['file']}:{row['line']} {row['test']}: {row['status']}",
-                  flush=True)
-            write_tsv(rows)
+        pending = {pool.submit(run_baseline, t): ("baseline", t)
+                   for t in tests if t not in baseline}
+
+        def submit_mutants(test):
+            verdict, took = baseline[test]
+            for row in chosen:
+                if row["test"] != test:
+                    continue
+                if verdict != "survived":
+                    row["status"] = "baseline_fail"
+                    print(f"{row['id']} {row['test']}: baseline_fail", flush=True)
+                    continue
+                limit = int(limit_env) if limit_env else max(120, int(4 * took))
+                pending[pool.submit(run_mutant, row, limit)] = ("mutant", row)
+
+        for test in sorted(baseline, key=lambda t: -baseline[t][1]):
+            submit_mutants(test)
+        while pending:
+            done, _ = concurrent.futures.wait(
+                pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item = pending.pop(future)
+                if kind == "baseline":
+                    baseline[item] = future.result()
+                    verdict, took = baseline[item]
+                    state = "pass" if verdict == "survived" else f"fail ({verdict})"
+                    print(f"baseline {item}: {state} in {took:.0f} s", flush=True)
+                    submit_mutants(item)
+                    continue
+                verdict = future.result()
+                if not (item["status"] == "waived" and verdict == "survived"):
+                    item["status"] = verdict
+                print(f"{item['id']} {item['file']}:{item['line']} {item['test']}: "
+                      f"{item['status']}", flush=True)
+                write_tsv(rows)
     write_tsv(rows)
     return summary(rows)
 

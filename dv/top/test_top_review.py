@@ -192,9 +192,11 @@ async def write_error_on_one_burst(dut):
     slot_bursts = [(item.addr - slot_base, item.len + 1, item.resp) for item in tb.memory.bursts
                    if slot_base <= item.addr < slot_base + REGS.RING_SLOT_BYTES]
     dut._log.info("bursts into slot %d (offset, beats, response): %s", head, slot_bursts)
-    # 16 ions make a record of 52 words
-    want_bursts = [(0, 16, OKAY), (128, 16, SLVERR), (256, 16, OKAY), (384, 4, OKAY),
-                   (0, 16, OKAY), (128, 16, OKAY), (256, 16, OKAY), (384, 4, OKAY)]
+    # A record is 6 + 3N words (16 ions: 54), written in bursts of at most 16 beats
+    words = 6 + 3 * ions
+    bursts = [(offset, min(16, words - offset // 8)) for offset in range(0, 8 * words, 128)]
+    want_bursts = [(offset, beats, SLVERR if offset == 128 else OKAY) for offset, beats in bursts]
+    want_bursts += [(offset, beats, OKAY) for offset, beats in bursts]
     tb.checker.expect(slot_bursts == want_bursts, tb.cycle, f"bursts into slot {head}: {slot_bursts}")
     tb.checker.expect(burst.resp == SLVERR, tb.cycle, "the armed burst was not failed")
     await expect_counters(tb, {"CNT_WRITE_ERRORS": 1, "CNT_RECORD_OVERFLOW": 1, "CNT_RECORDS": 3,

@@ -18,7 +18,7 @@ then a closing line "N passed, N failed, N skipped". A missing or
 unparsable results file counts as one failure of <id>::results. It exits
 1 on any failure or when no testcase ran at all, else 0.
 
-Run without ids, it also fails each test module dv/units/**/test_*.py or
+Run without ids or --long, it also fails each test module dv/units/**/test_*.py or
 dv/top/**/test_*.py that no row runs (<path>::unlisted), so that no test is
 forgotten.
 

@@ -35,9 +35,10 @@ waived (note gives the reason), build_error, timeout, baseline_fail or
 stale (the line no longer holds the old text).
 
 run: each distinct catching test first runs on an unmutated copy (the
-baseline), or, with --baseline DIR, its results of a run of this tree in
-DIR/tests/ are read instead (make check passes the test run it has just
-made); a test without results there runs as usual. The mutants of a test
+baseline), or, with --baseline DIR, its passing results in DIR/tests/ are
+read instead (make check passes the test run it has just made); a test
+whose results there are missing, failed, ran at another PXT_SEED or are
+older than a file it reads runs its baseline as usual. The mutants of a test
 start as soon as its baseline has passed, longest test first. Each mutant
 is applied to its own copy of the tree in
 build/mutants/<id>/ (never to the product) and its test runs there through
@@ -515,7 +516,7 @@ def judge(copy, test, first_failure=True):
     subprocess.run([sys.executable, "tools/run_test.py", test], cwd=copy, check=False,
                    stdout=subprocess.DEVNULL, stdin=subprocess.DEVNULL, env=env)
     verdict = verdict_of(os.path.join(copy, "build"), test)
-    if verdict == "stopped":
+    if verdict == "stopped" and first_failure:
         # Stopped on a listed failure: the testcases after it did not run
         return judge(copy, test, first_failure=False)
     return verdict
@@ -560,15 +561,33 @@ def run_baseline(test):
 
 
 def read_baseline(build, test):
-    """The verdict and run time of test in an earlier run of this tree, None without one."""
+    """The verdict and run time of a passing earlier run of test, None when there is
+    none, it did not pass, it ran at another PXT_SEED or a file it reads is newer."""
     folder = os.path.join(build, "tests", test)
+    flat = os.path.join(folder, "files.f")
+    log = os.path.join(folder, "sim.log")
     try:
         # From the flat file list, written first, to the end of the log
-        took = (os.path.getmtime(os.path.join(folder, "sim.log"))
-                - os.path.getmtime(os.path.join(folder, "files.f")))
+        made = os.path.getmtime(flat)
+        took = os.path.getmtime(log) - made
+        with open(flat, encoding="utf-8") as fh:
+            sources = [w for line in fh for w in line.split() if os.path.isfile(w)]
+        with open(log, encoding="utf-8", errors="replace") as fh:
+            command = fh.readline().split()
     except FileNotFoundError:
         return None
-    return verdict_of(build, test), took
+    seed = os.environ.get("PXT_SEED", "1")
+    if "--seed" not in command or command[command.index("--seed") + 1] != seed:
+        return None
+
+    # Refuse results older than a source, test module, model or list
+    for top in ("dv", "tools"):
+        for dirpath, _, names in os.walk(os.path.join(ROOT, top)):
+            sources += [os.path.join(dirpath, n) for n in names if n.endswith((".py", ".list"))]
+    if any(os.path.getmtime(path) > made for path in sources):
+        return None
+    verdict = verdict_of(build, test)
+    return (verdict, took) if verdict == "survived" else None
 
 
 def write_fault(row, source, target):
@@ -632,8 +651,7 @@ def run(args):
         found = read_baseline(earlier, test) if earlier else None
         if found:
             baseline[test] = found
-            state = "pass" if found[0] == "survived" else f"fail ({found[0]})"
-            print(f"baseline {test}: {state} in {found[1]:.0f} s, read from "
+            print(f"baseline {test}: pass in {found[1]:.0f} s, read from "
                   f"{os.path.relpath(earlier, ROOT)}", flush=True)
 
     # Run the other baselines, then each test's mutants, longest test first

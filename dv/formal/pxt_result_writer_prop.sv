@@ -44,7 +44,8 @@ module pxt_result_writer_prop
     input logic                                        aw_pending
 );
 
-  localparam int unsigned MaxWords = RecHeaderWords + (RecEntryWords + RecMotionWords) * MaxIons;
+  localparam int unsigned MaxWords = RecHeaderWords + RecRotWords +
+                                     (RecEntryWords + RecMotionWords) * MaxIons;
   localparam int unsigned WordCntW = $clog2(MaxWords + 1);
   localparam int unsigned OpenW = BurstW + 1;
   localparam int unsigned RecCntW = 2;

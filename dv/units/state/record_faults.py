@@ -57,8 +57,10 @@ BODY = """
   logic [WordW-1:0] word_q;
   logic [      7:0] ions_q;
   logic [WordW-1:0] motion_start;
+  logic [WordW-1:0] motion_end;
   logic             in_motion;
   logic             first_motion;
+  logic             last_motion;
   swap_e            swap_q;
   pxt_rec_word_t    hold_q;
 
@@ -82,9 +84,12 @@ BODY = """
     end
   end
 
+  // Find the motion section, N words before the two rotation words
   assign motion_start = WordW'(4) + {{ions_q, 1'b0}};
-  assign in_motion    = word_q >= motion_start;
+  assign motion_end   = motion_start + WordW'(ions_q);
+  assign in_motion    = word_q >= motion_start && word_q < motion_end;
   assign first_motion = word_q == motion_start;
+  assign last_motion  = ions_q != '0 && word_q == motion_end - 1'b1;
 
   // Hold the first motion word while the second one leaves in its place
   always_ff @(posedge clk or negedge rst_n) begin
@@ -130,7 +135,7 @@ BODY = """
       core_rec_ready          = 1'b0;
     end else if (Fault == 2 && swap_q == SwapFirst) begin
       state_result_rec.data = hold_q.data;
-    end else if (Fault == 3 && in_motion && core_rec.last) begin
+    end else if (Fault == 3 && last_motion) begin
       state_result_rec.data[AlarmBit] = !core_rec.data[AlarmBit];
     end else if (Fault == 4 && in_motion && !word_q[0]) begin
       state_result_rec.data = core_rec.data & ~StateBits;

@@ -279,7 +279,7 @@ class DetEnv:
                 self.out_frames.append(frame)
                 self.det_frames.append(frame)
         else:
-            dut.regs_det_live.value = self.rng.getrandbits(221)
+            dut.regs_det_live.value = self.rng.getrandbits(len(dut.regs_det_live))
         dut.ingest_det_ctx_valid.value = int(ctx_valid)
 
         # Read requests

@@ -3,7 +3,7 @@
 import cocotb
 import numpy as np
 
-from det_env import DetEnv, Frame
+from det_env import CTX_W, DetEnv, Frame
 from det_model import random_spots, spot_frame
 
 
@@ -30,7 +30,8 @@ async def test_spots(dut):
     for n, (width, height, count) in enumerate([(64, 16, 4), (128, 24, 8), (96, 20, 6),
                                                 (200, 12, 5)]):
         pix = spot_frame(rng, width, height, random_spots(rng, width, height, count))
-        frames.append(Frame(pix, box_width=7, label=f"spots{n}", ctx_noise=int(rng.integers(1 << 62))))
+        noise = int.from_bytes(rng.bytes((CTX_W + 7) // 8), "little")
+        frames.append(Frame(pix, box_width=7, label=f"spots{n}", ctx_noise=noise))
     await run_frames(dut, 1, frames, ready_prob=0.7)
 
 

@@ -48,6 +48,6 @@ async def crystal_8_ions_against_scipy(dut):
         tb.checker.expect(matched == present, tb.cycle, f"frame {frame}: {matched} matched, {present} present")
         compared += 1
     tb.checker.expect(compared >= 6, tb.cycle, f"only {compared} frames had an assignment to compare")
-    modes = {(words[0] >> 56) & 1 for _, _, words in records}
+    modes = {(words[0] >> 56) & 3 for _, _, words in records}
     tb.checker.expect(modes == {1}, tb.cycle, f"record mode bits {modes}")
     await finish(tb, host)

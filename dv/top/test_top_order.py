@@ -213,7 +213,7 @@ async def mode_change_in_flight(dut):
                       f"STATUS {status:#x}: the commit did not wait for the frame in flight")
     await send_all(tb, images[5:])
     await drain(tb, host)
-    modes = [(words[0] >> 56) & 1 for _, _, words in host.records]
+    modes = [(words[0] >> 56) & 3 for _, _, words in host.records]
     cleared = [bool(words[1] & 0x10) for _, _, words in host.records]
     dut._log.info("record modes %s, cleared %s", modes, cleared)
     tb.checker.expect(modes == [0] * 5 + [1] * 3, tb.cycle, f"record modes {modes}")

@@ -36,7 +36,7 @@ def origin_word(x0, y0):
 
 def record_fields(host):
     """(ION_COUNT, mode, tracks cleared, word count) of every record collected."""
-    return [((words[0] >> 32) & 0xFF, (words[0] >> 56) & 1, (words[1] >> 4) & 1, len(words))
+    return [((words[0] >> 32) & 0xFF, (words[0] >> 56) & 3, (words[1] >> 4) & 1, len(words))
             for _, _, words in host.records]
 
 

@@ -48,6 +48,8 @@ def describe_word(index, word, word0=None):
     Give word0, the record's header word 0, to name the motion words."""
     if word == POISON_WORD:
         return "never written since the slot was freed"
+    if word0 is not None and index >= motion_index(word0) + MOTION_WORDS * ((word0 >> 32) & 0xFF):
+        return f"rotation {index - motion_index(word0) - MOTION_WORDS * ((word0 >> 32) & 0xFF)}: {word:#018x}"
     if word0 is not None and index >= motion_index(word0):
         return describe_motion(index - motion_index(word0), word)
     if index == 0:

@@ -61,6 +61,7 @@ module pxt_track_chk
     input logic            cordic_busy,
     input logic            pass_start,
     input logic            pass_issuing,
+    input logic            pass_sum_beat,
     input logic [3:0]      pass_flight,
     input logic            lab_write,
     input logic            merge_write
@@ -221,6 +222,11 @@ module pxt_track_chk
   a_pass_restart :
   assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> !pass_issuing)
   else $error("pxt_track_chk %m: turn pass started over one still issuing");
+
+  // A matched beat of the sums takes the item slot and would drop a pass item
+  a_pass_sum_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_sum_beat |-> !pass_issuing)
+  else $error("pxt_track_chk %m: matched sums beat while a turn pass is issuing");
 
   // Lab vectors share the other bank with the merge, in phases apart
   a_lab_merge_apart :

@@ -57,6 +57,7 @@ bind pxt_track pxt_track_chk u_pxt_track_chk (
     .cordic_busy             (u_rotate.cordic_busy),
     .pass_start              (u_rotate.pass_start),
     .pass_issuing            (u_rotate.pass_issuing),
+    .pass_sum_beat           (u_rotate.pass_beat_valid && u_rotate.rot_match.matched),
     .pass_flight             (u_rotate.u_pass.flight_q),
     .lab_write               (rot_lab_write),
     .merge_write             (merge_write)

@@ -39,12 +39,45 @@ Running the tests
 -----------------
 
 ``make test`` runs every row of ``dv/units/tests.list`` and
-``dv/top/tests.list`` in parallel, each in its own folder under
+``dv/top/tests.list`` but the long rows (below) in parallel, each in its own folder under
 ``build/tests``, and the model checks under pytest. It then reads every
 ``results.xml`` and prints one line per testcase and a closing
 ``N passed, N failed, N skipped`` line. A missing or unreadable results file,
 a simulator error, a time-out or a test module that no row runs is a
-failure. ``make test-ID`` runs one row. ``PXT_SEED`` changes the simulator
+failure. ``make test-ID`` runs one row.
+
+Rows marked ``long`` in ``dv/top/tests.list`` are left out of ``make test``,
+so that CI ends within its hour, and ``make test-long`` runs them. They are
+``top.random``, ``top.clean_random``, ``top.order``, ``top.measure``,
+``top.measure_dense``, ``top.trace``, ``top.state_measure`` and
+``top.state_levels``. ``make test`` runs a few of their testcases in rows of
+their own, through a ``tests=`` filter on the same module:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Row in ``make test``
+     - Testcases
+   * - ``top.random_one``
+     - ``random_seed_1`` of ``top.random``
+   * - ``top.order_swaps``
+     - ``swap_in_linear_chain`` and ``swap_in_2d_crystal`` of ``top.order``
+   * - ``top.measure_latency``
+     - ``latency_32_ions_linear`` of ``top.measure``
+   * - ``top.trace_short``
+     - the eight testcases of ``top.trace`` that run under two minutes each
+   * - ``top.state_levels_band``
+     - ``upper_band_end`` of ``top.state_levels``
+
+``top.clean_random``, ``top.measure_dense`` and ``top.state_measure`` have no
+testcase in ``make test``. ``top.clean_random`` repeats ``top.clean`` from
+random flop values, and ``top.gate_random`` starts the whole top from random
+flop values in ``make test`` as well.
+The other two measure throughput and latency figures, which are quoted
+with ``make test-top.measure_dense`` and ``make test-top.state_measure``.
+
+``PXT_SEED`` changes the simulator
 seed, which is 1 by default, and every test draws its stimulus from fixed
 named seeds of its own. The state rows (``state.*`` and ``top.state_*``),
 ``fit.neighbours``, ``fit.review``, ``fit.motion``, ``fit.motion_review``,
@@ -816,7 +849,11 @@ Run every row with::
    make mutants
 
 Each catching test first runs once on an unmutated copy, and then every
-mutant runs in its own copy, ``JOBS`` at a time. A mutant run stops at its
+mutant runs in its own copy, ``JOBS`` at a time. The mutants of a test start
+as soon as its baseline has passed. In ``make check`` the baselines are read
+from the ``make test`` run just made (``MUTANT_BASELINE=build``); a result
+that failed, ran at another ``PXT_SEED`` or is older than a file it reads is
+not used, and that test runs its baseline on a copy. A mutant run stops at its
 first failing testcase, so the verdict does not depend on how fast the
 machine gets through the testcases after it. A run that stopped on a
 testcase that :doc:`known_issues` lists is made again in full. A run may

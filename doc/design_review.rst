@@ -1,20 +1,22 @@
 Design review
 =============
 
-The design was reviewed before the RTL was written, by reviewers who had no
-part in it. They worked concrete cases through it and reported the faults
-they could show. A second set of cases was found later by checking the
-design against the requirements, and cases 18 to 21 by a review of the built
-fitter against a float64 run of its algorithm. Cases 23 to 29 are
-weaknesses that the known issues listed before and faults that a later
-line-by-line review of the solver and the proofs found. Cases 30 to 35
-come from a review of two later changes of the design: every qualifying
-neighbour subtracted in parallel lanes, and the state discriminator. Cases
-36 to 40 come from the review of the micromotion estimator's design, and
-case 41 from its timing estimate. Cases 42 to 47 come from the review of
-rotating mode's design. The table keeps each failing case, its
+Each row below is a concrete case that was worked through the design,
+with the fault it showed. The table gives each failing case, its
 severity, the fix and the test or run that covers it, named by its row in
-the tests lists and its testcase.
+the tests lists and its testcase. Testcases of rows marked long run under
+``make test-long``, outside CI.
+
+The first cases were worked through the design before the RTL was
+written. A second set was found later by checking the design against the
+requirements, and cases 18 to 21 by comparing the built fitter with a
+float64 run of its algorithm. Cases 23 to 29 are weaknesses that the known
+issues listed before and faults found in a later reading of the solver and
+the proofs. Cases 30 to 35 come from two later changes of the design
+(every qualifying neighbour subtracted in parallel lanes, and the state
+discriminator). Cases 36 to 40 come from the design of the micromotion
+estimator and case 41 from its timing estimate. Cases 42 to 47 come from
+the design of rotating mode.
 
 .. list-table::
    :header-rows: 1

@@ -1664,32 +1664,45 @@ Verification
 ------------
 
 The testbench, float64 model, accuracy measurement and round scheme study
-in ``dv/units/fit``, ``dv/model`` and ``dv/scripts`` were written from this
-chapter without reading the RTL. The model is checked against
+in ``dv/units/fit``, ``dv/model`` and ``dv/scripts`` are written from this
+chapter, not from the RTL. The model is checked against
 ``scipy.optimize.least_squares`` on isolated ions and at the fixed point of
 coupled chains, where every ion's fit must equal a SciPy fit of its window
-less its converged neighbours. The checker
-``pxt_fitter_chk`` is bound to the unit. It checks that the ion beat holds
-until taken, that no control output or beat is unknown, that each frame
-gives one SOF beat, at most 64 ion beats and one EOF beat in order, that an
-aborted frame gives no ion beat, that every ion lies inside the frame window
-and that solver results arrive only inside a round, one per ion. It also
-checks that the solver's queue never refuses a system, that two systems are
-at least five cycles apart, that a round starts only when the solver is
-idle, and that the neighbour store is read and written only in sets that
-the row pipeline and the column-factor unit hold. For the width rounds it
-checks that they write no position and change no position flag, that an
-ion is estimated exactly when its frame has width rounds and its species
-the estimator, that the motion fields of an ion not estimated are zero,
-that width round 2 reads the width table only after every ion of
-round 1 is written into it, that the species pass never meets a width-round
-update, that every width-table write comes ``RsqrtStages`` cycles after
-its update, and that the output takes the squared widths of each ion's
-last update, from the pending updates while its table write is still to
-come. It also checks that the estimate mask and its count are known from
-reset, and that the output queue, whose reads are issued against its
-count, never refuses a beat, and that every ion beat carries its
-round-table position rounded as `Flags and output`_ gives. The RAM checker
+less its converged neighbours.
+
+The checker ``pxt_fitter_chk`` is bound to the unit. It checks the
+following:
+
+* The ion beat holds until taken, and no control output or beat is
+  unknown.
+* Each frame gives one SOF beat, at most 64 ion beats and one EOF beat in
+  order, and an aborted frame gives no ion beat.
+* Every ion lies inside the frame window.
+* Solver results arrive only inside a round, one per ion.
+* The solver's queue never refuses a system, two systems are at least
+  five cycles apart, and a round starts only when the solver is idle.
+* The neighbour store is read and written only in sets that the row
+  pipeline and the column-factor unit hold.
+* The estimate mask and its count are known from reset.
+* The output queue, whose reads are issued against its count, never
+  refuses a beat.
+* Every ion beat carries its round-table position rounded as
+  `Flags and output`_ gives.
+
+For the width rounds it checks the following:
+
+* They write no position and change no position flag.
+* An ion is estimated exactly when its frame has width rounds and its
+  species the estimator.
+* The motion fields of an ion not estimated are zero.
+* Width round 2 reads the width table only after every ion of round 1 is
+  written into it.
+* The species pass never meets a width-round update.
+* Every width-table write comes ``RsqrtStages`` cycles after its update.
+* The output takes the squared widths of each ion's last update, from the
+  pending updates while its table write is still to come.
+
+The RAM checker
 bound to every ``pxt_ram_1r1w`` forbids a read of the address being
 written. The spacing and queue checks above hold in the width rounds as
 well. The cover points of ``pxt_fitter_cov`` include
@@ -1794,10 +1807,10 @@ write (``c_out_bypass_write``).
        fitter had 375,665 cells and 75,798 um², and before the width rounds
        359,309 cells and 72,418 um²
    * - ``make equiv-pxt_fitter``
-     - No answer (exit 2), which fails. The checker was stopped by the
-       kernel for want of memory after 12 minutes beside the layout run
-       and other jobs, and its restart used the rest of the 4,000 s without
-       a proof. It was not run again. Its synthesis wrote, byte for byte,
+     - Ended without an answer, which fails. The kernel stopped the
+       checker for want of memory after 12 minutes beside the layout run
+       and other jobs, and the run used the rest of its 4,000 s without a
+       proof. It was not run again. Its synthesis wrote, byte for byte,
        the netlist that was laid out. The same fitter files with the
        package without the rotating-mode fields were proved equivalent in 17 minutes
        of checking
@@ -1808,5 +1821,5 @@ write (``c_out_bypass_write``).
        4.8 GB on 3 threads beside other jobs (before the registered
        operands +12.1 ps and +7.2 ps)
    * - ``make equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1``
-     - Equivalent (exit 0), with the stages of ``make equiv-pxt_fitter``
+     - Equivalent, with the stages of ``make equiv-pxt_fitter``
        as hints, in 53 minutes of checking on 4 threads and 11.9 GB

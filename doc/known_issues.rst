@@ -59,12 +59,11 @@ or ``ID::testcase`` for one testcase.
        1.1 (see :doc:`synthesis`, Layout).
    * - Equivalence of the synthesized ``pxt_track`` and ``pxt_fitter``
      - ``make equiv-pxt_track EQ_WALL_S=4000`` and ``make equiv-pxt_fitter
-       EQ_WALL_S=4000`` ended without an answer (exit 2). In both runs the
-       kernel stopped the checker's first process when the machine ran
-       short of memory beside other jobs, and the checker started the whole
-       run again without its staged search and used the rest of its 4,000 s
-       without a proof. Neither run was repeated. The routed netlists of
-       both units were proved equal to the RTL with the stages of those
+       EQ_WALL_S=4000`` ended without an answer, which fails. In both runs the
+       kernel stopped the checker's first process when the machine ran short
+       of memory beside other jobs, and the run then used the rest of its
+       4,000 s without a proof. Neither run was repeated. The routed netlists
+       of both units were proved equal to the RTL with the stages of those
        runs as hints (see :doc:`synthesis`, Results).
    * - Rows that reached their wall-clock limits
      - ``make check`` was run once on a clean clone through ``.ci/run``,
@@ -389,9 +388,10 @@ or ``ID::testcase`` for one testcase.
      - The top-level rotating tests compare every record and event with
        the bit-exact model, but none sets a ``ROT_STEP`` error while an ion
        is dark, and none compares the angle with the float64 version of the
-       algorithm. The track unit bench (``track.rotate::test_dark_rate_error``)
-       and the rotation study cover the first. The study and
-       ``dv/model/test_rot_model.py`` cover the second, on the model only.
+       algorithm. The track unit bench
+       (``track.rotate::test_dark_rate_error``) checks the first on the
+       RTL, and the rotation study on the model only. The study and
+       ``dv/model/test_rot_model.py`` check the second, on the model only.
    * - Fitter widths that hold for the present parameters only
      - A read of the width-round mends in ``pxt_fitter``, ``pxt_fit_motion``,
        ``pxt_fit_rsqrt``, ``pxt_fit_out`` and the solver found no defect but

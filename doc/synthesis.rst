@@ -95,8 +95,7 @@ unit turns out smaller than expected.
    * - ``macros``
      - Macro types and counts
    * - ``clock``
-     - Whether the clock is loose, with the spare time of a build for speed,
-       or out of reach
+     - Whether the clock is loose, with the time to spare, or out of reach
    * - ``warnings``
      - Number of synthesis warnings, listed in ``synth.log``
 
@@ -290,21 +289,19 @@ unit (47 cells, 19 of them full adders).
      - 1 ``fakeregfile_128x64``
      - ``make synth-pxt_state``
 
-The routed netlist of a unit is checked against its RTL, which is the
-stronger check, because the router only adds buffers, resizes cells and
-builds the clock tree on the synthesized netlist. Of the five units laid
-out again on this release, ``pxt_result``, ``pxt_regs`` and ``pxt_state``
-had their synthesized netlists proved equal to its final RTL (``make
-equiv-<unit>``, about two minutes each on 3 threads). The checks of the
-synthesized ``pxt_track`` and ``pxt_fitter`` ended without an answer
-(``make equiv-pxt_track EQ_WALL_S=4000`` and ``make equiv-pxt_fitter
-EQ_WALL_S=4000``, exit 2), which counts as a failure. The machine ran
-short of memory during both runs, the kernel stopped each checker's first
-process after 12 to 16 minutes, and each checker then started the whole
-run again without its staged search and used the rest of its 4,000 s
-without a proof. Neither was run again. The same fitter files with the
-package without the rotating-mode fields were proved equal in 17 minutes
-of checking.
+The routed netlist of a unit is checked against its RTL, which is the stronger
+check, because the router only adds buffers, resizes cells and builds the
+clock tree on the synthesized netlist. Of the five units laid out again on
+this release, ``pxt_result``, ``pxt_regs`` and ``pxt_state`` had their
+synthesized netlists proved equal to its final RTL (``make equiv-<unit>``,
+about two minutes each on 3 threads). The checks of the synthesized
+``pxt_track`` and ``pxt_fitter`` ended without an answer (``make
+equiv-pxt_track EQ_WALL_S=4000`` and ``make equiv-pxt_fitter
+EQ_WALL_S=4000``), which fails. The machine ran short of memory during both
+runs, the kernel stopped each checker's first process after 12 to 16 minutes,
+and each run then used the rest of its 4,000 s without a proof. Neither was
+run again. The same fitter files with the package without the rotating-mode
+fields were proved equal in 17 minutes of checking.
 
 The routed netlists of all five units were proved equal to the final RTL.
 The routed ``pxt_track`` and ``pxt_fitter`` were checked with the stages
@@ -385,8 +382,8 @@ The layout runs the stock OpenROAD flow on its ASAP7 platform, from
 floorplan to GDS, on the synthesized netlist of a top. The flow's own
 synthesis step is skipped, so the netlist that you place and route is
 exactly the one of ``make synth-<top>``. The settings are in
-``syn/config.mk``, the constraints in ``syn/layout.sdc``, and
-``tools/README.rst`` names the router that runs the steps.
+``syn/config.mk`` and the constraints in ``syn/layout.sdc``. The tools
+folder (``tools/``) names the router that runs these steps.
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
@@ -940,8 +937,8 @@ later in a call of its own beside ``make check`` and passed in 5,806 s
 with a peak of 10.2 GB of resident memory, part of it swapped out
 (release 1.2: 2,275 s and 14.3 GB). The rotating row, run again after its
 first try, was stopped unfinished after 5,560 s for lack of time, with a
-peak of 9.7 GB. A third try, beside the 2D row, had not ended when the
-work of this release stopped. It had published its first record on cycle 3,300,
+peak of 9.7 GB. A third try, beside the 2D row, was stopped before it
+ended. It had published its first record on cycle 3,300,
 the same cycle as in the RTL run, but the test compares the records with
 the model only at its end, so the row has no verdict.
 

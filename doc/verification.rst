@@ -1,8 +1,9 @@
 Verification
 ============
 
-The block is verified against one transaction-level reference model, written
-from this specification by verifiers who did not read the RTL. The model
+The block is verified against one transaction-level reference model. The
+model and the tests are written from this specification, not from the RTL.
+The model
 (``dv/model/pxt_model.py``) is bit-exact for conversion, detection, tracking,
 the assignment, state discrimination, records, events, counters and the
 register file. Its own checks (``dv/model/test_model.py`` and the other
@@ -1108,11 +1109,10 @@ written (``m76``), pending updates that stop one cycle short of the table
 write (``m77``), and an estimate mask without a reset (``m78``). Their
 operator is ``defect``, outside the list above, because each restores the old
 RTL instead of applying one operator. ``fit.motion`` kills all three. The
-fitter rows were drawn as ``m54`` to ``m66`` beside the rotating-mode rows and
-numbered ``m66`` to ``m78`` when both were merged, so the note of ``m74``
-still names its proof as ``mutants.py prove m62``. The statuses of these rows
-come from runs made when each row was drawn, and no complete ``make mutants``
-of all 71 rows is recorded on the merged tree.
+fitter rows were renumbered ``m66`` to ``m78`` after the rotating-mode rows,
+so the note of ``m74`` still names ``mutants.py prove m62``. The statuses of
+these rows come from runs made when each row was drawn. No complete ``make
+mutants`` of all 71 rows is recorded.
 
 Two rows survived at some point and got a new test. ``m14`` set the high
 saturation value of a track position to zero, because no unit test drove a

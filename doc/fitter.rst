@@ -755,10 +755,11 @@ judged scene and needs no change of the round control. With every neighbour subt
 1.2, which missed while ions with more than six neighbours were held, now
 falls from 0.290 to 0.194 pixel over four rounds.
 
-A larger crystal of 8 x 8 ions at 2 widths and width 2.0 (``python3
-dv/scripts/fit_study.py --crystal 8x8``) is missed by every scheme studied:
-the damped scheme goes from 0.681 to 0.847 pixel over four rounds, and
-holding ions with more than eight neighbours from 0.681 to 0.688. The
+A larger crystal of 8 x 8 ions at 2 widths and width 2.0 (the script of
+``make fit-study`` with ``--crystal 8x8``) is missed by every scheme
+studied: the damped scheme goes from 0.681 to 0.847 pixel over four
+rounds, and holding ions with more than eight neighbours from 0.681 to
+0.688. The
 separate fits head for a poor joint optimum there (the joint fit gives
 1.171 pixel), so the rounds do not oscillate but drift. :doc:`known_issues`
 lists it.
@@ -1011,7 +1012,7 @@ frames from frame 16 on and in at most 1 % of the still ions' frames. Each
 row below judges 576 frames of moving ions and 576 of still ions, and
 ``make motion-study`` measured every figure of this subsection.
 
-.. list-table::
+.. list-table:: Alarm with two width rounds (``make motion-study``)
    :header-rows: 1
    :widths: 10 16 13 13 17 17 14
 
@@ -1165,7 +1166,7 @@ reset values ``k = 3`` and ``L = 0.125`` px² with the warm-up. Up to width
 of a row. Above it they compare as follows, with two rounds (moving up,
 still up).
 
-.. list-table::
+.. list-table:: Alarm rules above width 1.5 (``make motion-study``)
    :header-rows: 1
    :widths: 10 16 24 24 26
 
@@ -1755,15 +1756,18 @@ write (``c_out_bypass_write``).
        width rounds over enabled and disabled species, exact on every frame.
        On the fitter with the width-table bypass the 64-ion frame with two
        width rounds still takes 32,500 cycles
-   * - ``make test-top.measure``
-     - 5 of 5 testcases pass with four position and two width rounds and
-       every species estimated. The 32-ion linear record leaves at most
-       15,354 cycles after the last pixel, the dense chain at most 10,114
-       and the two staggered rows at most 12,752. Back-to-back 2D frames
-       keep ``tready`` high with all 256 ions of four frames estimated, but
-       of the compact crystal at two widths only 3 of 64 ions reach the
-       fitter, so that row does not load the lanes. The fitter's worst case
-       is the 32,500-cycle frame of `Timing`_
+   * - ``make test-top.measure``, in a run before the two rotation words
+       of the record
+     - 5 of 5 testcases passed with four position and two width rounds and
+       every species estimated (the row now has six). The 32-ion linear
+       record left at most 15,354 cycles after the last pixel (15,357 with
+       the rotation words), the dense chain at most 10,114 (10,120 with the
+       rotation words) and the two staggered rows at most 12,752.
+       Back-to-back 2D frames kept ``tready`` high with all 256 ions of
+       four frames estimated, but of the compact crystal at two widths only
+       3 of 64 ions reached the fitter, so that row does not load the
+       lanes. The fitter's worst case is the 32,500-cycle frame of
+       `Timing`_
    * - ``make test-top.motion`` and ``make test-top.measure`` at
        ``PXT_TB_SEED`` 1 to 4, on the fitter with the width-table bypass
      - ``random_motion_segments``, ``random_motion_segments_2d`` and

@@ -76,12 +76,17 @@ or ``ID::testcase`` for one testcase.
        wall-clock limits (600, 600, 1,500, 1,500, 1,800, 1,800 and 2,700 s)
        and failed on that alone. Their limits are now 1,200, 900, 2,400,
        2,400, 2,700, 2,700 and 4,000 s. In other runs on the final RTL,
-       ``top.events`` passed in 514 s, ``fit.accuracy_ci`` passed at
-       ``PXT_SEED`` 2 in 587 s, and ``top.measure`` passed its first five
-       testcases. ``top.random``, ``top.review``, ``top.order``,
-       ``top.state_levels`` and
+       ``top.events`` passed in 514 s (``make test-top.events``),
+       ``fit.accuracy_ci`` passed at ``PXT_SEED`` 2 in 587 s
+       (``PXT_SEED=2 make test-fit.accuracy_ci``), and ``top.measure``
+       passed its first five testcases. ``top.random``, ``top.review``,
+       ``top.order``, ``top.state_levels`` and
        ``top.measure::throughput_64_ions_rotating`` were not run to their
-       end on the final RTL.
+       end on the final RTL. ``top.random``, ``top.order``,
+       ``top.state_levels`` and ``top.measure`` now run only under
+       ``make test-long``, outside CI, and ``make test`` runs
+       ``top.random_one``, ``top.order_swaps``, ``top.state_levels_band``
+       and ``top.measure_latency`` in their place.
    * - Line and branch coverage of the whole design
      - ``make coverage`` was not run on the RTL with rotating mode. It takes
        about 86 minutes and did not fit beside the layouts and gate-level
@@ -91,7 +96,9 @@ or ``ID::testcase`` for one testcase.
        track.rotate``) and gave 99.5% of lines and 98.5% of branches of
        ``rtl/track``, with all 29 cover points of the track checkers hit.
        The fitter's ``fit.motion`` alone gave 98.0% of lines and 95.5% of
-       branches of ``rtl/fit`` and hit ``c_out_bypass`` 24 times. The figures
+       branches of ``rtl/fit`` and hit ``c_out_bypass`` 24 times
+       (``python3 dv/scripts/coverage.py fit.motion``, the script of
+       ``make coverage``). The figures
        of the whole design in :doc:`verification` are those of release 1.2.
 
 .. list-table:: Missed targets and weaknesses
@@ -101,31 +108,32 @@ or ``ID::testcase`` for one testcase.
    * - Item
      - Reason
    * - Dense top-level latency row
-     - No 32-ion chain that the detector resolves in full gives every ion
-       six neighbours. With the default registers and 2,000 to 5,000
-       photons, all 32 ions are resolved only from about 5 widths (6
-       pixels), where each ion has two neighbours, and
-       ``top.measure::latency_32_ions_dense`` measures that chain at 10,114
-       cycles with four position and two width rounds (``make
-       test-top.measure``). At 4 widths the detector resolves 20 to 26 ions, at 3 widths
-       10 to 12. The fitter's worst case of 63 neighbours an ion is measured
-       on the fitter alone (``make test-fit.review``, 21,690 cycles for 64
-       ions and four rounds).
+     - No 32-ion chain that the detector resolves in full gives every ion six
+       neighbours. With the default registers and 2,000 to 5,000 photons, all
+       32 ions are resolved only from about 5 widths (6 pixels), where each
+       ion has two neighbours, and ``top.measure::latency_32_ions_dense``
+       measures that chain at 10,120 cycles (10,114 before the two rotation
+       words) with four position and two width rounds (``make
+       test-top.measure``). At 4 widths the detector resolves 20 to 26 ions,
+       at 3 widths 10 to 12. The fitter's worst case of 63 neighbours an ion
+       is measured on the fitter alone (``make test-fit.review``, 21,690
+       cycles for 64 ions and four rounds).
    * - Dense crystal at the top level
      - The detector resolves a 64-ion crystal in full only from about 6.5
        pixels at width 2.0 (5.5 at width 1.2), so no top-level scene gives
        an ion more than eight neighbours. In
        ``top.measure::throughput_compact_crystal_2d`` (two widths, width
-       1.2) it resolves 3 of the 64 ions.
+       1.2) it resolves 3 of the 64 ions (``make test-top.measure``).
        ``top.measure_dense::throughput_dense_crystal_2d`` (8 x 8 square
        crystal at 6.5 pixels, width 2.0, 5,000 photons) fits all 64 ions
-       with 6.56 neighbours on average and 8 at most, one lane pass an ion.
+       with 6.56 neighbours on average and 8 at most, one lane pass an ion
+       (``make test-top.measure_dense``).
        The fitter's worst case of 63 neighbours is measured on the fitter
        alone (``make test-fit.review``).
    * - Rounds on an 8 x 8 crystal at two widths
      - With width 2.0 the RMS error against the truth rises from 0.681 to
-       0.847 pixel over four rounds (``python3 dv/scripts/fit_study.py
-       --crystal 8x8``). Every round scheme studied misses there, including
+       0.847 pixel over four rounds (the script of ``make fit-study`` with
+       ``--crystal 8x8``). Every round scheme studied misses there, including
        a hold of ions with more than eight neighbours (0.681 to 0.688). The
        5 x 4 crystals of ``make fit-study`` and the chains meet the
        requirement from two widths up.
@@ -145,7 +153,8 @@ or ``ID::testcase`` for one testcase.
        in round 3, where one unit in the last place of their round-2
        positions moves their round-3 positions by 0.17 to 0.22 pixel in the
        float64 model. The fitter differs from the model there by up to 0.24
-       pixel, so these ions are not judged. The tests check that they stay
+       pixel (both figures from ``make test-fit.unit``), so these ions are
+       not judged. The tests check that they stay
        that sensitive and would demand the comparison otherwise.
    * - Statistical power of ``fit.rounds``
      - The row fits three frames a scene and allows two standard errors, so
@@ -168,22 +177,23 @@ or ``ID::testcase`` for one testcase.
        WC by 58.5 ps and hold at BC by 7.4 ps (``make pnr-pxt_fitter``, see
        :doc:`synthesis`, Layout).
 
-       These attempts were made. Log-depth adders and a separate step
-       shifter took an early fitter from -194 to +70 ps, and multipliers
-       and row sums written as operators with pipeline registers took a
-       later one from -316 to -228 ps. Both came before the neighbour lanes
-       and the width rounds. Registering the solver's multiply operands a
-       cycle ahead of the product took the operand select off the path of
-       -226 ps, and 14-bit slices of both operands then gave -252 ps, on
-       the package without the rotating-mode fields. With the operands
-       registered and only b sliced, the worst path was the slice product,
-       at -313 ps, and slices of a of 20 and 27 bits gave -262 and -294 ps.
-       Synthesis trades the time freed for area until the estimate is just
-       met again, and on the chains of full adders that it builds the ideal
-       clock gives each cell about 5% more delay than the estimate does. A
-       synthesis run aimed at 92% of the clock, a setting of the synthesis
-       script that ``make synth-pxt_fitter`` does not use, gave +3 ps with
-       an ideal clock and +301 ps by the estimate for 0.3% more area.
+       These attempts were made, each measured with ``make synth-pxt_fitter``
+       on the RTL named. Log-depth adders and a separate step shifter took an
+       early fitter from -194 to +70 ps, and multipliers and row sums written
+       as operators with pipeline registers took a later one from -316 to -228
+       ps. Both came before the neighbour lanes and the width rounds.
+       Registering the solver's multiply operands a cycle ahead of the product
+       took the operand select off the path of -226 ps, and 14-bit slices of
+       both operands then gave -252 ps, on the package without the
+       rotating-mode fields. With the operands registered and only b sliced,
+       the worst path was the slice product, at -313 ps, and slices of a of 20
+       and 27 bits gave -262 and -294 ps. Synthesis trades the time freed for
+       area until the estimate is just met again, and on the chains of full
+       adders that it builds the ideal clock gives each cell about 5% more
+       delay than the estimate does. A synthesis run aimed at 92% of the
+       clock, a setting of the synthesis script that ``make synth-pxt_fitter``
+       does not use, gave +3 ps with an ideal clock and +301 ps by the
+       estimate for 0.3% more area.
    * - Stray read beats at the calibration fetch
      - A read beat that arrives while an accepted burst still owes beats
        cannot be told from that burst's data, because every read uses ID 0.
@@ -230,7 +240,8 @@ or ``ID::testcase`` for one testcase.
        the misclassification targets of :doc:`state` even with the reset
        rate k = 2: 4.177 % misread from frame 20 and 22.052 % after the
        background step on the 60 sequences of ``make state-study``
-       (``python3 dv/scripts/state_study.py --reset-values``). The targets
+       (the script of ``make state-study`` with ``--reset-values``). The
+       targets
        are met with a band of 0.25 to 0.9 times the expected bright-dark
        separation, which depends on the aperture, the photon number and the
        background, so no reset value fits every use (see :doc:`state`,
@@ -246,9 +257,9 @@ or ``ID::testcase`` for one testcase.
      - Every neighbour-lane row was run at ``PXT_SEED`` 2 to 6 (see
        :doc:`verification`, Top-level tests). At seed 2
        ``fit.motion::test_estimate_lane_counts`` finds one position 0.0161
-       pixel from the float64 model, on an ion with 25 neighbours whose
-       amplitude fell to 1 in round 1 (the case of the clamped amplitude
-       above).
+       pixel from the float64 model (``PXT_SEED=2 make test-fit.motion``), on
+       an ion with 25 neighbours whose amplitude fell to 1 in round 1 (the
+       case of the clamped amplitude above).
    * - Level window reads that meet a job
      - ``top.state_levels`` reads the level window back to back with six
        tracks across renumberings, a declared reorder of one pair and two
@@ -292,16 +303,16 @@ or ``ID::testcase`` for one testcase.
        at three widths the reference, a per-window least-squares width fit,
        does not converge in 60 rounds, so the comparison there is weak.
    * - Reset values of the micromotion alarm
-     - ``MOTION_RATE`` (k = 3) and ``MOTION_LIMIT`` (0.125 px²) reset to
-       the setting of the detection target for widths 1.2 to 1.5. Above
-       1.5 the target uses k = 4 and 0.25 px², which you program. With the
-       reset values, ``make motion-study`` measured still ions up in 1.2 %
-       to 43.6 % of their frames at widths 1.6 to 2.0 with two width
-       rounds, so no geometry meets the target there. At width 2.0 with the
-       reset values, calibrated still ions crossed the limit on 5 of 8
-       seeds in a float64 scan made before the warm-up of the average, so
-       ``top.motion_scenes`` uses 45,000 photons for its still ions of
-       width 2.03.
+     - ``MOTION_RATE`` (k = 3) and ``MOTION_LIMIT`` (0.125 px²) reset to the
+       setting of the detection target for widths 1.2 to 1.5. Above 1.5 the
+       target uses k = 4 and 0.25 px², which you program. With the reset
+       values, ``make motion-study`` measured still ions up in 1.2 % to 43.6 %
+       of their frames at widths 1.6 to 2.0 with two width rounds, so no
+       geometry meets the target there. At width 2.0 with the reset values, a
+       float64 scan that is not in the repository, made before the warm-up of
+       the average, showed calibrated still ions crossing the limit, so
+       ``top.motion_scenes`` uses 45,000 photons for its still ions of width
+       2.03.
    * - Search in the track bench
      - The track unit bench stands in for the permutation search. It
        compares the job and site beats it receives with its model except
@@ -345,14 +356,13 @@ or ``ID::testcase`` for one testcase.
        grows roughly with the square of the centre error. At 0.5 rad a frame
        on 200 sequences, the RMS of ``theta`` is 8.06, 11.38, 29.34 and
        107.66 mrad with the centre off by up to 0, 0.05, 0.1 and 0.2 pixel
-       (``python3 dv/scripts/rotate_study.py --sequences 200 --jumps 0
-       --aborts 0 --gain 0x08 --centre-error E``, see :doc:`tracking`,
-       Rotation study). A probe outside the repository fitted the rotation
-       about the mean of the matched positions instead, with four more exact
-       sums (``Sq`` and ``Sm``, the sums of ``q`` and ``m`` per axis) and the
-       centred sums formed as ``n * Sx - Sq x Sm`` without a divide. It
-       removed the drift, with a ``theta`` RMS of 9.5 mrad against 328 mrad
-       on 200 sequences. The block does not have this fit.
+       (the script of ``make rotate-study`` with ``--sequences 200 --jumps
+       0 --aborts 0 --gain 0x08 --centre-error E``, see :doc:`tracking`,
+       Rotation study). A fit about the mean of the matched positions,
+       tried outside the repository, removed the drift. It takes four more
+       exact sums (``Sq`` and ``Sm``, the sums of ``q`` and ``m`` per axis)
+       and forms the centred sums as ``n * Sx - Sq x Sm`` without a divide.
+       The block does not have this fit.
    * - Angle of the model against the free-running float64 version
      - At 0 and 0.05 rad a frame the RMS of ``theta`` against the truth is
        7.54 and 8.40 mrad, where the free-running float64 version of the
@@ -360,22 +370,22 @@ or ``ID::testcase`` for one testcase.
        a target of 5 %. At 0.5 and 2.0 rad the drift of the off centre
        hides it. With the centre right the model's ``theta`` strays about
        2.2 times as far, 6.27 against 2.85 mrad over 200 sequences and
-       every step (``python3 dv/scripts/rotate_study.py --sequences 200
-       --jumps 0 --aborts 0 --gain 0x08 --centre-error 0``). It comes from
-       the track format, which holds the velocity to 1/256 pixel a frame. A
-       probe outside the repository rounded only the float64 version's
-       velocity updates to 1/256 pixel a frame, as the track format does,
-       and reproduced the drift on two sequences. With four more fraction
+       every step (the script of ``make rotate-study`` with ``--sequences
+       200 --jumps 0 --aborts 0 --gain 0x08 --centre-error 0``). It comes
+       from the track format, which holds the velocity to 1/256 pixel a
+       frame. A trial outside the repository, which rounded only the
+       float64 version's velocity updates to 1/256 pixel a frame as the
+       track format does, reproduced the drift, and with four more fraction
        bits it did not. The version fed the model's own state each frame
        meets the target (ratio 1.0000).
    * - Reset value of ``ROT_GAIN``
      - The reset value 0x08 was chosen by the rotation study. With it,
        ``ROT_RATE`` meets its target on 589 of 999 sequences (``make
-       rotate-study``), and with 0x20 on 348 of 1,000 (``python3
-       dv/scripts/rotate_study.py --gain 0x20``). With the centre right
-       0x08 meets it on 195 of 200 and 0x20 on 145 (``python3
-       dv/scripts/rotate_study.py --sequences 200 --jumps 0 --aborts 0
-       --gain G --centre-error 0``). No value meets it on every sequence,
+       rotate-study``), and with 0x20 on 348 of 1,000 (the script of ``make
+       rotate-study`` with ``--gain 0x20``). With the centre right 0x08
+       meets it on 195 of 200 and 0x20 on 145 (the script of ``make
+       rotate-study`` with ``--sequences 200 --jumps 0 --aborts 0 --gain G
+       --centre-error 0``). No value meets it on every sequence,
        because the jitter and the position noise of small crystals reach
        ``omega``.
    * - Power of the rotation study in CI

@@ -126,8 +126,8 @@ targets on 60 synthetic sequences. No reset value of the band fits every
 use, because ``S`` depends on the aperture, the photon number and the
 background. With the reset values the same sequences give 4.177 % misread
 ion-frames from frame 20 (limit 1.962 %) and 22.052 % after the background
-step (limit 3.275 %), measured with ``python3 dv/scripts/state_study.py
---reset-values``. Set the band of every species that you enable.
+step (limit 3.275 %), measured by the script of ``make state-study`` with
+``--reset-values``. Set the band of every species that you enable.
 
 Levels across frames
 ~~~~~~~~~~~~~~~~~~~~

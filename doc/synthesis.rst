@@ -139,21 +139,21 @@ top, ``pxt_top`` included, and results go to ``build/syn/equiv/<top>/``.
 Results
 -------
 
-The spare time is that of a build for speed, from the ``clock`` line. Area
-includes the macros. Before the micromotion estimator, ``make synth`` on
-release 1.1 gave 1,008,413 cells for ``pxt_top``, 359,309 for
-``pxt_fitter`` and 138,367 for ``pxt_track``. The ``pxt_fitter`` row is
-that of the final fitter RTL, whose multiply units register their operands
-a cycle ahead (see :doc:`fitter`, Solver), with the frame context widened
-for rotating mode. Its worst ideal-clock path lies in a neighbour lane,
-as :doc:`known_issues` describes. The same fitter files with the package
-without the rotating-mode fields gave 379,159 cells, 76,384 um² and -252 ps, and
-before the registered operands the fitter had 375,665 cells, 75,798 um²
-and -226 ps.
+The spare time is read from the ``clock`` line. Area includes the macros.
+Before the micromotion estimator, ``make synth`` on release 1.1 gave 1,008,413
+cells for ``pxt_top``, 359,309 for ``pxt_fitter`` and 138,367 for
+``pxt_track``. The ``pxt_fitter`` row is that of the final fitter RTL, whose
+multiply units register their operands a cycle ahead (see :doc:`fitter`,
+Solver), with the frame context widened for rotating mode. Its worst
+ideal-clock path lies in a neighbour lane, as :doc:`known_issues` describes.
+The same fitter files with the package without the rotating-mode fields gave
+379,159 cells, 76,384 um² and -252 ps, and before the registered operands the
+fitter had 375,665 cells, 75,798 um² and -226 ps (``make synth-pxt_fitter``).
 
 The ``pxt_top`` row is that of the RTL of this release, rotating mode
 included. Release 1.2 gave 1,070,165 cells, 302,328 um², an ideal-clock
-slack of -292 ps and an estimate of 0 ps. The worst ideal-clock path of
+slack of -292 ps and an estimate of 0 ps (``make synth-pxt_top`` on
+release 1.2). The worst ideal-clock path of
 this release runs inside a neighbour lane of the fitter, from the delay
 line of its exponential unit to a partial product of its model multiply
 unit (47 cells, 19 of them full adders).
@@ -482,7 +482,7 @@ window-row macro. The same fitter files with the package without the
 rotating-mode fields met setup by 217.2 ps and hold by 13.0 ps with
 447,944 cells, and before its multiply units registered their operands
 the fitter met them by 12.1 ps and 7.2 ps with 439,626 cells on a die of
-417.5 x 417.5 um.
+417.5 x 417.5 um (``make pnr-pxt_fitter``).
 
 .. list-table:: Unit layouts
    :header-rows: 1
@@ -713,14 +713,14 @@ were laid out at a load average of 10 to 25 on the eight cores, where
 Routing at the register-file macros
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Before the change described here, the fitter did not close its routing.
-Two runs on an earlier fitter RTL left 289 router faults at 45%
-utilization and 340 at 35% utilization with a placement density of 0.50,
-all on M4. A third run, on the fitter RTL before its neighbour lanes and
-at the usual 45%, left 861 faults after four rounds of the router and
-stopped at extraction (``make pnr-pxt_fitter PNR_SYNTH=0``, 258,068 cells
-in synthesis). Lower density did not help, because the faults do not come
-from congestion.
+Before the change described here, the fitter did not close its routing. Two
+runs on an earlier fitter RTL left 289 router faults at 45% utilization and
+340 at 35% utilization with a placement density of 0.50, all on M4 (``make
+pnr-pxt_fitter`` with the utilization and density of ``syn/config.mk``
+changed). A third run, on the fitter RTL before its neighbour lanes and at the
+usual 45%, left 861 faults after four rounds of the router and stopped at
+extraction (``make pnr-pxt_fitter PNR_SYNTH=0``, 258,068 cells in synthesis).
+Lower density did not help, because the faults do not come from congestion.
 
 The router's report of that third run puts every fault at the pin edge of
 a register-file macro (``fakeregfile_128x64``), at five of its six
@@ -873,16 +873,16 @@ this release, the others on those of release 1.1.
      - don't-care
      - ``make equiv-routed-pxt_regs``
 
-Without hints, the checks of the routed fitter and the routed permutation
-unit ended without an answer, which counts as a failure. The fitter's
-stopped after 28 minutes with 9,723 registers that found no partner, and
-the permutation unit's used up its 1,800 s with five compare points
-undecided. ``EQ_ROUTED_HINTS=1`` gives the checker the stages of
-``make equiv-<unit>`` as hints. For both units that run wrote the same
-netlist, byte for byte, as the synthesis that fed the layout, and with its
-hints the check passed in 53 minutes on 4 threads for the fitter's
-final RTL and in about 5 minutes on 4 threads for the permutation unit of
-release 1.1.
+Without hints, the checks of the routed fitter and the routed permutation unit
+ended without an answer, which fails (``make equiv-routed-pxt_fitter`` and
+``make equiv-routed-pxt_perm`` without ``EQ_ROUTED_HINTS``). The fitter's
+stopped after 28 minutes with 9,723 registers that found no partner, and the
+permutation unit's used up its 1,800 s with five compare points undecided.
+``EQ_ROUTED_HINTS=1`` gives the checker the stages of ``make equiv-<unit>`` as
+hints. For both units that run wrote the same netlist, byte for byte, as the
+synthesis that fed the layout, and with its hints the check passed in 53
+minutes on 4 threads for the fitter's final RTL and in about 5 minutes on 4
+threads for the permutation unit of release 1.1.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

@@ -768,9 +768,9 @@ back off its track. The drift grows roughly with the square of the centre
 error. At 0.5 rad a frame, on the first 200 main sequences with
 ``ROT_GAIN`` 0x08, the RMS of ``theta`` is 8.06, 11.38, 29.34 and 107.66
 mrad with the centre off by up to 0, 0.05, 0.1 and 0.2 pixel, and
-``ROT_RATE`` meets its target on 48, 48, 40 and 18 of 50 sequences
-(``python3 dv/scripts/rotate_study.py --sequences 200 --jumps 0 --aborts 0
---gain 0x08 --centre-error E``, with E the greatest error). Program the
+``ROT_RATE`` meets its target on 48, 48, 40 and 18 of 50 sequences (the
+script of ``make rotate-study`` with ``--sequences 200 --jumps 0 --aborts
+0 --gain 0x08 --centre-error E``, with E the greatest error). Program the
 centre to within 0.05 pixel when you read ``ROT_ANGLE`` or ``ROT_RATE`` or
 keep ions dark for long at large rates.
 
@@ -797,14 +797,14 @@ Choosing the ROT_* values
 how much of each frame's noise reaches it. Its reset value 0x08 was chosen
 by this study. With the centre right, on the first 200 main sequences,
 ``ROT_RATE`` meets its target on 150, 195, 181 and 145 sequences with
-``ROT_GAIN`` 0x04, 0x08, 0x10 and 0x20 (``python3
-dv/scripts/rotate_study.py --sequences 200 --jumps 0 --aborts 0 --gain G
+``ROT_GAIN`` 0x04, 0x08, 0x10 and 0x20 (the script of ``make
+rotate-study`` with ``--sequences 200 --jumps 0 --aborts 0 --gain G
 --centre-error 0``). Below 0x08 an error of 0.022 rad a frame at 2.0 rad
 is not taken up in 100 frames, and above it the jitter and the position
 noise of small crystals reach ``omega``. On the full study 0x08 meets the
 target on 589 of 999 sequences (``make rotate-study``) and 0x20 on 348 of
-1,000 (``python3 dv/scripts/rotate_study.py --gain 0x20``), 233 and 242
-of 250 at 0 and 0.05 rad against 125 and 138. With 0x20 identity is kept
+1,000 (the script of ``make rotate-study`` with ``--gain 0x20``), 233 and
+242 of 250 at 0 and 0.05 rad against 125 and 138. With 0x20 identity is kept
 on 99.997 % of track-frames (108 missed) and 996 of 1,000 sequences keep
 their rotation, and the exchange, jump and abort figures are those of
 0x08.

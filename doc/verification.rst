@@ -672,7 +672,8 @@ to 6.
      - 7
      - Passed at seeds 3 to 6, with estimates at most 0.0093 px² from the
        model. At seed 2 ``test_estimate_lane_counts`` found one position
-       0.0161 pixel from the model (listed in :doc:`known_issues`)
+       0.0161 pixel from the model (``PXT_SEED=2 make test-fit.motion``,
+       listed in :doc:`known_issues`)
    * - ``fit.motion_review``
      - 5
      - Passed at every seed
@@ -726,7 +727,8 @@ the shared machine.
 
 Every fitter row passed at ``PXT_SEED`` 2 except
 ``fit.motion::test_estimate_lane_counts``, which again found the position
-0.0161 pixel from the model listed in :doc:`known_issues`. At seeds 3
+0.0161 pixel from the model (``PXT_SEED=2 make test-fit.motion``) listed in
+:doc:`known_issues`. At seeds 3
 and 4, ``fit.motion``, ``fit.motion_review``, ``fit.unit``, ``fit.review``
 and ``fit.neighbours`` passed, and the other seven fitter rows were not
 run. ``fit.motion_review`` measured the 64-ion frame with two width rounds

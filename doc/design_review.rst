@@ -70,7 +70,7 @@ the design of rotating mode.
      - high
      - Each site acquires its species after the programmed frames with
        margin and sends an order-acquired event.
-     - ``perm.unit::acquire_after_clear``, ``top.order::swap_in_linear_chain`` (from reset), ``top.order::mode_change_in_flight``
+     - ``perm.unit::acquire_after_clear``, ``top.order::swap_in_linear_chain`` (from reset, run in ``make test`` as ``top.order_swaps``), ``top.order::mode_change_in_flight``
    * - 7
      - Neighbour subtraction in the fitter reads parameters that are being
        rewritten in the same round, so results depend on solver latency.
@@ -84,7 +84,7 @@ the design of rotating mode.
      - high
      - 2D hypotheses are single and paired exchanges among at most eight
        tracks whose best species changed.
-     - ``perm.unit::exchanges_2d``, ``perm.unit::candidate_limit_2d``, ``top.order::swap_in_2d_crystal``
+     - ``perm.unit::exchanges_2d``, ``perm.unit::candidate_limit_2d``, ``top.order::swap_in_2d_crystal`` (run in ``make test`` as ``top.order_swaps``)
    * - 9
      - Masked template sums for saturated or clipped windows on the MAC
        array triple matcher time.
@@ -522,6 +522,7 @@ the design of rotating mode.
        ``track.rotate`` and ``top.rotate`` (every record word against the
        model, and the rotation words of linear and 2D records 0 in
        ``top.rotate::mode_changes``),
-       ``top.measure::throughput_64_ions_rotating``, the record lengths
+       ``top.measure::throughput_64_ions_rotating`` (not run to its end on
+       the final RTL, see :doc:`known_issues`), the record lengths
        asserted by ``pxt_track_chk``, ``pxt_state_chk``, ``pxt_result_chk``
        and ``pxt_top_chk``, ``make rotate-study``

@@ -1,12 +1,11 @@
 Known issues
 ============
 
-This list holds every failing test, missed target, unbuilt feature and known
-weakness of the block. ``make test`` counts a failure of a test listed in the
-first table as skipped (printed ``XFAIL``) and prints ``XPASS`` when such a
-test passes, so that its row can be removed. The first column of that table
-is the test id as the results checker prints it: a row id of a tests list,
-or ``ID::testcase`` for one testcase.
+``make test`` and ``make test-long`` count a failure of a test listed in
+the first table below as skipped (printed ``XFAIL``) and print ``XPASS``
+when such a test passes, so that its row can be removed. The first column
+of that table is the test id as the results checker prints it: a row id of
+a tests list, or ``ID::testcase`` for one testcase.
 
 .. list-table:: Failing tests
    :header-rows: 1

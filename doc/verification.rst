@@ -355,7 +355,9 @@ compared word for word with the model, state bits included, and every
 state report series must equal the model's and leave whole, ahead of its
 frame-done event. Windows are 64x16 to 128x32 with 2 to 8 ions, except in
 the measurement rows and ``top.trace``. The module README in ``dv/top``
-lists every testcase.
+lists every testcase. Rows marked long run under ``make test-long`` only,
+and ``make test`` runs some of their testcases in rows of their own (see
+`Running the tests`_).
 
 .. list-table::
    :header-rows: 1
@@ -368,6 +370,7 @@ lists every testcase.
        saturated ions, frames with candidate and ion overflow
    * - ``top.clean_random``
      - ``top.clean`` with every flop starting from a random value
+       (long, run by ``make test-long`` outside CI)
    * - ``top.malformed``
      - Every malformed cause under backpressure, a random mix, frames while
        disabled, enable in mid-frame
@@ -393,6 +396,7 @@ lists every testcase.
    * - ``top.random``
      - Constrained-random regression over many frames with malformed frames,
        commits, and random backpressure on every port
+       (long, run by ``make test-long`` outside CI)
    * - ``top.review``
      - One directed test per design-review case that the built units can show
        (see :doc:`design_review`)
@@ -415,6 +419,7 @@ lists every testcase.
        with skip costs that let the sites follow the closing pair, a dark ion
        beside a lost one, a mode change in flight, and the result stream held
        across several reorders with the order rebuilt from the events alone
+       (long, run by ``make test-long`` outside CI)
    * - ``top.2d``
      - A 2D crystal of 8 ions with total costs checked against SciPy
    * - ``top.cal``
@@ -434,12 +439,12 @@ lists every testcase.
        after the first must run the whole angle estimate in the model, and
        the margin by which a frame's bank is free before the frame after
        next needs it, read from the frame store's bank status inside the
-       design
+       design (long, run by ``make test-long`` outside CI)
    * - ``top.measure_dense``
      - The 64-ion throughput on back-to-back 512x64 frames in 2D mode for
        the densest 8 x 8 crystal that the detector resolves in full (6.5
        pixels, width 2.0), with every ion fitted and its neighbour count
-       checked
+       checked (long, run by ``make test-long`` outside CI)
    * - ``top.motion``
      - Motion averages, alarms, events and motion words against the model
        bit for bit, and every ion's estimate against the float64 width
@@ -471,6 +476,7 @@ lists every testcase.
        while the block holds ``tready`` low, and a reset with events queued
        on a held stream, with a commit pending and in a template write,
        each followed by an access in the first cycle
+       (long, run by ``make test-long`` outside CI)
    * - ``top.gate_random``
      - The short runs of the gate-level test (control outputs known after
        reset, a linear, a 2D and a rotating run of 64x16 frames) on the RTL
@@ -491,6 +497,7 @@ lists every testcase.
      - With discrimination on: the state report of 32 ions within 1,000
        cycles of the last pixel on back-to-back 512x64 frames, the 64-ion
        throughput in 2D mode, and the 32-ion record latency
+       (long, run by ``make test-long`` outside CI)
    * - ``top.state_track``
      - A species-1 ion dark for twelve frames beside a neighbour that is
        lost, a track made, dark and lost, and a reorder that restarts both
@@ -512,7 +519,7 @@ lists every testcase.
        declared reorder of two ions of different species, and over 24
        frames with two ``MODE`` changes that clear the tracks. Every word
        that a renumbering, the reorder or a clear changes must be read
-       under both numberings
+       under both numberings (long, run by ``make test-long`` outside CI)
    * - ``top.state_series``
      - A chain of 24 ions whose reports are series of three events, under a
        held stream: series dropped on a partly full queue and on a full one,
@@ -545,8 +552,9 @@ Two level faults passed the top-level state tests while the levels could be
 seen only through the state bits. ``dv/units/state/level_faults.py``
 applies each to a copy of the tree under ``build/faults/`` and runs a row
 there (``python3 dv/units/state/level_faults.py run FAULT ROW``). Both are
-now caught by ``top.state_levels``, only through the level window, while the
-records and events of the faulty copies still equal the model's.
+caught by ``top.state_levels::upper_band_end``, which ``make test`` runs as
+``top.state_levels_band``. They show only through the level window, while
+the records and events of the faulty copies still equal the model's.
 
 .. list-table:: Planted level faults against ``top.state_levels``
    :header-rows: 1
@@ -581,7 +589,8 @@ block still equal to the model. Both scenes were changed afterwards, and
 ``top.state_measure`` and ``top.state_track_changes`` were run again at every
 seed on the RTL with the fitter's width rounds, before the warm-up of the
 micromotion average changed the track table. Their rows give these later
-runs. At the default seed both also run in ``make test`` on the final RTL.
+runs. At the default seed ``top.state_track_changes`` runs in ``make test``
+and ``top.state_measure`` in ``make test-long``.
 
 .. list-table:: State rows at seeds 1 to 6
    :header-rows: 1
@@ -2152,10 +2161,12 @@ A row that cannot run on Verilator goes into ``CANNOT_RUN`` in
 Not run in CI
 -------------
 
-``make coverage`` is not part of CI, because its 86 minutes would take CI
-past an hour. It runs every row of the test lists, so where ``make test``
-passes it can fail only on a coverage figure, a cover point or a fault that
-shows on Verilator alone. The gate-level runs and the layouts are described in
+The rows marked long run only under ``make test-long`` (see `Running the
+tests`_). ``make coverage`` is not part of CI either, because its 86
+minutes would take CI past an hour. It runs every row of the test lists,
+the long rows included, so where ``make test`` and ``make test-long`` pass
+it can fail only on a coverage figure, a cover point or a fault that shows
+on Verilator alone. The gate-level runs and the layouts are described in
 :doc:`synthesis`. ``make gate-sim`` also runs the rotating-mode row
 ``gate.top.rotate`` of ``dv/top/gate.list`` (``rotating_chain_64x16``).
 

@@ -321,13 +321,17 @@ Verification
 The unit test in ``dv/units/detect`` drives the detector with cocotb. A
 Python model written from the arithmetic above gives the expected candidates,
 and a frame-store stand-in answers reads with the watermark rule and can
-abort a bank. The candidate lists must match bit for bit on spots of width
-1.2 to 2.0 pixels on a Poisson sky, ions on the window edges, saturated ions,
-close pairs and exact ties, candidates on the last row (with vertical ties
-and more than 128 of them), box widths 3 to 15 and out-of-range register
-values, a frame with more than 128 candidates, aborts followed by normal
-frames, back-to-back frames in alternating banks, random output backpressure
-and windows from 1x1 to 512x64.
+abort a bank. The candidate lists must match bit for bit in these cases:
+
+* spots of width 1.2 to 2.0 pixels on a Poisson sky
+* ions on the window edges, saturated ions, close pairs and exact ties
+* candidates on the last row, with vertical ties and more than 128 of them
+* box widths 3 to 15 and out-of-range register values
+* a frame with more than 128 candidates
+* aborts followed by normal frames
+* back-to-back frames in alternating banks
+* random output backpressure
+* windows from 1x1 to 512x64
 
 The checker ``pxt_detector_chk`` is bound to the unit. It checks that the
 output beat and the read request hold until taken, that reads in flight never

@@ -22,12 +22,17 @@ along its direction (see :doc:`fitter`, Micromotion study).
 Every test runs with the bound checker modules of ``dv/checkers`` compiled
 in. They carry the handshake rules of every valid/ready interface, the AXI4
 write, AXI4-Stream and APB protocol rules, FIFO overflow and underflow, and
-the frame invariants: one record or one counted overflow per accepted frame
-in frame order, no bank written while any of its three readers holds it, a
-watermark that never goes back, a partial, order-preserving matching in
-every assignment, at most two frames in the state discriminator, a state
-report only for the last complete frame, and record words that the
-discriminator changes only in their state bits. For rotating mode they
+these frame invariants:
+
+* one record or one counted overflow per accepted frame, in frame order
+* no bank written while any of its three readers holds it
+* a watermark that never goes back
+* a partial, order-preserving matching in every assignment
+* at most two frames in the state discriminator
+* a state report only for the last complete frame
+* record words that the discriminator changes only in their state bits
+
+For rotating mode they
 carry the lock rule (``pxt_track_rotate_chk``): a loss exactly on the
 ``ROT_COAST``-th rejected frame in a row, at most one outcome a frame, one
 lost event for every loss and a locked event on the first accepted frame
@@ -2196,9 +2201,14 @@ algorithm (``dv/model/rot_float.py``), one fed the model's own state in every
 frame and one running free, and counts every silent relabelling of a track.
 ``dv/model/test_rotate_study.py`` runs a small part of it in CI: the sequences
 against their plan, the measures on planted cases and four short sequences
-from end to end. It judges no target. ``dv/model/test_rot_model.py`` checks
-the model's rotating mode in CI: its sine, cosine and angle within one LSB of
-the math library and its magnitude within a relative 10^-6 from 2^29 up,
-hand-worked frames for each step and rule of rotating mode, the float64
-checker on random discs, and the bench model of the track unit against the
-model. Both are among the 251 tests that ``make run-model`` collects.
+from end to end. It judges no target. In CI,
+``dv/model/test_rot_model.py`` checks the model's rotating mode in four
+ways:
+
+* its sine, cosine and angle against the math library to within one LSB,
+  and its magnitude to within a relative 10^-6 from 2^29 up
+* hand-worked frames for each step and rule of rotating mode
+* the float64 checker on random discs
+* the bench model of the track unit compared with the model
+
+Both are among the 251 tests that ``make run-model`` collects.

@@ -4,7 +4,8 @@
   run_test.py ID      run the row ID of dv/units/tests.list or dv/top/tests.list
   run_test.py --ids [ci|long]
                       print every test id, one a line, or only the rows
-                      that make test runs (ci) or only those marked long
+                      that make test runs (ci) or only those marked long,
+                      those with the longest time limit first
   run_test.py --list LIST [--flist F] ID
                       run the row ID of a list outside CI, with the file
                       list F where its sources are made at run time (the
@@ -196,7 +197,11 @@ def main(argv):
         if which not in ("all", "ci", "long"):
             print(__doc__)
             return 2
-        for r in rows:
+        # Longest limits first, so that make -j ends on the short rows
+        def limit(row):
+            words = [w for w in row["extra"] if w.startswith("timeout=")]
+            return float(words[0].split("=", 1)[1]) if words else 0.0
+        for r in sorted(rows, key=lambda row: -limit(row)):
             if which == "all" or (which == "long") == ("long" in r["extra"]):
                 print(r["id"])
         return 0

@@ -848,9 +848,12 @@ so that a catching test with a known failure can still catch faults.
      - The catching test passed with the fault in place
    * - ``pending``
      - Not run since the row was drawn
-   * - ``waived``
+   * - ``equivalent``
      - The fault cannot change any output, shown by an equivalence proof,
-       and the note gives the reason
+       and the note gives the proof
+   * - ``waived``
+     - Not caught and not proved equivalent, with the reason in the note.
+       At most two rows may be waived, and none is
    * - ``build_error``
      - The copy did not compile, which is not a kill
    * - ``timeout``
@@ -877,15 +880,15 @@ testcase that :doc:`known_issues` lists is made again in full. A run may
 take four times as long as its baseline, and at least 120 s, before it
 counts as a time-out (``MUTANT_TIMEOUT`` sets another limit in seconds). The target writes each
 status back into the table, prints a closing
-``mutants: N passed, N failed`` line and fails unless every row is killed
-or waived. To run some rows only, name them::
+``mutants: N passed, N failed`` line and fails unless every row is killed,
+equivalent or waived, or when more than two rows are waived. To run some rows only, name them::
 
    python3 dv/mutants/mutants.py run m03 m14
 
 A mutant that survives gets a new directed test in its unit's folder, with
 expected values from that unit's model, and its row then names that test.
 When the fault cannot change any output, you prove the equivalence instead
-with eqy and mark the row waived with the reason in the note column::
+with eqy and mark the row equivalent with the proof in the note column::
 
    python3 dv/mutants/mutants.py prove m26
 
@@ -902,7 +905,7 @@ is proved. The job and its log are in ``build/mutants/<id>-eqy/``.
      - Left the table
      - Killed
      - Survived
-     - Waived
+     - Equivalent
    * - ``main`` (8 control, 7 data)
      - 15
      - 1
@@ -1012,8 +1015,8 @@ is proved. The job and its log are in ``build/mutants/<id>-eqy/``.
      - 0
      - 0
 
-The table holds 71 rows: 68 killed and three waived as equivalent, each
-proved by eqy. The main-path row ``m08`` left
+The table holds 71 rows: 68 killed and three proved equivalent by eqy,
+and no row is waived. The main-path row ``m08`` left
 the table when a bug fix rewrote its line. The fitter row ``m29`` inverted
 the condition of an elaboration-time width check, so its copy did not
 build, and the fitter row ``m31`` left when the time-shared solver replaced

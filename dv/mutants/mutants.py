@@ -6,7 +6,8 @@
   mutants.py list               print mutants.tsv
   mutants.py run [-j N] [--baseline DIR] [ID..]
                                 run each mutant (default: all), update status;
-                                exits 1 unless every row is killed or waived
+                                exits 1 unless every row is killed, equivalent
+                                or waived, with at most two waived
   mutants.py drop ID..          take out rows that do not build or are stale
   mutants.py prove ID           prove a row equivalent to the product with eqy
 
@@ -31,7 +32,9 @@ already lies on one of them.
 
 mutants.tsv: a comment line, then the columns id, kind, file, line, op,
 old, new, test, status, note. status is pending, killed, survived,
-waived (note gives the reason), build_error, timeout, baseline_fail or
+equivalent (proved equal to the product, note gives the proof), waived
+(not caught and not proved, note gives the reason; at most two), build_error,
+timeout, baseline_fail or
 stale (the line no longer holds the old text).
 
 run: each distinct catching test first runs on an unmutated copy (the
@@ -52,9 +55,9 @@ testcases after it; a run that stopped on a listed failure alone is made
 again in full. A compile error (no cocotb testcase ran) is build_error and
 a run over the limit is timeout; neither is a kill, except that a run over
 the limit whose log shows a bound checker assertion that fired is killed.
-A waived row that still survives stays waived.
+An equivalent or waived row that still survives keeps its status.
 
-prove: a survivor that cannot be caught is waived only when eqy proves the
+prove: a survivor that cannot be caught is marked equivalent only when eqy proves the
 module that holds its line equal with and without the fault (every
 partition proved; an unproved or undecided partition fails). The job is
 written to build/mutants/<id>-eqy/.
@@ -78,6 +81,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 TSV = os.path.join(HERE, "mutants.tsv")
 BUILD = os.path.join(ROOT, "build", "mutants")
+MAX_WAIVED = 2
 SEED = 20261220
 COLUMNS = ["id", "kind", "file", "line", "op", "old", "new", "test", "status", "note"]
 HEADER = ("# Deliberate test bugs for mutation testing: each row is a fault that "
@@ -620,7 +624,11 @@ def summary(rows):
     for row in rows:
         counts[row["status"]] = counts.get(row["status"], 0) + 1
     print("status: " + ", ".join(f"{v} {k}" for k, v in sorted(counts.items())))
-    good = sum(1 for r in rows if r["status"] in ("killed", "waived"))
+    good = sum(1 for r in rows if r["status"] in ("killed", "equivalent", "waived"))
+    waived = sum(1 for r in rows if r["status"] == "waived")
+    if waived > MAX_WAIVED:
+        print(f"mutants: {waived} rows waived, more than {MAX_WAIVED}", flush=True)
+        return 1
     print(f"mutants: {good} passed, {len(rows) - good} failed", flush=True)
     return 0 if rows and good == len(rows) else 1
 
@@ -686,7 +694,7 @@ def run(args):
                     submit_mutants(item)
                     continue
                 verdict = future.result()
-                if not (item["status"] == "waived" and verdict == "survived"):
+                if not (item["status"] in ("equivalent", "waived") and verdict == "survived"):
                     item["status"] = verdict
                 print(f"{item['id']} {item['file']}:{item['line']} {item['test']}: "
                       f"{item['status']}", flush=True)

@@ -522,7 +522,7 @@ the design of rotating mode.
        ``track.rotate`` and ``top.rotate`` (every record word against the
        model, and the rotation words of linear and 2D records 0 in
        ``top.rotate::mode_changes``),
-       ``top.measure::throughput_64_ions_rotating`` (not run to its end on
-       the final RTL, see :doc:`known_issues`), the record lengths
+       ``top.measure::throughput_64_ions_rotating`` (in ``make
+       test-long``), the record lengths
        asserted by ``pxt_track_chk``, ``pxt_state_chk``, ``pxt_result_chk``
        and ``pxt_top_chk``, ``make rotate-study``

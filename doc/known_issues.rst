@@ -42,11 +42,9 @@ a tests list, or ``ID::testcase`` for one testcase.
    * - Gate-level simulation of a routed ``pxt_top``
      - No routed ``pxt_top`` exists, so the synthesized netlist of this
        release was run instead (``make gate-sim GATE_NETLIST=synth``, with
-       two width rounds on every ion). The rows ``gate.top.reset``,
-       ``gate.top.linear`` and ``gate.top.2d`` passed. The row
-       ``gate.top.rotate`` did not run to its end in two tries for lack of
-       time (its first record came on the same cycle as in the RTL run), so
-       rotating mode is not checked on a netlist.
+       two width rounds on every ion). All four rows passed:
+       ``gate.top.reset``, ``gate.top.linear``, ``gate.top.2d`` and
+       ``gate.top.rotate``.
    * - Layout of the units that only carry the wider frame context
      - ``pxt_ingest``, ``pxt_cal_fetch``, ``pxt_detector``, ``pxt_matcher``
        and ``pxt_perm`` carry the rotating-mode fields of the configuration
@@ -64,28 +62,14 @@ a tests list, or ``ID::testcase`` for one testcase.
        4,000 s without a proof. Neither run was repeated. The routed netlists
        of both units were proved equal to the RTL with the stages of those
        runs as hints (see :doc:`synthesis`, Results).
-   * - Rows that reached their wall-clock limits
-     - ``make check`` was run once on a clean clone through ``.ci/run``,
-       beside two gate-level simulations, at a load of 10 to 14 on the
-       eight cores. It was stopped before its last row (``top.motion``)
-       ended, so its formal proofs, synthesis lint and mutants did not run.
-       Of its rows,
-       ``fit.accuracy_ci``, ``top.events``, ``top.random``, ``top.review``,
-       ``top.order``, ``top.state_levels`` and ``top.measure`` reached their
-       wall-clock limits (600, 600, 1,500, 1,500, 1,800, 1,800 and 2,700 s)
-       and failed on that alone. Their limits are now 1,200, 900, 2,400,
-       2,400, 2,700, 2,700 and 4,000 s. In other runs on the final RTL,
-       ``top.events`` passed in 514 s (``make test-top.events``),
-       ``fit.accuracy_ci`` passed at ``PXT_SEED`` 2 in 587 s
-       (``PXT_SEED=2 make test-fit.accuracy_ci``), and ``top.measure``
-       passed its first five testcases. ``top.random``, ``top.review``,
-       ``top.order``, ``top.state_levels`` and
-       ``top.measure::throughput_64_ions_rotating`` were not run to their
-       end on the final RTL. ``top.random``, ``top.order``,
-       ``top.state_levels`` and ``top.measure`` now run only under
-       ``make test-long``, outside CI, and ``make test`` runs
-       ``top.random_one``, ``top.order_swaps``, ``top.state_levels_band``
-       and ``top.measure_latency`` in their place.
+   * - Long top-level rows outside CI
+     - ``make test`` leaves out the eight rows marked ``long`` so that CI
+       ends within its hour, and runs a few of their testcases in rows of
+       their own (see :doc:`verification`, Running the tests).
+       ``top.clean_random``, ``top.measure_dense`` and ``top.state_measure``
+       have no testcase in CI. ``make test-long`` passed all 45 testcases
+       of the eight rows on the final RTL in 1,468 s with eight jobs, the
+       longest row ``top.measure`` in 1,464 s.
    * - Line and branch coverage of the whole design
      - ``make coverage`` was not run on the RTL with rotating mode. It takes
        about 86 minutes and did not fit beside the layouts and gate-level

@@ -935,12 +935,11 @@ for lack of memory and failed. The reset row passed when run again, in
 8.9 GB (release 1.2: 3,154 s, beside a coverage run). The 2D row ran
 later in a call of its own beside ``make check`` and passed in 5,806 s
 with a peak of 10.2 GB of resident memory, part of it swapped out
-(release 1.2: 2,275 s and 14.3 GB). The rotating row, run again after its
-first try, was stopped unfinished after 5,560 s for lack of time, with a
-peak of 9.7 GB. A third try, beside the 2D row, was stopped before it
-ended. It had published its first record on cycle 3,300,
-the same cycle as in the RTL run, but the test compares the records with
-the model only at its end, so the row has no verdict.
+(release 1.2: 2,275 s and 14.3 GB). The rotating row did not finish in two
+earlier tries for lack of time, and passed in a call of its own (``make
+gate-sim GATE_NETLIST=synth GATE_ROWS=gate.top.rotate``), 3,899 s for its
+test and 1 h 06 min for the call with the RTL run before it, with a peak of
+17.1 GB beside an equivalence run.
 
 .. list-table:: Gate-level run of the synthesized ``pxt_top``
    :header-rows: 1
@@ -964,8 +963,9 @@ the model only at its end, so the row has no verdict.
        entries with a motion estimate
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.2d``
    * - Rotating mode, three 64x16 frames with two width rounds
-     - not finished, stopped after the first of three records (published on
-       cycle 3,300, as in the RTL run) and before any comparison
+     - passed, the three records and eight events equal to the model's, the
+       records on the same cycles as in the RTL run (3,300, 4,645 and
+       5,653), nine positions within 0.00187 pixel of the float64 fit
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.rotate``
 
 The RTL run of the same module (row ``gate.rtl``) passed all four tests,
@@ -985,9 +985,6 @@ The following was not run or did not finish, so no figure above covers it:
 * Place and route of ``pxt_top`` past global placement, on any RTL, and
   with it the equivalence check of its routed netlist
   (``make equiv-routed``) and a gate-level run of a routed netlist.
-* The rotating row of the gate-level run (row ``gate.top.rotate``) to its
-  end. It was stopped for lack of time, so rotating mode is not checked on
-  a netlist.
 * KLayout's DRC deck on the GDS (the flow's ``make drc``). The DRC count
   above is the router's own check.
 * Power with the switching activity of a test. The power figures use the

@@ -762,9 +762,11 @@ those frames held zero motion words. The check now takes the motion words
 alone, and the testcase then passed at the default seeds
 (``COCOTB_TEST_FILTER=registers_changed_between_frames make
 test-top.motion``). It was not run again at ``PXT_TB_SEED`` 2 and 3.
-``warm_up_weighs_early_estimates_alike``, the other testcases of
+At the default seeds every testcase of ``top.motion`` and
+``top.motion_scenes`` passed in ``make check`` on a clean clone of the final
+RTL. ``warm_up_weighs_early_estimates_alike`` and the other testcases of
 ``top.motion`` at ``PXT_TB_SEED`` 1 and 4, and ``top.motion_scenes`` at
-any seed were not run on this RTL.
+other seeds, were not run on this RTL.
 
 ``make test`` counts no cover point, so the width-table bypass was
 counted with the script of ``make coverage`` on single rows

@@ -1811,13 +1811,12 @@ write (``c_out_bypass_write``).
        fitter had 375,665 cells and 75,798 um², and before the width rounds
        359,309 cells and 72,418 um²
    * - ``make equiv-pxt_fitter``
-     - Ended without an answer, which fails. The kernel stopped the
-       checker for want of memory after 12 minutes beside the layout run
-       and other jobs, and the run used the rest of its 4,000 s without a
-       proof. It was not run again. Its synthesis wrote, byte for byte,
-       the netlist that was laid out. The same fitter files with the
-       package without the rotating-mode fields were proved equivalent in 17 minutes
-       of checking
+     - Equivalent, in about 18 minutes of checking and 24 minutes in all on
+       4 threads (``SYN_THREADS=4 EQ_WALL_S=4000``), with the checker's
+       processes at about 11 GB and 7 GB. Its synthesis wrote, byte for
+       byte, the netlist that was laid out. An earlier run beside the layout
+       ended without an answer when the kernel stopped the checker for want
+       of memory
    * - ``make pnr-pxt_fitter``
      - 439,106 cells and 58 macros routed on a die of 419.4 x 419.4 um at
        48% utilization, with no DRC fault or unrouted net. Setup +58.5 ps

@@ -294,14 +294,15 @@ check, because the router only adds buffers, resizes cells and builds the
 clock tree on the synthesized netlist. Of the five units laid out again on
 this release, ``pxt_result``, ``pxt_regs`` and ``pxt_state`` had their
 synthesized netlists proved equal to its final RTL (``make equiv-<unit>``,
-about two minutes each on 3 threads). The checks of the synthesized
-``pxt_track`` and ``pxt_fitter`` ended without an answer (``make
-equiv-pxt_track EQ_WALL_S=4000`` and ``make equiv-pxt_fitter
-EQ_WALL_S=4000``), which fails. The machine ran short of memory during both
-runs, the kernel stopped each checker's first process after 12 to 16 minutes,
-and each run then used the rest of its 4,000 s without a proof. Neither was
-run again. The same fitter files with the package without the rotating-mode
-fields were proved equal in 17 minutes of checking.
+about two minutes each on 3 threads). The synthesized ``pxt_fitter`` was
+proved equal in about 18 minutes of checking on 4 threads (``make
+equiv-pxt_fitter SYN_THREADS=4 EQ_WALL_S=4000``), after a first run beside
+other jobs had ended without an answer when the kernel stopped the checker
+for want of memory. The check of the synthesized ``pxt_track`` ended
+without an answer in the same way (``make equiv-pxt_track
+EQ_WALL_S=4000``), which fails. The kernel stopped its first process after
+about 16 minutes, and the run then used the rest of its 4,000 s without a
+proof.
 
 The routed netlists of all five units were proved equal to the final RTL.
 The routed ``pxt_track`` and ``pxt_fitter`` were checked with the stages
@@ -359,7 +360,7 @@ were taken as don't-care.
      - equivalent
      - ``make equiv-pxt_matcher``, ``make equiv-routed-pxt_matcher``
    * - ``pxt_fitter``
-     - no answer (fails), on the final RTL
+     - equivalent, on the final RTL
      - equivalent (with hints), on the final RTL
      - ``make equiv-pxt_fitter``, ``make equiv-routed-pxt_fitter``
    * - ``pxt_perm``

@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 import match_model as mm
 from match_types import (BANK_STATE, BEAT_EOF, BEAT_ITEM, BEAT_SOF, CAND, CAND_BEAT, CFG, CTX,
                          FIT_BEAT, FIT_ION, FIT_ROW, LIVE, SEG_PIXELS, SEG_REQ, SEG_RESP, STATUS,
-                         TMPL_REQ, pack_array, signed, unpack_array)
+                         TMPL_REQ, ctx_diff, pack_array, signed, unpack_array)
 
 STORE_LATENCY = 4
 TMPL_READ_LATENCY = 2
@@ -64,15 +64,22 @@ class MatchFrame:
     def aborted(self):
         return self.abort_row is not None and self.abort_row < self.height
 
-    def make_ctx(self, frame_num, bank):
+    def make_ctx(self, bank, rng):
+        """SOF and EOF contexts, with every field that the matcher only passes on drawn from rng.
+
+        The SOF status is drawn whole, as the matcher reads none of it. On
+        the EOF beat aborted follows the bank, as the detector sets it, and
+        ion_overflow is 0, because only the matcher sets it.
+        """
         self.bank = bank
-        cfg = CFG.pack(mode=1, ion_count=64, species_count=self.cfg.species_count,
-                       tmpl_size=pack_array(self.cfg.tmpl_size, 4), psf_width=0x12345678,
-                       fit_iters=3, win_x0=7, win_y0=3, win_width=self.width,
-                       win_height=self.height, tmpl_set=self.tmpl_set)
-        self.ctx = CTX.pack(frame_num=frame_num, bank=bank, cfg=cfg, status=0)
-        status = STATUS.pack(aborted=int(self.aborted))
-        self.eof_ctx = CTX.pack(frame_num=frame_num, bank=bank, cfg=cfg, status=status)
+        cfg = CFG.replace(rng.getrandbits(CFG.width), species_count=self.cfg.species_count,
+                          tmpl_size=pack_array(self.cfg.tmpl_size, 4), win_width=self.width,
+                          win_height=self.height, tmpl_set=self.tmpl_set)
+        self.ctx = CTX.pack(frame_num=rng.getrandbits(32), bank=bank, cfg=cfg,
+                            status=rng.getrandbits(STATUS.width))
+        status = STATUS.replace(rng.getrandbits(STATUS.width), aborted=int(self.aborted),
+                                ion_overflow=0)
+        self.eof_ctx = CTX.replace(self.ctx, status=status)
         return self.ctx
 
     def sent_candidates(self):
@@ -106,6 +113,8 @@ class MatchEnv:
     def __init__(self, dut, seed, fit_ready=1.0, store_stall=0.0):
         self.dut = dut
         self.rng = random.Random(seed)
+        # Draw the contexts from a stream of their own, so that a seed keeps its beat timing
+        self.context_rng = random.Random(f"context {seed}")
         self.fit_ready_prob = fit_ready
         self.store_stall = store_stall
         self.cycle = 0
@@ -241,7 +250,7 @@ class MatchEnv:
                 bank.clear()
                 bank.free = False
                 bank.frame = frame
-                frame.make_ctx(self.frame_num, bank_idx)
+                frame.make_ctx(bank_idx, self.context_rng)
                 frame.templates = [self.tmpl_sets[frame.tmpl_set][s].copy() for s in range(4)]
                 self.frame_num += 1
                 self.writing = frame
@@ -346,7 +355,8 @@ class MatchEnv:
             if beat["ion"] != ion["ion"]:
                 self.error(f"frame {frame.label}: ion field changed within a window")
             if beat["ctx"] != frame.ctx:
-                self.error(f"frame {frame.label}: row beat context {beat['ctx']:#x}")
+                self.error(f"frame {frame.label}: row beat context differs in "
+                           f"{', '.join(ctx_diff(beat['ctx'], frame.ctx))}")
             ion["rows"].append(row)
             if row["last"]:
                 frame.ions.append(ion)
@@ -729,8 +739,11 @@ def check_frame(frame):
     if frame.sof is None or frame.eof is None:
         return [f"SOF {'seen' if frame.sof else 'missing'}, EOF "
                 f"{'seen' if frame.eof else 'missing'}"]
-    if frame.sof["ctx"] != frame.ctx or frame.sof["ion"] or frame.sof["row"]:
-        problems.append("SOF beat differs from the candidate SOF context")
+    if frame.sof["ctx"] != frame.ctx:
+        problems.append(f"SOF context differs from the candidate SOF context in "
+                        f"{', '.join(ctx_diff(frame.sof['ctx'], frame.ctx))}")
+    if frame.sof["ion"] or frame.sof["row"]:
+        problems.append("SOF beat carries ion or row bits")
     if frame.released != 1:
         problems.append(f"{frame.released} bank releases")
     if len(frame.frame_done) != 1 or frame.frame_done[0] not in (0, 1, 2):
@@ -771,10 +784,15 @@ def check_frame(frame):
         problems.append(f"{len(got) - taken} ions more than the model's, first at "
                         f"({extra['x']}, {extra['y']})")
 
+    # Compare all but the two status bits that the matcher sets
     status = STATUS.unpack(CTX.get(frame.eof["ctx"], "status"))
-    want_ctx = frame.eof_ctx >> STATUS.width
-    if frame.eof["ctx"] >> STATUS.width != want_ctx:
-        problems.append("EOF context differs from the candidate EOF context")
+    passed = CTX.replace(frame.eof["ctx"], status=STATUS.replace(
+        CTX.get(frame.eof["ctx"], "status"), aborted=0, ion_overflow=0))
+    want_ctx = CTX.replace(frame.eof_ctx, status=STATUS.replace(
+        CTX.get(frame.eof_ctx, "status"), aborted=0, ion_overflow=0))
+    if passed != want_ctx:
+        problems.append(f"EOF context differs from the candidate EOF context in "
+                        f"{', '.join(ctx_diff(passed, want_ctx))}")
     if status["aborted"] != int(frame.aborted):
         problems.append(f"EOF aborted {status['aborted']}")
     if not frame.aborted and status["ion_overflow"] != int(overflow_certain):

@@ -27,6 +27,18 @@ class Packed:
         lsb, width = self.fields[name]
         return (word >> lsb) & ((1 << width) - 1)
 
+    def replace(self, word, **values):
+        for name, value in values.items():
+            lsb, width = self.fields[name]
+            word &= ~(((1 << width) - 1) << lsb)
+            word |= (int(value) & ((1 << width) - 1)) << lsb
+        return word
+
+    def diff(self, got, want):
+        """Names of the fields in which got differs from want, most significant first."""
+        return [name for name in reversed(self.fields)
+                if self.get(got, name) != self.get(want, name)]
+
 
 def signed(value, width):
     value &= (1 << width) - 1
@@ -50,7 +62,7 @@ SEG_PIXELS = 32
 MAX_SPECIES = 4
 MAX_TMPL = 9
 
-STATUS = Packed(("crowded", 1), ("tracks_cleared", 1), ("ion_overflow", 1),
+STATUS = Packed(("reserved", 1), ("tracks_cleared", 1), ("ion_overflow", 1),
                 ("cand_overflow", 1), ("cal_error", 1), ("aborted", 1))
 CFG = Packed(("mode", 2), ("ion_count", 7), ("species_count", 3), ("tmpl_size", 16),
              ("psf_width", 32), ("fit_iters", 3), ("win_x0", 16), ("win_y0", 16),
@@ -74,6 +86,20 @@ FIT_ION = Packed(("species", 2), ("scores", 64), ("best_score", 16), ("margin", 
                  ("y", 7), ("amplitude", 16), ("background", 16))
 FIT_ROW = Packed(("row", 4), ("last", 1), ("valid", 9), ("pix", 9 * 16))
 FIT_BEAT = Packed(("kind", 2), ("ctx", CTX.width), ("ion", FIT_ION.width), ("row", FIT_ROW.width))
+
+
+def ctx_diff(got, want):
+    """Names of the context fields in which got differs from want, as cfg.<field> for the cfg."""
+    names = []
+    for name in CTX.diff(got, want):
+        inner = {"cfg": CFG, "status": STATUS}.get(name)
+        if inner is None:
+            names.append(name)
+        else:
+            names += [f"{name}.{field}"
+                      for field in inner.diff(CTX.get(got, name), CTX.get(want, name))]
+    return names
+
 
 assert CTX.width == 225 and CAND_BEAT.width == 283 and LIVE.width == 601
 assert FIT_BEAT.width == 531 and TMPL_REQ.width == 28

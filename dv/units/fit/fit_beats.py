@@ -75,6 +75,51 @@ def make_ctx(frame_num, cfg, species_count, bank=0, status=None, mode=0, ion_cou
                              "status": pack(STATUS_FIELDS, status or {})})
 
 
+# Context fields that the fitter reads from the SOF beat
+FIT_CFG_READS = ("tmpl_size", "psf_width", "fit_iters", "win_width", "win_height")
+
+
+def random_ctx(rng, cfg, status=None):
+    """Frame context of a FitConfig, with every field that the fitter only passes on drawn from rng.
+
+    The status bits are drawn too, since the fitter reads none of them on
+    the SOF beat. ``status`` overrides single bits.
+    """
+    read = unpack(CFG_FIELDS, unpack(CTX_FIELDS, make_ctx(0, cfg, 0))["cfg"])
+    cfg_fields = {name: rng.getrandbits(width) for name, width in CFG_FIELDS}
+    cfg_fields.update((name, read[name]) for name in FIT_CFG_READS)
+    status_fields = {name: rng.getrandbits(width) for name, width in STATUS_FIELDS}
+    status_fields.update(status or {})
+    return pack(CTX_FIELDS, {"frame_num": rng.getrandbits(32), "bank": rng.getrandbits(1),
+                             "cfg": pack(CFG_FIELDS, cfg_fields),
+                             "status": pack(STATUS_FIELDS, status_fields)})
+
+
+def redraw_status(ctx, rng, **bits):
+    """The context with a new random status, aborted clear unless ``bits`` sets it."""
+    status = {name: rng.getrandbits(width) for name, width in STATUS_FIELDS}
+    status["aborted"] = 0
+    status.update(bits)
+    return with_status(ctx, **status)
+
+
+def ctx_diff(got, want):
+    """Names of the context fields in which got differs from want, as cfg.<field> for the cfg."""
+    got_fields = unpack(CTX_FIELDS, got)
+    want_fields = unpack(CTX_FIELDS, want)
+    names = []
+    for name, _ in CTX_FIELDS:
+        inner = {"cfg": CFG_FIELDS, "status": STATUS_FIELDS}.get(name)
+        if inner is None:
+            if got_fields[name] != want_fields[name]:
+                names.append(name)
+            continue
+        got_inner = unpack(inner, got_fields[name])
+        want_inner = unpack(inner, want_fields[name])
+        names += [f"{name}.{field}" for field, _ in inner if got_inner[field] != want_inner[field]]
+    return names
+
+
 def ctx_status(ctx):
     return unpack(STATUS_FIELDS, unpack(CTX_FIELDS, ctx)["status"])
 

@@ -36,6 +36,8 @@ class FitBench:
     def __init__(self, dut, seed, converge_code=0x10, motion=None):
         self.dut = dut
         self.rng = random.Random(seed)
+        # Draw the contexts from a stream of their own, so that a seed keeps its beat timing
+        self.context_rng = random.Random(f"context {seed}")
         self.p_valid = 1.0
         self.p_ready = 1.0
         self.converge_code = converge_code
@@ -104,6 +106,16 @@ class FitBench:
         self.beats_out = []
         self.eofs = 0
         self.loop_task = cocotb.start_soon(self.loop())
+
+    def contexts(self, cfg, status=None, eof_status=None):
+        """SOF and EOF contexts of one frame, the fields that the fitter passes on at random."""
+        ctx = fb.random_ctx(self.context_rng, cfg, status)
+        return ctx, fb.redraw_status(ctx, self.context_rng, **(eof_status or {}))
+
+    def frame(self, scene, status=None, eof_status=None):
+        """SOF context, EOF context and model results of one scene."""
+        ctx, eof_ctx = self.contexts(scene.cfg, status, eof_status)
+        return ctx, eof_ctx, fit_frame(scene.ions, scene.windows, scene.cfg)
 
     def send(self, beats):
         self.pending.extend(beats)
@@ -295,11 +307,14 @@ class FrameCheck:
 
     def check(self, label, got, scene, ctx, results, eof_ctx=None):
         if got["sof"]["ctx"] != ctx:
-            self.failures.append(f"{label}: SOF context {got['sof']['ctx']:#x}, expected {ctx:#x}")
+            self.failures.append(f"{label}: SOF context differs in "
+                                 f"{', '.join(fb.ctx_diff(got['sof']['ctx'], ctx))}")
         eof_ctx = ctx if eof_ctx is None else eof_ctx
         if got["eof"]["ctx"] != eof_ctx:
-            self.failures.append(f"{label}: EOF status {fb.ctx_status(got['eof']['ctx'])}, "
-                                 f"expected {fb.ctx_status(eof_ctx)}")
+            self.failures.append(f"{label}: EOF context differs in "
+                                 f"{', '.join(fb.ctx_diff(got['eof']['ctx'], eof_ctx))}, status "
+                                 f"{fb.ctx_status(got['eof']['ctx'])}, expected "
+                                 f"{fb.ctx_status(eof_ctx)}")
         if len(got["ions"]) != len(results):
             self.failures.append(f"{label}: {len(got['ions'])} ions out, {len(results)} expected")
             return
@@ -319,7 +334,8 @@ class FrameCheck:
         out = beat["ion"]
         cfg = scene.cfg
         if beat["ctx"] != ctx:
-            self.failures.append(f"{where}: context differs")
+            self.failures.append(f"{where}: context differs in "
+                                 f"{', '.join(fb.ctx_diff(beat['ctx'], ctx))}")
         for name in ("species", "best_score", "margin", "scores"):
             want = getattr(ion, name)
             if out[name] != want:

@@ -22,17 +22,17 @@ async def run_scenes(dut, seed, scenes, p_valid=1.0, p_ready=1.0, converge_code=
     bench.p_ready = p_ready
     expected = []
     for n, scene in enumerate(scenes):
-        ctx, results = expected_frame(scene, frame_num=100 + n)
-        bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg))
-        expected.append((ctx, results))
+        ctx, eof_ctx, results = bench.frame(scene)
+        bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg, eof_ctx))
+        expected.append((ctx, eof_ctx, results))
         dut._log.info("frame %d: %d ions, %dx%d, widths %s, %d rounds", n, len(scene.ions),
                       scene.width, scene.height, scene.cfg.psf_code[:scene.species_count],
                       scene.cfg.fit_iters)
     await bench.wait_frames(len(scenes))
     frames = bench.take_frames()
     check = FrameCheck(dut._log)
-    for n, (got, scene, (ctx, results)) in enumerate(zip(frames, scenes, expected)):
-        check.check(f"frame {n}", got, scene, ctx, results)
+    for n, (got, scene, (ctx, eof_ctx, results)) in enumerate(zip(frames, scenes, expected)):
+        check.check(f"frame {n}", got, scene, ctx, results, eof_ctx)
     check.report(strict)
     return bench, frames, check
 
@@ -171,17 +171,19 @@ async def test_aborted(dut):
     await bench.start()
     bench.p_ready = 0.7
     first = ff.chain(rng, 5, 3.0, 1.5, 2000, 8)
-    ctx = fb.make_ctx(7, first.cfg, 1)
-    aborted = fb.with_status(ctx, aborted=1)
-    beats = fb.frame_beats(ctx, first.ions[:3], first.windows[:3], first.cfg, eof_ctx=aborted)
-    bench.send(beats)
+    contexts = [bench.contexts(first.cfg, eof_status={"aborted": 1}) for _ in range(2)]
+    ctx, aborted = contexts[0]
+    bench.send(fb.frame_beats(ctx, first.ions[:3], first.windows[:3], first.cfg, eof_ctx=aborted))
+    ctx, aborted = contexts[1]
     bench.send(fb.frame_beats(ctx, [], [], first.cfg, eof_ctx=aborted))
     await bench.wait_frames(2)
     frames = bench.take_frames()
-    for frame in frames:
-        assert frame["sof"]["ctx"] == ctx
+    for frame, (ctx, aborted) in zip(frames, contexts):
+        assert frame["sof"]["ctx"] == ctx, (
+            f"SOF context differs in {fb.ctx_diff(frame['sof']['ctx'], ctx)}")
         assert not frame["ions"], f"{len(frame['ions'])} ions out of an aborted frame"
-        assert frame["eof"]["ctx"] == aborted
+        assert frame["eof"]["ctx"] == aborted, (
+            f"EOF context differs in {fb.ctx_diff(frame['eof']['ctx'], aborted)}")
     dut._log.info("aborted frames: SOF and EOF only")
     await run_scenes(dut, 8, [first], bench=bench, p_ready=0.7)
 
@@ -196,19 +198,22 @@ async def test_back_to_back(dut):
     expected = []
     for n, scene in enumerate(scenes):
         status = {"ion_overflow": 1} if n == 2 else None
-        ctx, results = expected_frame(scene, 200 + n, status)
-        bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg))
-        expected.append((ctx, results))
+        ctx, eof_ctx, results = bench.frame(scene, status, status)
+        bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg, eof_ctx))
+        expected.append((ctx, eof_ctx, results))
         if n == 1:
-            empty = fb.make_ctx(299, scene.cfg, 1)
-            bench.send(fb.frame_beats(empty, [], [], scene.cfg))
+            empty, empty_eof = bench.contexts(scene.cfg)
+            bench.send(fb.frame_beats(empty, [], [], scene.cfg, empty_eof))
     await bench.wait_frames(len(scenes) + 1)
     frames = bench.take_frames()
     empty_frame = frames.pop(2)
-    assert not empty_frame["ions"] and empty_frame["eof"]["ctx"] == empty
+    assert not empty_frame["ions"]
+    assert empty_frame["sof"]["ctx"] == empty and empty_frame["eof"]["ctx"] == empty_eof, (
+        f"empty frame contexts differ in {fb.ctx_diff(empty_frame['sof']['ctx'], empty)} and "
+        f"{fb.ctx_diff(empty_frame['eof']['ctx'], empty_eof)}")
     check = FrameCheck(dut._log)
-    for n, (got, scene, (ctx, results)) in enumerate(zip(frames, scenes, expected)):
-        check.check(f"frame {n}", got, scene, ctx, results)
+    for n, (got, scene, (ctx, eof_ctx, results)) in enumerate(zip(frames, scenes, expected)):
+        check.check(f"frame {n}", got, scene, ctx, results, eof_ctx)
     check.report()
 
 
@@ -219,8 +224,8 @@ async def test_reset_mid_frame(dut):
     bench = FitBench(dut, 10)
     await bench.start()
     scene = ff.chain(rng, 8, 3.0, 1.6, 3000, 10)
-    ctx = fb.make_ctx(1, scene.cfg, 1)
-    beats = fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg)
+    ctx, eof_ctx = bench.contexts(scene.cfg)
+    beats = fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg, eof_ctx)
     bench.send(beats)
     while bench.in_taken < len(beats) // 2:
         await ClockCycles(dut.clk, 1)
@@ -244,8 +249,7 @@ async def test_ion_limit(dut):
     bench = FitBench(dut, 11)
     await bench.start()
     bench.p_ready = 0.8
-    ctx, results = expected_frame(scene, 300)
-    eof_ctx = fb.with_status(ctx, ion_overflow=1)
+    ctx, eof_ctx, results = bench.frame(scene, eof_status={"ion_overflow": 1})
     bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg, eof_ctx=eof_ctx))
     await bench.wait_frames(1)
     got = bench.take_frames()[0]
@@ -266,11 +270,11 @@ async def test_long_hold(dut):
     sizes = []
     expected = []
     for n, scene in enumerate(scenes):
-        ctx, results = expected_frame(scene, 400 + n)
-        beats = fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg)
+        ctx, eof_ctx, results = bench.frame(scene)
+        beats = fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg, eof_ctx)
         bench.send(beats)
         sizes.append(len(beats))
-        expected.append((ctx, results))
+        expected.append((ctx, eof_ctx, results))
     for _ in range(5000):
         await RisingEdge(dut.clk)
     dut._log.info("after 5,000 held cycles: %d of %d beats taken, %d beats out", bench.in_taken,
@@ -282,8 +286,9 @@ async def test_long_hold(dut):
     bench.p_ready = 0.5
     await bench.wait_frames(3)
     check = FrameCheck(dut._log)
-    for n, (got, scene, (ctx, results)) in enumerate(zip(bench.take_frames(), scenes, expected)):
-        check.check(f"frame {n}", got, scene, ctx, results)
+    for n, (got, scene, (ctx, eof_ctx, results)) in enumerate(zip(bench.take_frames(), scenes,
+                                                                   expected)):
+        check.check(f"frame {n}", got, scene, ctx, results, eof_ctx)
     check.report()
 
 

@@ -9,7 +9,7 @@ import numpy as np
 
 import fit_beats as fb
 import fit_frames as ff
-from fit_bench import MOTION_TOLERANCE, FitBench, FrameCheck, MotionLive, expected_frame
+from fit_bench import MOTION_TOLERANCE, FitBench, FrameCheck, MotionLive
 
 SIGMAS = (1.2, 1.4, 1.6, 1.8, 2.0)
 PHOTONS = (500, 1000, 2000, 5000)
@@ -128,10 +128,10 @@ async def test_accuracy(dut):
     motion_kinds = []
 
     def judge(got, entry, number):
-        scene, ctx, results, kind, cell = entry
+        scene, ctx, eof_ctx, results, kind, cell = entry
         before = len(check.errors)
         estimates_before = len(check.estimates)
-        check.check(f"frame {number} {kind} {cell}", got, scene, ctx, results)
+        check.check(f"frame {number} {kind} {cell}", got, scene, ctx, results, eof_ctx)
         kinds.extend([kind] * (len(check.errors) - before))
         motion_kinds.extend([f"{kind}, W={scene.cfg.motion_rounds}"]
                             * (len(check.estimates) - estimates_before))
@@ -157,9 +157,9 @@ async def test_accuracy(dut):
                 bench.set_live(bench.converge_code, live)
                 dut._log.info("width rounds %d, ENABLE %#x, MOTION_BASE %#x", live.rounds,
                               live.enable, live.base[0])
-            ctx, results = expected_frame(scene, frame_num)
-            bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg))
-            queued.append((scene, ctx, results, kind, (sigma, photons, background)))
+            ctx, eof_ctx, results = bench.frame(scene)
+            bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg, eof_ctx))
+            queued.append((scene, ctx, eof_ctx, results, kind, (sigma, photons, background)))
             planned += len(scene.ions)
             frame_num += 1
 

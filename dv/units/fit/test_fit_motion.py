@@ -89,9 +89,9 @@ async def run_motion(dut, seed, scenes, p_valid=1.0, p_ready=1.0, bench=None, st
         bench.set_live(bench.converge_code, live)
         expected = []
         for scene in group:
-            ctx, results = expected_frame(scene, 500 + number)
-            bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg))
-            expected.append((ctx, results))
+            ctx, eof_ctx, results = bench.frame(scene)
+            bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg, eof_ctx))
+            expected.append((ctx, eof_ctx, results))
             dut._log.info("frame %d: %d ions, widths %s, %d position and %d width rounds, "
                           "ENABLE %#x", number, len(scene.ions),
                           scene.cfg.psf_code[:scene.species_count], scene.cfg.rounds,
@@ -99,8 +99,8 @@ async def run_motion(dut, seed, scenes, p_valid=1.0, p_ready=1.0, bench=None, st
             number += 1
         await bench.wait_frames(len(group))
         got = bench.take_frames()
-        for got_frame, scene, (ctx, results) in zip(got, group, expected):
-            check.check(f"frame {len(frames)}", got_frame, scene, ctx, results)
+        for got_frame, scene, (ctx, eof_ctx, results) in zip(got, group, expected):
+            check.check(f"frame {len(frames)}", got_frame, scene, ctx, results, eof_ctx)
             frames.append(got_frame)
     check.report(strict)
     return bench, frames, check
@@ -416,11 +416,11 @@ async def test_control_rounds_change(dut):
     expected = []
     sent = []
     for n, scene in enumerate(scenes):
-        ctx, results = expected_frame(scene, 600 + n)
-        beats = fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg)
+        ctx, eof_ctx, results = bench.frame(scene)
+        beats = fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg, eof_ctx)
         bench.send(beats)
         sent.append(len(beats))
-        expected.append((ctx, results))
+        expected.append((ctx, eof_ctx, results))
 
     # Change the settings once the frame before has started its fit
     for n in range(1, len(scenes)):
@@ -433,8 +433,9 @@ async def test_control_rounds_change(dut):
                       lives[n].rounds, lives[n].enable, n, n - 1)
     await bench.wait_frames(len(scenes))
     check = FrameCheck(dut._log)
-    for n, (got, scene, (ctx, results)) in enumerate(zip(bench.take_frames(), scenes, expected)):
-        check.check(f"frame {n}", got, scene, ctx, results)
+    for n, (got, scene, (ctx, eof_ctx, results)) in enumerate(zip(bench.take_frames(), scenes,
+                                                                   expected)):
+        check.check(f"frame {n}", got, scene, ctx, results, eof_ctx)
     check.report()
 
 
@@ -451,20 +452,22 @@ async def test_control_abort_backpressure(dut):
         await bench.start()
         bench.p_valid = p_valid
         bench.p_ready = p_ready
-        ctx_first, model_first = expected_frame(first, 700)
-        ctx_last, model_last = expected_frame(last, 702)
-        ctx_abort = fb.make_ctx(701, first.cfg, 1)
-        aborted = fb.with_status(ctx_abort, aborted=1)
-        bench.send(fb.frame_beats(ctx_first, first.ions, first.windows, first.cfg))
+        ctx_first, eof_first, model_first = bench.frame(first)
+        ctx_abort, aborted = bench.contexts(first.cfg, eof_status={"aborted": 1})
+        ctx_last, eof_last, model_last = bench.frame(last)
+        bench.send(fb.frame_beats(ctx_first, first.ions, first.windows, first.cfg, eof_first))
         bench.send(fb.frame_beats(ctx_abort, first.ions[:4], first.windows[:4], first.cfg,
                                   eof_ctx=aborted))
-        bench.send(fb.frame_beats(ctx_last, last.ions, last.windows, last.cfg))
+        bench.send(fb.frame_beats(ctx_last, last.ions, last.windows, last.cfg, eof_last))
         await bench.wait_frames(3)
         frames = bench.take_frames()
-        assert not frames[1]["ions"] and frames[1]["eof"]["ctx"] == aborted, "aborted frame"
+        assert not frames[1]["ions"], "ions out of the aborted frame"
+        assert frames[1]["sof"]["ctx"] == ctx_abort and frames[1]["eof"]["ctx"] == aborted, (
+            f"aborted frame contexts differ in {fb.ctx_diff(frames[1]['sof']['ctx'], ctx_abort)}"
+            f" and {fb.ctx_diff(frames[1]['eof']['ctx'], aborted)}")
         check = FrameCheck(dut._log)
-        check.check("first frame", frames[0], first, ctx_first, model_first)
-        check.check("frame after the abort", frames[2], last, ctx_last, model_last)
+        check.check("first frame", frames[0], first, ctx_first, model_first, eof_first)
+        check.check("frame after the abort", frames[2], last, ctx_last, model_last, eof_last)
         check.report()
         results.append([[beat["ion"] for beat in frame["ions"]] for frame in frames])
         dut._log.info("p_valid %.1f, p_ready %.1f: aborted frame gave SOF and EOF only", p_valid,
@@ -482,8 +485,8 @@ async def test_control_reset(dut):
     round_cycles = ion_round_cycles(sizes, [len(n) for n in lists])
     bench = FitBench(dut, stimulus_seed(95), motion=MotionLive.of(scene.cfg))
     await bench.start()
-    ctx = fb.make_ctx(1, scene.cfg, 1)
-    beats = fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg)
+    ctx, eof_ctx = bench.contexts(scene.cfg)
+    beats = fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg, eof_ctx)
     bench.send(beats)
     await wait_for(dut, lambda: bench.in_taken >= len(beats))
 

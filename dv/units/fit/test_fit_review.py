@@ -18,14 +18,14 @@ async def fit_once(dut, seed, scenes, p_valid, p_ready):
     bench.p_ready = p_ready
     expected = []
     for n, scene in enumerate(scenes):
-        ctx, results = expected_frame(scene, n)
-        bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg))
-        expected.append((ctx, results))
+        ctx, eof_ctx, results = bench.frame(scene)
+        bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg, eof_ctx))
+        expected.append((ctx, eof_ctx, results))
     await bench.wait_frames(len(scenes))
     frames = bench.take_frames()
     check = FrameCheck(dut._log)
-    for n, (got, scene, (ctx, results)) in enumerate(zip(frames, scenes, expected)):
-        check.check(f"frame {n} ({len(scene.ions)} ions)", got, scene, ctx, results)
+    for n, (got, scene, (ctx, eof_ctx, results)) in enumerate(zip(frames, scenes, expected)):
+        check.check(f"frame {n} ({len(scene.ions)} ions)", got, scene, ctx, results, eof_ctx)
     return frames, check
 
 
@@ -180,8 +180,8 @@ async def frame_cycles(dut, scene, seed, motion=None):
     make the fit diverge, which the other tests cover with compared values."""
     bench = FitBench(dut, seed, motion=motion)
     await bench.start()
-    ctx, _ = expected_frame(scene, 1)
-    bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg))
+    ctx, eof_ctx = bench.contexts(scene.cfg)
+    bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg, eof_ctx))
     await bench.wait_frames(1)
     got = bench.take_frames()[0]
     assert len(got["ions"]) == len(scene.ions), f"{len(got['ions'])} ion beats"

@@ -29,14 +29,14 @@ async def fit_frames(dut, seed, converge_code, scenes):
     await bench.start()
     expected = []
     for n, scene in enumerate(scenes):
-        ctx, results = expected_frame(scene, frame_num=200 + n)
-        bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg))
-        expected.append((ctx, results))
+        ctx, eof_ctx, results = bench.frame(scene)
+        bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg, eof_ctx))
+        expected.append((ctx, eof_ctx, results))
     await bench.wait_frames(len(scenes))
     frames = bench.take_frames()
     check = FrameCheck(dut._log)
-    for n, (got, scene, (ctx, results)) in enumerate(zip(frames, scenes, expected)):
-        check.check(f"frame {n}", got, scene, ctx, results)
+    for n, (got, scene, (ctx, eof_ctx, results)) in enumerate(zip(frames, scenes, expected)):
+        check.check(f"frame {n}", got, scene, ctx, results, eof_ctx)
         for beat, res in zip(got["ions"], results):
             dut._log.info("FIT_CONVERGE %#06x: model step (%.1f, %.3f) pixels, converged %d, "
                           "fitter converged %d, clipped %d", converge_code, res.step[0],

@@ -5,7 +5,7 @@ import numpy as np
 
 import fit_beats as fb
 import fit_frames as ff
-from fit_bench import FitBench, FrameCheck, expected_frame
+from fit_bench import FitBench, FrameCheck
 
 ROUNDS = (1, 2, 3, 4)
 FRAMES = 3
@@ -64,14 +64,14 @@ async def test_rounds_against_truth(dut):
             scenes = scene_set(9100 + 100 * n + 10 * frame, kind, spacing, sigma)
             expected = []
             for rounds, scene in zip(ROUNDS, scenes):
-                ctx, results = expected_frame(scene, 16 * n + 4 * frame + rounds)
-                bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg))
-                expected.append((ctx, results))
+                ctx, eof_ctx, results = bench.frame(scene)
+                bench.send(fb.frame_beats(ctx, scene.ions, scene.windows, scene.cfg, eof_ctx))
+                expected.append((ctx, eof_ctx, results))
             await bench.wait_frames(len(scenes))
-            for rounds, got, scene, (ctx, results) in zip(ROUNDS, bench.take_frames(), scenes,
-                                                          expected):
+            for rounds, got, scene, (ctx, eof_ctx, results) in zip(ROUNDS, bench.take_frames(),
+                                                                   scenes, expected):
                 check.check(f"{kind} {spacing} w, sigma {sigma}, frame {frame}, {rounds} rounds",
-                            got, scene, ctx, results)
+                            got, scene, ctx, results, eof_ctx)
                 for beat, res, tx, ty in zip(got["ions"], results, scene.truth_x, scene.truth_y):
                     fitter[rounds] += [(beat["ion"]["x"] / 256 - tx) ** 2,
                                        (beat["ion"]["y"] / 256 - ty) ** 2]

@@ -54,15 +54,6 @@ a tests list, or ``ID::testcase`` for one testcase.
        None of their own files has changed since release 1.1, so their
        layout figures and routed equivalence checks are those of release
        1.1 (see :doc:`synthesis`, Layout).
-   * - Equivalence of the synthesized ``pxt_track``
-     - ``make equiv-pxt_track EQ_WALL_S=4000`` ended without an answer,
-       which fails. The kernel stopped the checker's first process when the
-       machine ran short of memory beside other jobs, and the run then used
-       the rest of its 4,000 s without a proof. The routed netlist of the
-       unit was proved equal to the RTL with the stages of that run as hints
-       (see :doc:`synthesis`, Results). The synthesized ``pxt_fitter``,
-       which ended the same way in its first run, was proved equal when run
-       again alone.
    * - Long top-level rows outside CI
      - ``make test`` leaves out the eight rows marked ``long`` so that CI
        ends within its hour, and runs a few of their testcases in rows of

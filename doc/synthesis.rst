@@ -298,11 +298,10 @@ about two minutes each on 3 threads). The synthesized ``pxt_fitter`` was
 proved equal in about 18 minutes of checking on 4 threads (``make
 equiv-pxt_fitter SYN_THREADS=4 EQ_WALL_S=4000``), after a first run beside
 other jobs had ended without an answer when the kernel stopped the checker
-for want of memory. The check of the synthesized ``pxt_track`` ended
-without an answer in the same way (``make equiv-pxt_track
-EQ_WALL_S=4000``), which fails. The kernel stopped its first process after
-about 16 minutes, and the run then used the rest of its 4,000 s without a
-proof.
+for want of memory. The synthesized ``pxt_track``, whose first run had
+ended the same way, was proved equal in about 9 minutes of checking and 12
+minutes in all (``make equiv-pxt_track SYN_THREADS=4 EQ_WALL_S=4000``).
+Both runs wrote, byte for byte, the netlists that were laid out.
 
 The routed netlists of all five units were proved equal to the final RTL.
 The routed ``pxt_track`` and ``pxt_fitter`` were checked with the stages
@@ -340,9 +339,9 @@ were taken as don't-care.
      - equivalent
      - ``make equiv-pxt_detector``, ``make equiv-routed-pxt_detector``
    * - ``pxt_track``
-     - no answer in 4,000 s, on the RTL of this release
+     - equivalent, on the RTL of this release
      - equivalent (with hints), on the RTL of this release
-     - ``make equiv-pxt_track EQ_WALL_S=4000``, ``make equiv-routed-pxt_track EQ_ROUTED_HINTS=1``
+     - ``make equiv-pxt_track``, ``make equiv-routed-pxt_track EQ_ROUTED_HINTS=1``
    * - ``pxt_assign``
      - not rerun (routed netlist checked)
      - equivalent

@@ -101,6 +101,11 @@ module pxt_fit_motion
   end
 
   // Square each species' width and set its band
+  if (VarFrac < 2 * PsfWidthFrac ||
+      2 * PsfWidthW + VarFrac - 2 * PsfWidthFrac > VarW) begin : g_bad_sigma_square
+    $error("pxt_fit_motion: a squared PSF width does not fit Q.%0d in %0d bits", VarFrac, VarW);
+  end
+
   logic [MaxSpecies-1:0][VarW-1:0] sigma_sq_q;
 
   always_ff @(posedge clk) begin
@@ -124,11 +129,12 @@ module pxt_fit_motion
   // then of every width-round update. The last update of a round is written
   // RsqrtStages cycles after the solver gives it, and the next round reads
   // its first parameters nine cycles after it.
-  localparam int unsigned SpeciesStepW = $clog2(MaxSpecies + 1);
+  localparam int unsigned SpeciesStepW = SpeciesCntW;
 
-  // The pass counts species 1 to MaxSpecies and carries each index in the
-  // ion field of the tag
-  if (MaxSpecies >= (1 << SpeciesStepW) || MaxSpecies > MaxIons) begin : g_bad_species_step
+  // The pass counts species 1 to MaxSpecies, carries each index in the ion
+  // field of the tag and cuts it to SpeciesW
+  if (MaxSpecies >= (1 << SpeciesStepW) || MaxSpecies > (1 << SpeciesW) ||
+      MaxSpecies > (1 << IonIdxW)) begin : g_bad_species_step
     $error("pxt_fit_motion: species pass cannot count %0d species", MaxSpecies);
   end
 

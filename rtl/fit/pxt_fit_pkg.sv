@@ -34,9 +34,10 @@ package pxt_fit_pkg;
   localparam int unsigned InvFrac = 16;
   localparam logic [InvSigW-1:0] InvOne = InvSigW'(1 << InvFrac);
 
-  // Round fitted positions to the output's Q10.8
+  // Round fitted positions to the output's Q10.8. The half is a signed int
+  // so that the rounding sum stays signed and >>> keeps the sign.
   localparam int unsigned OutPosShift = FitPosFrac - PosFracW;
-  localparam int unsigned OutPosHalf = 1 << (OutPosShift - 1);
+  localparam int OutPosHalf = 1 << (OutPosShift - 1);
 
   // Squared widths of the width rounds, unsigned Q9.14 px^2, and for each
   // one a ratio r = 2^k / s in [1.9, 3.8], unsigned Q2.16, with its shift k

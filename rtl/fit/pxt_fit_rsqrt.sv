@@ -20,7 +20,7 @@ module pxt_fit_rsqrt
   localparam int unsigned Stages = RsqrtStages;
   localparam int unsigned MantW = 18;
   localparam int unsigned MantFrac = 16;
-  localparam int unsigned ExpW = 4;
+  localparam int unsigned ExpW = $clog2(VarW) - 1;
   localparam int unsigned IndexW = 8;
   localparam int unsigned FirstIndex = 64;
   localparam int unsigned Entries = 1 << IndexW;

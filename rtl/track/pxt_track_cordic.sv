@@ -37,14 +37,13 @@ module pxt_track_cordic
   localparam logic [HalfW-1:0] GainHigh = CordicGainQ32[2*HalfW-1:HalfW];
   localparam logic [HalfW-1:0] GainLow = CordicGainQ32[HalfW-1:0];
   localparam logic [MiddleW-1:0] MiddleHalf = MiddleW'(1 << (HalfW - 1));
-  localparam int unsigned TrigFracW = 18;
   localparam int unsigned RoundShift = 10;
   localparam int unsigned AngleShift = ZW - 1 - AngleW;
   localparam logic [IterIdxW-1:0] LastIter = IterIdxW'(CordicIters - 1);
   localparam logic signed [IterW-1:0] TrigHalf = IterW'(1 << (RoundShift - 1));
   localparam logic signed [ZW-1:0] AngleHalf = ZW'(1 << (AngleShift - 1));
   localparam logic signed [ZW-1:0] HalfTurn = ZW'(1 << (ZW - 2));
-  localparam logic signed [TrigW-1:0] TrigOne = TrigW'(1 << TrigFracW);
+  localparam logic signed [TrigW-1:0] TrigOne = TrigW'(1 << TrigFrac);
 
   typedef enum logic [3:0] {
     StIdle,

@@ -19,6 +19,7 @@ package pxt_track_pkg;
   // prediction Q.16, the lab offset exact in Q.8
   localparam int unsigned TurnCoarseW = 27;
   localparam int unsigned QFineW = 30;
+  localparam int unsigned QFineFrac = 16;
   localparam int unsigned RotOffsetW = CenterW + 2;
   localparam int unsigned RotSumW = 56;
   localparam int unsigned RotQ2W = 64;
@@ -26,6 +27,12 @@ package pxt_track_pkg;
   localparam int unsigned RotMagW = 56;
   localparam int unsigned RotResW = 42;
   localparam int unsigned RotRejectW = 4;
+
+  // A turn keeps the length of a vector, and a position vector is shorter
+  // than 2^(TrackPosW - 1/2) units of Q.8, so every fine vector is shorter
+  // than 2^QMagW in Q.16. The turn and the sums check their widths against
+  // this bound for MaxIons sites.
+  localparam int unsigned QMagW = TrackPosW - PosFracW + QFineFrac;
 
   typedef enum logic [1:0] {
     KindCoast = 2'd0,

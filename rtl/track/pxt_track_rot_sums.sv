@@ -65,6 +65,29 @@ module pxt_track_rot_sums
   localparam int unsigned BoundW = RotResidualW + IonCntW;
   localparam int unsigned ResStages = 3;
 
+  // Check the slices and halves of the products
+  if (QFineW - QLowW - BW > SliceW || BW >= SliceW || QLowW - DW >= SliceW ||
+      DW >= SliceW) begin : g_bad_slices
+    $error("pxt_track_rot_sums: slices of %0d bits cannot hold a fine value of %0d bits",
+           SliceW, QFineW);
+  end
+  if (QFineW > 2 * QLowW || TrackPosW > 2 * MLowW) begin : g_bad_halves
+    $error("pxt_track_rot_sums: upper halves wider than the lower ones");
+  end
+
+  // Check the sums and the residual against the bound QMagW for MaxIons sites
+  if (QMagW + TrackPosW + IonIdxW + 1 > RotSumW || 2 * QMagW + IonIdxW > RotQ2W ||
+      2 * TrackPosW + IonIdxW > RotM2W ||
+      QMagW + TrackPosW + IonIdxW > RotMagW) begin : g_bad_sums
+    $error("pxt_track_rot_sums: the sums of %0d sites can overflow", MaxIons);
+  end
+  if (2 * QMagW + IonIdxW >= RotResW + ResShift ||
+      2 * TrackPosW + IonIdxW + M2Shift >= RotResW + ResShift ||
+      RotQ2W - ResSplit + 2 > ResPartW || RotM2W + M2Shift - ResSplit + 2 > ResPartW ||
+      RotMagW + MagShift - ResSplit + 2 > ResPartW) begin : g_bad_residual
+    $error("pxt_track_rot_sums: the residual can overflow %0d bits", RotResW);
+  end
+
   // Slices of a fine value
   typedef struct packed {
     logic signed [SliceW-1:0] a;

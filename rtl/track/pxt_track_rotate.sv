@@ -56,6 +56,12 @@ module pxt_track_rotate
   localparam logic signed [TrigW-1:0] TrigOne = TrigW'(1 << TrigFrac);
   localparam logic [RotRejectW-1:0] RejectMax = '1;
 
+  // The k * omega step drops the product of the upper halves, which is only
+  // a whole turn when the halves split the angle evenly
+  if (2 * HalfW != AngleW) begin : g_bad_angle_halves
+    $error("pxt_track_rotate: halves of %0d bits do not split an angle of %0d bits", HalfW, AngleW);
+  end
+
   typedef enum logic [4:0] {
     RIdle,
     RProduct,
@@ -654,7 +660,7 @@ module pxt_track_rotate
     rot_word0        = '0;
     rot_word0.theta  = theta_q;
     rot_word0.omega  = omega_q;
-    rot_word0.k      = (k_q > FrameNumW'(8'hff)) ? 8'hff : RotKW'(k_q);
+    rot_word0.k      = (k_q > FrameNumW'({RotKW{1'b1}})) ? {RotKW{1'b1}} : RotKW'(k_q);
     rot_word0.used   = used_q;
     rot_word1        = '0;
     rot_word1.status = status_q;

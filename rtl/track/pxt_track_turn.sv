@@ -24,11 +24,20 @@ module pxt_track_turn
   localparam int unsigned PartW = 2 * (LowW + 1);
   localparam int unsigned WeightW = PartW + 2;
   localparam int unsigned SumW = TrigW + TrackPosW + 1;
-  localparam int unsigned CoarseShift = 18;
-  localparam int unsigned FineShift = 10;
+  localparam int unsigned CoarseShift = TrigFrac;
+  localparam int unsigned FineShift = PosFracW + TrigFrac - QFineFrac;
   localparam int unsigned CoarseSumW = RotOffsetW + CoarseShift + 1;
   localparam logic signed [CoarseSumW-1:0] CoarseHalf = CoarseSumW'(1 << (CoarseShift - 1));
   localparam logic signed [SumW-1:0] FineHalf = SumW'(1 << (FineShift - 1));
+
+  // Check the halves and the turned widths
+  if (TrigW - LowW > LowW + 1 || TrackPosW - LowW > LowW + 1) begin : g_bad_halves
+    $error("pxt_track_turn: upper halves wider than %0d bits", LowW + 1);
+  end
+  if (QFineW < QMagW + 1 || TrackPosW + 1 > RotOffsetW ||
+      TurnCoarseW < RotOffsetW + 1) begin : g_bad_turned
+    $error("pxt_track_turn: a turned vector overflows the fine or coarse width");
+  end
 
   // Parts of one product, by the halves that form them
   typedef struct packed {

@@ -377,28 +377,3 @@ a tests list, or ``ID::testcase`` for one testcase.
        (``track.rotate::test_dark_rate_error``) checks the first on the
        RTL, and the rotation study on the model only. The study and
        ``dv/model/test_rot_model.py`` check the second, on the model only.
-   * - Fitter widths that hold for the present parameters only
-     - A read of the width-round mends in ``pxt_fitter``, ``pxt_fit_motion``,
-       ``pxt_fit_rsqrt``, ``pxt_fit_out`` and the solver found no defect but
-       three widths that would truncate without warning if a
-       parameter changed. The output rounding constant ``OutPosHalf`` is
-       unsigned, so its sum in ``pxt_fit_out`` shifts in zeros, which gives
-       the same result only while ``PosW`` is at most 19 (it is 18). The
-       species pass counter's elaboration check in ``pxt_fit_motion`` has a
-       term that can never fire and does not guard the casts to
-       ``SpeciesW``. The exponent width ``ExpW`` of ``pxt_fit_rsqrt`` is a
-       bare 4 with no check against ``VarW``. The RTL was left as it is,
-       because each change would need a new layout and equivalence run of
-       the fitter.
-   * - Rotating-mode widths checked by no elaboration assertion
-     - A read of ``pxt_track_rotate``, ``pxt_track_turn``,
-       ``pxt_track_rot_pass``, ``pxt_track_cordic``, ``pxt_track_rot_sums``
-       and the rotating-mode parts of ``pxt_track`` found no defect. The widths of the
-       rotation sums in ``pxt_track_pkg`` are bare numbers that stay exact
-       only while a turned prediction is below about 2^27.5 in magnitude,
-       and the sliced products of ``pxt_track_rot_sums``, ``pxt_track_turn``
-       and ``pxt_track_rotate`` are exact only for ``QFineW`` of 30 and
-       ``TrackPosW`` of 20. No elaboration check guards either. A matched
-       beat of the sums and a sequential turn-pass item cannot meet in this
-       RTL, because the rotation controller orders them, and
-       ``pxt_track_chk`` now asserts it (``a_pass_sum_apart``).

@@ -303,6 +303,13 @@ ended the same way, was proved equal in about 9 minutes of checking and 12
 minutes in all (``make equiv-pxt_track SYN_THREADS=4 EQ_WALL_S=4000``).
 Both runs wrote, byte for byte, the netlists that were laid out.
 
+After these runs, elaboration checks of the fitter's and the track
+table's widths were added, with named widths in place of bare numbers and
+a signed rounding constant in the fitter's output stage. ``make
+synth-pxt_fitter`` and ``make synth-pxt_track`` on that RTL wrote, byte for
+byte, the netlists that were laid out and proved, so every figure and
+check of both units in this chapter holds for the final RTL.
+
 The routed netlists of all five units were proved equal to the final RTL.
 The routed ``pxt_track`` and ``pxt_fitter`` were checked with the stages
 of ``make equiv-pxt_track`` and ``make equiv-pxt_fitter`` as hints,

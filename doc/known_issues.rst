@@ -62,19 +62,6 @@ a tests list, or ``ID::testcase`` for one testcase.
        have no testcase in CI. ``make test-long`` passed all 45 testcases
        of the eight rows on the final RTL in 1,468 s with eight jobs, the
        longest row ``top.measure`` in 1,464 s.
-   * - Line and branch coverage of the whole design
-     - ``make coverage`` was not run on the RTL with rotating mode. It takes
-       about 86 minutes and did not fit beside the layouts and gate-level
-       runs of this release on the machine. The track table's six rows were
-       run alone (``python3 dv/scripts/coverage.py --out build/cov_track
-       track.table track.review track.mutants track.motion track.rot_arith
-       track.rotate``) and gave 99.5% of lines and 98.5% of branches of
-       ``rtl/track``, with all 29 cover points of the track checkers hit.
-       The fitter's ``fit.motion`` alone gave 98.0% of lines and 95.5% of
-       branches of ``rtl/fit`` and hit ``c_out_bypass`` 24 times
-       (``python3 dv/scripts/coverage.py fit.motion``, the script of
-       ``make coverage``). The figures
-       of the whole design in :doc:`verification` are those of release 1.2.
 
 .. list-table:: Missed targets and weaknesses
    :header-rows: 1

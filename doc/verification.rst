@@ -1153,11 +1153,11 @@ a time, work folders in ``build/formal``, and prints one line per proof with
 its result, its kind and its depth, then a closing ``N passed, N failed``
 line. A failed proof, a proof still open after 1,800 s and an undecided
 k-induction all count as failures, and so does an unreached cover. CI runs
-it as part of ``make check``. A complete run, in the ``make check``
-of a clean clone made before rotating mode, passed all 34 proofs with 562 s of proof
-time, split over two processes on a machine that also ran a coverage run and
-a gate-level simulation. The Kuhn-Munkres proof at four ions took 208 s of
-it.
+it as part of ``make check``. In the ``make check`` of a clean clone of
+the final RTL, all 36 proofs passed, split over two processes on a machine
+that also ran a coverage run and layouts. The proof times in the table
+below come from that run. The Kuhn-Munkres proof at four ions took 328 s
+and the rotation controller's proof 461 s.
 
 Each unit has its own ``.sby`` file, with one task per proof and one for
 its covers, and a property module (``dv/formal/<unit>_prop.sv``) that is
@@ -1216,63 +1216,62 @@ reads disagree and the proof fails on a trace that cannot happen.
    * - ``pxt_fifo_d2``
      - Width 2, Depth 2
      - abc pdr
-     - Full proof, passed in 0.6 s
+     - Full proof, passed in 1.2 s
    * - ``pxt_fifo_d4``
      - Width 2, Depth 4
      - abc pdr
-     - Full proof, passed in 1.1 s
+     - Full proof, passed in 2.2 s
    * - ``pxt_skid_prove``
      - Width 2
      - abc pdr
-     - Full proof, passed in 0.7 s
+     - Full proof, passed in 1.5 s
    * - ``pxt_frame_store_prove``
      - Full geometry, macro read data free
      - abc pdr
-     - Full proof, passed in 10.2 s
+     - Full proof, passed in 20.1 s
    * - ``pxt_result_writer_prove``
      - Full geometry, staging read data free
      - smtbmc (yices), k-induction of depth 12
-     - Full proof, passed in 1.7 s
+     - Full proof, passed in 5.3 s
    * - ``pxt_cal_fetch_prove``
      - Full geometry, row reader cut, buffer read data free
      - abc pdr
-     - Full proof, passed in 7.9 s
+     - Full proof, passed in 13.6 s
    * - ``pxt_assign_km_i2``
      - 2 ions, argmin model, costs free
      - smtbmc (yices)
-     - Bounded, depth 40, passed in 38.4 s
+     - Bounded, depth 40, passed in 74.0 s
    * - ``pxt_assign_km_i4``
      - 4 ions, argmin model, costs free
      - smtbmc (yices)
-     - Bounded, depth 30, passed in 208 s on a loaded machine (``make formal``)
+     - Bounded, depth 30, passed in 328 s
    * - ``pxt_match_load_prove``
      - Full size, candidate positions free
      - abc pdr
-     - Full proof, passed in 17.9 s
+     - Full proof, passed in 34.3 s
    * - ``pxt_perm_events_prove``
      - Full size
      - abc pdr
-     - Full proof, passed in 8.4 s
+     - Full proof, passed in 18.8 s
    * - ``pxt_result_events_prove``
      - Full size
      - abc pdr
-     - Full proof, passed in 92.5 s, and in 93 s with the rotation event's
-       pending register (see below)
+     - Full proof, passed in 164.5 s
    * - ``pxt_fitter_prove``
      - Full size, fit computation cut, RAM read data free
      - smtbmc (yices), k-induction of depth 4
-     - Full proof, passed in 2.1 s
+     - Full proof, passed in 5.1 s
    * - ``pxt_track_rotate_prove``
      - Full size, CORDIC and sums free
      - abc pdr
-     - Full proof, passed in 466 s (see below)
+     - Full proof, passed in 461 s
    * - ``*_cover``
      - As the proof of the same unit
      - smtbmc (yices), bounded
      - Every cover reached within 12 (skid), 16 (FIFO), 20 (frame store), 24
        (Kuhn-Munkres), 30 (result writer, permutation events, event queue),
-       40 (calibration fetch, fitter), 48 (rotation controller, in 235 s, see
-       below) and 50 (matcher window load) cycles
+       40 (calibration fetch, fitter), 48 (rotation controller, in 187 s) and
+       50 (matcher window load) cycles
 
 The cover runs show that the assumptions leave the interesting cases
 reachable: a full buffer, a beat that waited behind a full one, a freed and
@@ -1292,9 +1291,8 @@ because four held windows need more than 70 cycles, beyond the time of a
 cover run.
 
 Rotating mode added ``pxt_track_rotate_prove`` and its cover task, and the
-event queue proof now follows rotation events into a sixth pending register.
-Their times in the table come from runs made after the complete run above.
-``make formal`` now runs 36 proofs, and no complete run of all 36 is recorded.
+event queue proof now follows rotation events into a sixth pending
+register.
 
 .. list-table::
    :header-rows: 1
@@ -2005,17 +2003,13 @@ recorded, so which rows hit them is not measured.
        cycle of the width-table write
      - ``fit.motion``
 
-The figures below come from ``make coverage`` on the RTL of release 1.2,
-before rotating mode and the mended fitter, with all 91 rows of the tree and
-every testcase passing (434). The tree was that before
-``top.motion::clip_before_singular_last_round``,
-``top.state_levels::reads_meet_reorder`` and
-``top.state_levels::reads_meet_clearing`` were added and before the bound
-assertions of the credit-pushed FIFOs, the track table's event port and the
-width-table bypass, the model's check of tied placements for motion
-estimates and the scene draws of ``top.motion``. Those change tests,
-checks and the model but no RTL. The run
-found 67 cover points: 65 hit and the 2 unreachable ones below.
+The figures below come from ``make coverage`` on the final RTL of this
+release, with all 102 rows of the tree, the long rows included, and every
+testcase passing (497). The tree was that before the matcher and fitter
+benches filled every pass-through context field with random values, and
+before the elaboration checks of the fitter's and the track table's widths,
+which change no logic (see :doc:`synthesis`). The run found 90 cover
+points: 88 hit and the 2 unreachable ones below.
 
 .. list-table:: Coverage of the RTL, measured by ``make coverage``
    :header-rows: 1
@@ -2040,22 +2034,22 @@ found 67 cover points: 65 hit and the 2 unreachable ones below.
      - 779
      - 100.0%
      - 299
-     - 99.7%
+     - 100.0%
    * - ``rtl/match``
      - 733
      - 100.0%
      - 293
      - 99.3%
    * - ``rtl/fit``
-     - 1,464
-     - 98.4%
+     - 1,485
+     - 98.5%
      - 647
      - 97.4%
    * - ``rtl/track``
-     - 914
-     - 99.3%
-     - 312
-     - 98.1%
+     - 1,818
+     - 99.5%
+     - 655
+     - 98.5%
    * - ``rtl/assign``
      - 453
      - 99.6%
@@ -2067,19 +2061,19 @@ found 67 cover points: 65 hit and the 2 unreachable ones below.
      - 264
      - 98.1%
    * - ``rtl/state``
-     - 539
+     - 547
      - 99.6%
-     - 194
+     - 196
      - 99.5%
    * - ``rtl/result``
-     - 262
+     - 266
      - 100.0%
-     - 109
+     - 112
      - 99.1%
    * - ``rtl/regs``
-     - 442
+     - 476
      - 100.0%
-     - 216
+     - 239
      - 100.0%
    * - ``rtl/common``
      - 249
@@ -2087,21 +2081,21 @@ found 67 cover points: 65 hit and the 2 unreachable ones below.
      - 118
      - 100.0%
    * - ``rtl/top``
-     - 17
+     - 20
      - 100.0%
      - 0
      - n/a
    * - Total
-     - 7,418
+     - 8,392
      - 99.5%
-     - 2,997
+     - 3,368
      - 98.9%
 
 Both totals and every unit folder are above the threshold. The figures
 merge the unit tests with the top-level tests, and every unit of the block
-runs in the top-level rows. All 91 rows ran and none timed out. The run
-took 86 minutes with ``JOBS=3`` on eight cores that also ran ``.ci/run``
-and the gate-level simulation, the ``pxt_top`` build 13 minutes of it.
+runs in the top-level rows. All 102 rows ran and none timed out. The run
+took 88 minutes with ``JOBS=6`` on eight cores that also ran ``.ci/run``,
+layouts and equivalence checks.
 
 ``summary.txt`` lists every uncovered line and arm. The larger gaps are
 these:
@@ -2172,7 +2166,7 @@ Not run in CI
 -------------
 
 The rows marked long run only under ``make test-long`` (see `Running the
-tests`_). ``make coverage`` is not part of CI either, because its 86
+tests`_). ``make coverage`` is not part of CI either, because its 88
 minutes would take CI past an hour. It runs every row of the test lists,
 the long rows included, so where ``make test`` and ``make test-long`` pass
 it can fail only on a coverage figure, a cover point or a fault that shows

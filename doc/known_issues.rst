@@ -45,15 +45,11 @@ a tests list, or ``ID::testcase`` for one testcase.
        two width rounds on every ion). All four rows passed:
        ``gate.top.reset``, ``gate.top.linear``, ``gate.top.2d`` and
        ``gate.top.rotate``.
-   * - Layout of the units that only carry the wider frame context
-     - ``pxt_ingest``, ``pxt_cal_fetch``, ``pxt_detector``, ``pxt_matcher``
-       and ``pxt_perm`` carry the rotating-mode fields of the configuration
-       and live parameters, or the two-bit mode, in their ports, but were
-       not laid out again on this release. Neither were
-       ``pxt_frame_store`` and ``pxt_assign``, whose ports did not change.
-       None of their own files has changed since release 1.1, so their
-       layout figures and routed equivalence checks are those of release
-       1.1 (see :doc:`synthesis`, Layout).
+   * - Layout of ``pxt_frame_store`` and ``pxt_assign`` on this release
+     - Neither was laid out again, because their ports and their own files
+       have not changed since release 1.1. Their layout figures and routed
+       equivalence checks are those of release 1.1 (see :doc:`synthesis`,
+       Layout). Every other unit was laid out on the final RTL.
    * - Long top-level rows outside CI
      - ``make test`` leaves out the eight rows marked ``long`` so that CI
        ends within its hour, and runs a few of their testcases in rows of
@@ -69,6 +65,16 @@ a tests list, or ``ID::testcase`` for one testcase.
 
    * - Item
      - Reason
+   * - Ideal-clock slack of the matcher
+     - ``make synth-pxt_matcher`` on the final RTL gives an ideal-clock
+       slack of -114 ps, on the 16 by 9 bit product of a template tap and
+       the low byte of a pixel in ``pxt_match_mac`` (release 1.1 gave +68
+       ps on the same matcher files, before the frame context grew). The
+       layout estimate is +16 ps, and the routed matcher meets setup by
+       +584.6 ps at WC (``make pnr-pxt_matcher``). The product was not
+       split further in the RTL, because the miss was found after the
+       layouts, gate-level runs and ``make check`` of this release, and a
+       change would have needed all of them again.
    * - Dense top-level latency row
      - No 32-ion chain that the detector resolves in full gives every ion six
        neighbours. With the default registers and 2,000 to 5,000 photons, all

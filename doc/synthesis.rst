@@ -181,11 +181,11 @@ unit (47 cells, 19 of them full adders).
      - 32 ``fakeram7_2048x39``, 6 ``fakeram7_256x256``, 55 ``fakeregfile_128x64``, 43 ``fakeregfile_32x46``, 26 ``fakeregfile_64x64``
      - ``make synth-pxt_top``
    * - ``pxt_ingest``
-     - 4,651
-     - 723
-     - 160
-     - 206
-     - 818
+     - 4,831
+     - 762
+     - 84
+     - 193
+     - 846
      - met
      - none
      - ``make synth-pxt_ingest``
@@ -199,11 +199,11 @@ unit (47 cells, 19 of them full adders).
      - 32 ``fakeram7_2048x39``
      - ``make synth-pxt_frame_store``
    * - ``pxt_detector``
-     - 43,513
-     - 16,828
-     - 164
-     - 19
-     - 1,530
+     - 44,479
+     - 16,980
+     - 152
+     - 26
+     - 1,529
      - met
      - 37 ``fakeregfile_128x64``
      - ``make synth-pxt_detector``
@@ -244,12 +244,12 @@ unit (47 cells, 19 of them full adders).
      - none
      - ``make synth-pxt_regs``
    * - ``pxt_matcher``
-     - 182,380
-     - 28,394
-     - 68
-     - 15
+     - 183,296
+     - 28,526
+     - -114
+     - 16
      - 1,191
-     - met
+     - marginal
      - 8 ``fakeregfile_64x64``
      - ``make synth-pxt_matcher``
    * - ``pxt_fitter``
@@ -262,20 +262,20 @@ unit (47 cells, 19 of them full adders).
      - 6 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``, 43 ``fakeregfile_32x46``
      - ``make synth-pxt_fitter``
    * - ``pxt_perm``
-     - 68,358
-     - 9,831
-     - 217
-     - 145
+     - 68,669
+     - 9,854
+     - 179
+     - 45
      - 1,375
      - met
      - none
      - ``make synth-pxt_perm``
    * - ``pxt_cal_fetch``
-     - 14,901
-     - 3,359
-     - 368
-     - 344
-     - 1,363
+     - 14,922
+     - 3,360
+     - 268
+     - 287
+     - 1,362
      - met
      - 4 ``fakeregfile_128x64``
      - ``make synth-pxt_cal_fetch``
@@ -319,9 +319,15 @@ minutes on 3 threads with a peak of 8.1 GB, and ``make
 equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1 EQ_WALL_S=5400``, 53 minutes of
 checking on 4 threads with a peak of 11.9 GB, both beside other jobs).
 They were not checked without hints. The other three needed no hints and
-took under a minute each. The other seven units keep the checks of
-release 1.1, where every
-routed check ended with a proof, ``pxt_perm`` with hints. Where the
+took under a minute each. Of the units laid out again for the wider frame
+context, the routed ``pxt_ingest``, ``pxt_cal_fetch`` and ``pxt_detector``
+were proved equal to the final RTL without hints (``make
+equiv-routed-<unit>``, under four minutes each), and the routed
+``pxt_perm`` with the stages of ``make equiv-pxt_perm`` as hints, whose
+synthesis wrote the netlist that was laid out (``make equiv-routed-pxt_perm
+EQ_ROUTED_HINTS=1``, 623 s for both runs). ``pxt_frame_store`` and
+``pxt_assign`` keep the checks of release 1.1, where both routed checks
+ended with a proof. Where the
 reference holds constant unknown values, which its findings list, they
 were taken as don't-care.
 
@@ -335,7 +341,7 @@ were taken as don't-care.
      - Measured by
    * - ``pxt_ingest``
      - not rerun (routed netlist checked)
-     - equivalent
+     - equivalent, on the RTL of this release
      - ``make equiv-pxt_ingest``, ``make equiv-routed-pxt_ingest``
    * - ``pxt_frame_store``
      - not rerun (routed netlist checked)
@@ -343,7 +349,7 @@ were taken as don't-care.
      - ``make equiv-pxt_frame_store``, ``make equiv-routed-pxt_frame_store``
    * - ``pxt_detector``
      - not rerun (routed netlist checked)
-     - equivalent
+     - equivalent, on the RTL of this release
      - ``make equiv-pxt_detector``, ``make equiv-routed-pxt_detector``
    * - ``pxt_track``
      - equivalent, on the RTL of this release
@@ -370,12 +376,12 @@ were taken as don't-care.
      - equivalent (with hints), on the final RTL
      - ``make equiv-pxt_fitter``, ``make equiv-routed-pxt_fitter``
    * - ``pxt_perm``
-     - equivalent
-     - equivalent (with hints)
-     - ``make equiv-pxt_perm``, ``make equiv-routed-pxt_perm``
+     - equivalent, on the RTL of this release
+     - equivalent (with hints), on the RTL of this release
+     - ``make equiv-pxt_perm``, ``make equiv-routed-pxt_perm EQ_ROUTED_HINTS=1``
    * - ``pxt_cal_fetch``
      - not rerun (routed netlist checked)
-     - equivalent
+     - equivalent, on the RTL of this release
      - ``make equiv-pxt_cal_fetch``, ``make equiv-routed-pxt_cal_fetch``
    * - ``pxt_state``
      - equivalent, on the RTL of this release
@@ -468,15 +474,15 @@ of its own size. Every figure of a routed layout below is measured after
 detailed routing with extracted parasitics. Setup is at WC and hold at BC.
 The units whose own files changed on this release (``pxt_fitter``,
 ``pxt_track``, ``pxt_result``, ``pxt_regs`` and ``pxt_state``) were laid
-out again on its final RTL, marked ``1.3`` in the RTL column. The other
-seven keep the layouts of release 1.1, marked ``1.1``,
-because none of their own files has changed since then. They were not laid
-out again although the shared package has grown. ``pxt_ingest``,
-``pxt_cal_fetch``, ``pxt_detector`` and ``pxt_matcher`` carry the wider
-frame context and live parameters of this release in their ports (the
-rotating-mode fields and the two-bit mode), and ``pxt_perm`` receives the
-two-bit mode in its job. The ports of ``pxt_frame_store`` and
-``pxt_assign`` did not change.
+out again on its final RTL, and so were the units whose ports carry the
+wider frame context and live parameters of this release (``pxt_ingest``,
+``pxt_cal_fetch``, ``pxt_detector`` and ``pxt_matcher``, with the
+rotating-mode fields and the two-bit mode) or receive the two-bit mode in
+a job (``pxt_perm``). They are marked ``1.3`` in the RTL column. These five
+ran on 2 threads each, beside a coverage run and ``.ci/run``. The ports of
+``pxt_frame_store`` and ``pxt_assign`` did not change and none of their own
+files has changed since release 1.1, so they keep the layouts of release
+1.1, marked ``1.1``.
 
 The fitter was laid out from the netlist of ``make synth-pxt_fitter``,
 whose ideal-clock slack is -264 ps, and the routed design meets the clock.
@@ -506,24 +512,24 @@ the fitter met them by 12.1 ps and 7.2 ps with 439,626 cells on a die of
      - RTL
      - Measured by
    * - ``pxt_ingest``
-     - 6,218
+     - 6,939
      - 0
-     - 44.1 x 44.1
-     - +729.1
-     - +19.6
+     - 45.2 x 45.2
+     - +720.8
+     - +18.8
      - 0
      - 0
-     - 1.1
+     - 1.3
      - ``make pnr-pxt_ingest``
    * - ``pxt_cal_fetch``
-     - 18,955
+     - 18,743
      - 4
      - 90.7 x 90.7
-     - +737.4
-     - +19.6
+     - +849.7
+     - +20.5
      - 0
      - 0
-     - 1.1
+     - 1.3
      - ``make pnr-pxt_cal_fetch``
    * - ``pxt_frame_store``
      - 27,037
@@ -536,24 +542,24 @@ the fitter met them by 12.1 ps and 7.2 ps with 439,626 cells on a die of
      - 1.1
      - ``make pnr-pxt_frame_store``
    * - ``pxt_detector``
-     - 62,500
+     - 64,348
      - 37
-     - 198.6 x 198.6
-     - +904.6
-     - +14.7
+     - 199.5 x 199.5
+     - +772.7
+     - +10.1
      - 0
      - 0
-     - 1.1
+     - 1.3
      - ``make pnr-pxt_detector``
    * - ``pxt_matcher``
-     - 237,345
+     - 238,671
      - 8
-     - 255.4 x 255.4
-     - +552.0
-     - +17.0
+     - 255.9 x 255.9
+     - +584.6
+     - +17.6
      - 0
      - 0
-     - 1.1
+     - 1.3
      - ``make pnr-pxt_matcher``
    * - ``pxt_fitter``
      - 439,106
@@ -596,14 +602,14 @@ the fitter met them by 12.1 ps and 7.2 ps with 439,626 cells on a die of
      - 1.1
      - ``make pnr-pxt_assign``
    * - ``pxt_perm``
-     - 77,128
+     - 76,622
      - 0
-     - 151.8 x 151.8
-     - +1,094.6
-     - +19.1
+     - 152.0 x 152.0
+     - +1,026.3
+     - +18.9
      - 0
      - 0
-     - 1.1
+     - 1.3
      - ``make pnr-pxt_perm``
    * - ``pxt_result``
      - 17,536

@@ -320,8 +320,8 @@ equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1 EQ_WALL_S=5400``, 53 minutes of
 checking on 4 threads with a peak of 11.9 GB, both beside other jobs).
 They were not checked without hints. The other three needed no hints and
 took under a minute each. Of the units laid out again for the wider frame
-context, the routed ``pxt_ingest``, ``pxt_cal_fetch`` and ``pxt_detector``
-were proved equal to the final RTL without hints (``make
+context, the routed ``pxt_ingest``, ``pxt_cal_fetch``, ``pxt_detector`` and
+``pxt_matcher`` were proved equal to the final RTL without hints (``make
 equiv-routed-<unit>``, under four minutes each), and the routed
 ``pxt_perm`` with the stages of ``make equiv-pxt_perm`` as hints, whose
 synthesis wrote the netlist that was laid out (``make equiv-routed-pxt_perm
@@ -369,7 +369,7 @@ were taken as don't-care.
      - ``make equiv-pxt_regs``, ``make equiv-routed-pxt_regs``
    * - ``pxt_matcher``
      - not rerun (routed netlist checked)
-     - equivalent
+     - equivalent, on the RTL of this release
      - ``make equiv-pxt_matcher``, ``make equiv-routed-pxt_matcher``
    * - ``pxt_fitter``
      - equivalent, on the final RTL

@@ -71,9 +71,10 @@ help:
 	@echo "  PXT_TEST_TIMEOUT (seconds a test run, default 1800)"
 	@echo "Tests ($(words $(TEST_IDS))): see dv/units/tests.list and dv/top/tests.list"
 
-# Run the mutants only after the tests, so that both do not share the cores
+# Start the proofs first, so that they run beside the tests, and the mutants
+# only after the tests, so that both do not share the cores
 check:
-	$(MAKE) lint test elab formal
+	$(MAKE) lint formal elab test
 	$(MAKE) mutants MUTANT_BASELINE=$(or $(PXT_BUILD),build)
 
 versions:

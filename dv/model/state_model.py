@@ -36,6 +36,11 @@ RECORD_SATURATED = 1 << 53
 RECORD_STATE_MASK = ((1 << RECORD_COUNT_BITS) - 1) << RECORD_COUNT_SHIFT | 0xF << 50
 
 
+def entry_words(words):
+    """Word 0 of each entry of a record: words 4 + 2n for the N = ION_COUNT entries."""
+    return words[4:4 + 2 * (words[0] >> 32 & 0xFF):2]
+
+
 def signed(value, bits):
     value &= (1 << bits) - 1
     return value - (1 << bits) if value >> (bits - 1) else value

@@ -305,7 +305,7 @@ def test_block_model_reports_and_record_fields():
             assert word >> 18 & 0x3FFF == min(max(count >> 4, -8192), 8191) & 0x3FFF
             assert (word >> 52 & 1, word >> 53 & 1) == (clipped, saturated)
         jobs[frame] = result.job
-    assert any(w >> 50 & 1 for _, _, ws in records for w in ws[4:4 + 2 * (ws[0] >> 32 & 0xFF):2]), "no ion read bright"
+    assert any(w >> 50 & 1 for _, _, ws in records for w in sm.entry_words(ws)), "no ion read bright"
 
 
 def test_block_model_disabled_leaves_records_alone():
@@ -314,7 +314,7 @@ def test_block_model_disabled_leaves_records_alone():
         model.push_frame(image)
     assert not [e for e in model.events() if e >> 60 == 6]
     for _, _, words in model.records():
-        assert all(w & sm.RECORD_STATE_MASK == 0 for w in words[4:4 + 2 * (words[0] >> 32 & 0xFF):2])
+        assert all(w & sm.RECORD_STATE_MASK == 0 for w in sm.entry_words(words))
 
 
 def test_block_model_aborted_frame_changes_nothing():

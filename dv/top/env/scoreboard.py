@@ -31,6 +31,11 @@ def motion_index(word0):
     return HEADER_WORDS + ENTRY_WORDS * ((word0 >> 32) & 0xFF)
 
 
+def rotation_index(word0):
+    """Index of the first rotation word of a record."""
+    return motion_index(word0) + MOTION_WORDS * ((word0 >> 32) & 0xFF)
+
+
 def signed14(value):
     value &= 0x3FFF
     return value - 0x4000 if value & 0x2000 else value
@@ -48,8 +53,8 @@ def describe_word(index, word, word0=None):
     Give word0, the record's header word 0, to name the motion words."""
     if word == POISON_WORD:
         return "never written since the slot was freed"
-    if word0 is not None and index >= motion_index(word0) + MOTION_WORDS * ((word0 >> 32) & 0xFF):
-        return f"rotation {index - motion_index(word0) - MOTION_WORDS * ((word0 >> 32) & 0xFF)}: {word:#018x}"
+    if word0 is not None and index >= rotation_index(word0):
+        return f"rotation {index - rotation_index(word0)}: {word:#018x}"
     if word0 is not None and index >= motion_index(word0):
         return describe_motion(index - motion_index(word0), word)
     if index == 0:

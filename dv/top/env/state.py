@@ -1,6 +1,7 @@
 """State discriminator registers, readout scenes and record fields"""
 
 import numpy as np
+import state_model as sm
 
 from .regs import REGS
 from .scene import frames
@@ -85,16 +86,11 @@ def entry_state(word):
     return count, (word >> 50) & 1, (word >> 51) & 1, (word >> 52) & 1, (word >> 53) & 1
 
 
-def entry_words(words):
-    """Word 0 of each entry of a record: words 4 + 2n for the N = ION_COUNT entries."""
-    return words[4:4 + 2 * (words[0] >> 32 & 0xFF):2]
-
-
 def state_summary(records):
     """Totals of the state fields over the entries of records (slot, frame, words)."""
     totals = {"discriminated": 0, "bright": 0, "dark": 0, "clipped": 0, "saturated": 0}
     for _, _, words in records:
-        for word in entry_words(words):
+        for word in sm.entry_words(words):
             _, bright, disc, clipped, saturated = entry_state(word)
             if not disc:
                 continue

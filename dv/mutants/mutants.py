@@ -65,6 +65,7 @@ written to build/mutants/<id>-eqy/.
 
 import concurrent.futures
 import csv
+import functools
 import os
 import random
 import re
@@ -564,6 +565,18 @@ def run_baseline(test):
     return verdict, time.time() - start
 
 
+@functools.cache
+def newest_script():
+    """Modification time of the newest test module, model or list under dv/ and tools/."""
+    newest = 0.0
+    for top in ("dv", "tools"):
+        for dirpath, _, names in os.walk(os.path.join(ROOT, top)):
+            for name in names:
+                if name.endswith((".py", ".list")):
+                    newest = max(newest, os.path.getmtime(os.path.join(dirpath, name)))
+    return newest
+
+
 def read_baseline(build, test):
     """The verdict and run time of a passing earlier run of test, None when there is
     none, it did not pass, it ran at another PXT_SEED or a file it reads is newer."""
@@ -585,10 +598,7 @@ def read_baseline(build, test):
         return None
 
     # Refuse results older than a source, test module, model or list
-    for top in ("dv", "tools"):
-        for dirpath, _, names in os.walk(os.path.join(ROOT, top)):
-            sources += [os.path.join(dirpath, n) for n in names if n.endswith((".py", ".list"))]
-    if any(os.path.getmtime(path) > made for path in sources):
+    if max(map(os.path.getmtime, sources), default=0.0) > made or newest_script() > made:
         return None
     verdict = verdict_of(build, test)
     return (verdict, took) if verdict == "survived" else None

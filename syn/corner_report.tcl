@@ -66,19 +66,28 @@ puts -nonewline $constraint_file $unconstrained_text
 close $constraint_file
 puts $out "unconstrained_items $unconstrained"
 
-# Sum the slack of the failing endpoints of one scene
-proc scene_slack {scene delay} {
+# Sum the slack of the failing endpoints of one scene, optionally of some
+# endpoints only
+proc scene_slack {scene delay {endpoints {}}} {
+  set to {}
+  if {[llength $endpoints] > 0} {
+    set to [list -to $endpoints]
+  }
   set worst ""
   set total 0.0
   set paths [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1000000 \
-               -endpoint_path_count 1 -slack_max 0.0]
+               -endpoint_path_count 1 -slack_max 0.0 {*}$to]
   foreach path $paths {
     set slack [get_property $path slack]
     set total [expr {$total + $slack}]
   }
-  set first [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1 -endpoint_path_count 1]
-  if {[llength $first] > 0} {
-    set worst [get_property [lindex $first 0] slack]
+  # One path comes back for each path group, the reset pins' group among them
+  foreach path [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1 \
+                  -endpoint_path_count 1 {*}$to] {
+    set slack [get_property $path slack]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
   }
   if {$worst eq ""} {
     error "no constrained path in scene $scene"
@@ -99,8 +108,22 @@ lassign [scene_slack WC min] wns tns failing
 puts $out [format "hold_wns_ps_WC %.1f" $wns]
 lassign [scene_slack BC max] wns tns failing
 puts $out [format "setup_wns_ps_BC %.1f" $wns]
+
+# Write recovery at WC and removal at BC, the checks of the reset release
+set async_pins [all_registers -async_pins]
+if {[llength $async_pins] == 0} {
+  error "no asynchronous reset pin to time"
+}
+lassign [scene_slack WC max $async_pins] wns tns failing
+puts $out [format "recovery_wns_ps_WC %.1f" $wns]
+puts $out "recovery_failing_endpoints_WC $failing"
+lassign [scene_slack BC min $async_pins] wns tns failing
+puts $out [format "removal_wns_ps_BC %.1f" $wns]
+puts $out "removal_failing_endpoints_BC $failing"
 close $out
 
 # Write the worst setup path at WC and hold path at BC
 report_checks -path_delay max -scenes WC -format full_clock_expanded > $::env(REPORTS_DIR)/6_worst_setup_WC.rpt
 report_checks -path_delay min -scenes BC -format full_clock_expanded > $::env(REPORTS_DIR)/6_worst_hold_BC.rpt
+report_checks -path_delay max -scenes WC -to $async_pins -format full_clock_expanded > $::env(REPORTS_DIR)/6_worst_recovery_WC.rpt
+report_checks -path_delay min -scenes BC -to $async_pins -format full_clock_expanded > $::env(REPORTS_DIR)/6_worst_removal_BC.rpt

@@ -14,6 +14,8 @@ CORNER_KEYS = (
     "setup_wns_ps_WC", "setup_tns_ps_WC", "setup_failing_endpoints_WC",
     "hold_wns_ps_BC", "hold_tns_ps_BC", "hold_failing_endpoints_BC",
     "hold_wns_ps_WC", "setup_wns_ps_BC",
+    "recovery_wns_ps_WC", "recovery_failing_endpoints_WC",
+    "removal_wns_ps_BC", "removal_failing_endpoints_BC",
 )
 
 
@@ -151,6 +153,8 @@ def main(argv):
     unconstrained = int(one("unconstrained_items"))
     setup_ok = float(one("setup_wns_ps_WC")) >= 0
     hold_ok = float(one("hold_wns_ps_BC")) >= 0
+    recovery_ok = float(one("recovery_wns_ps_WC")) >= 0
+    removal_ok = float(one("removal_wns_ps_BC")) >= 0
     rows = [
         ("top", top),
         ("die_area_um2", f"{float(one('die_area_um2')):.1f}"),
@@ -165,6 +169,10 @@ def main(argv):
         ("setup_failing_WC", one("setup_failing_endpoints_WC")),
         ("hold_wns_ps_BC", one("hold_wns_ps_BC")),
         ("hold_failing_BC", one("hold_failing_endpoints_BC")),
+        ("recovery_wns_ps_WC", one("recovery_wns_ps_WC")),
+        ("recovery_failing_WC", one("recovery_failing_endpoints_WC")),
+        ("removal_wns_ps_BC", one("removal_wns_ps_BC")),
+        ("removal_failing_BC", one("removal_failing_endpoints_BC")),
         ("drc_faults", str(faults)),
         ("unrouted_nets", str(unrouted)),
         ("unconstrained", str(unconstrained)),
@@ -174,13 +182,15 @@ def main(argv):
         ("flow_peak_mb", f"{peak_mb:.0f}"),
         ("setup", "met" if setup_ok else "missed"),
         ("hold", "met" if hold_ok else "missed"),
+        ("recovery", "met" if recovery_ok else "missed"),
+        ("removal", "met" if removal_ok else "missed"),
         ("drc", "clean" if faults == 0 else "faults"),
         ("routing", "complete" if unrouted == 0 else "unrouted nets"),
         ("constraints", "complete" if unconstrained == 0 else "unconstrained ports or endpoints"),
     ]
     for key, value in rows:
         print(f"{key:18s} {value}")
-    return 0 if setup_ok and hold_ok and faults == 0 and unrouted == 0 and unconstrained == 0 else 1
+    return 0 if setup_ok and hold_ok and recovery_ok and removal_ok and faults == 0 and unrouted == 0 and unconstrained == 0 else 1
 
 
 if __name__ == "__main__":

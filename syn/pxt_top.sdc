@@ -17,5 +17,16 @@ set_input_delay -clock clk -min $io_min $data_inputs
 set_output_delay -clock clk -max $io_max [all_outputs]
 set_output_delay -clock clk -min $io_min [all_outputs]
 
-# Reset assertion is asynchronous and its release passes the reset synchronizer
-set_false_path -from [get_ports rst_n]
+# Leave only the reset synchronizer's own input untimed. At pxt_top rst_n
+# feeds the synchronizer alone, whose release is asynchronous by design. At a
+# unit top rst_n is the synchronized reset, so its release is timed as data.
+set reset_sync_pins {}
+foreach pin [all_registers -async_pins] {
+  if {[string match *u_reset_sync* [get_full_name $pin]]} {
+    lappend reset_sync_pins $pin
+  }
+}
+puts "reset synchronizer pins left untimed from rst_n: [llength $reset_sync_pins]"
+if {[llength $reset_sync_pins] > 0} {
+  set_false_path -from [get_ports rst_n] -to $reset_sync_pins
+}

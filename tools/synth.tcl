@@ -111,6 +111,7 @@ report_results > $out/results.txt
 report_checks -path_count 1 > $out/worst_path.txt
 report_checks -path_count 20 -format end > $out/endpoints.txt
 report_estimate -path_count 2 > $out/estimate.txt
+report_checks -path_count 1 -to [all_registers -async_pins] > $out/recovery.txt
 report_cell_usage > $out/cells.txt
 report_memories > $out/memories.txt
 
@@ -150,6 +151,13 @@ foreach {-> from to value} [regexp -all -inline $pattern [read_text $out/estimat
     set estimate $value
     set estimate_path "$from to $to"
   }
+}
+
+# Take the recovery slack of the reset release at the asynchronous pins
+set recovery none
+regexp {(-?[0-9.]+)\s+slack} [read_text $out/recovery.txt] -> recovery
+if {$recovery eq "none"} {
+  error "synth.tcl: no recovery check in $out/recovery.txt"
 }
 
 # Count the macros
@@ -201,6 +209,7 @@ set lines [list \
   path_cells "[llength $path_cells] ([join $logic {, }])" \
   estimate_ps $estimate \
   estimate_path $estimate_path \
+  recovery_ps [format %.0f $recovery] \
   macros [join $macro_counts {, }]]
 if {[llength $unlisted] > 0} {
   lappend lines unlisted [join $unlisted { }]

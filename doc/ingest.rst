@@ -272,7 +272,8 @@ and gain values, and the list words reached while its entries are gathered.
 The entries are gathered in list order: row y takes entries while their row
 is at most ``Y0`` + y. A list word with an error is therefore reached in
 frame row ``max(0, R - Y0)``, where ``R`` is the highest row of the entries
-before it (row 0 if there are none), provided that row lies in the window.
+read without error before it (row 0 if there are none), provided that row
+lies in the window.
 The two entries of such a word are lost, and gathering goes on with the next
 word.
 
@@ -322,8 +323,9 @@ Frame boundary and commit
 Ingest decides the frame boundaries at which a pending commit is captured (see
 :doc:`interface`, Configuration and commit). The capture request is raised
 in the first cycle in which no frame is in progress and a commit is pending:
-the cycle after the last pixel of a frame, the cycle after an abort, or the
-cycle after the commit became pending while the stream is idle or dropping.
+the cycle after the last pixel of a frame, the cycle after an abort, or,
+while the stream is idle or dropping, the second cycle after the access
+phase of the ``COMMIT`` write.
 Ingest takes no pixel in the capture cycle.
 
 A ``tuser`` pixel taken while a commit is pending is held. It starts its
@@ -432,7 +434,13 @@ A row of ``WIDTH`` pixels at one pixel per clock gives the fetch about
 18 map bursts and one list burst. The fetch is built to keep up with such
 rows, without holding ``tready`` after row 0 of the first frame, when the
 memory returns one beat per cycle and the first beat of each burst within 150
-cycles of its address. No test of the suite measures this bound yet. A row
+cycles of its address. No test measures this bound. The slow-memory test of
+``make test-top.cal`` lets each burst start 120 to 150 cycles after its
+address and answers the bursts in order, one beat per cycle, so a burst
+queued behind others starts later than that. A memory that starts every
+burst 150 cycles after its address does not meet the bound, because its
+queued bursts start up to 255 cycles after their addresses, and with some
+windows ``tready`` then falls for a cycle at the first pixel of a row. A row
 with many list entries needs one cycle per entry, entries above the window
 cost one cycle each before row 0 of every frame, and narrow windows leave less
 time per row, so they hold ``tready`` at lower latencies.

@@ -228,7 +228,8 @@ rising edge after the rise, the ports open as follows:
      - ``tready`` rises in cycle 4, so the first pixel is taken at the end of
        cycle 4 at the earliest.
    * - AXI4 manager and result stream
-     - Quiet until the first record or event.
+     - ``m_axi_bready`` and ``m_axi_rready`` rise in cycle 4. Otherwise quiet
+       until the first record or event.
 
 Registers
 ---------
@@ -283,6 +284,8 @@ testbench.
      - RO
      - 0
      - [0] ``COMMIT_PENDING``. [1] ``FRAME_ACTIVE``, a frame is being received.
+       ``FRAME_ACTIVE`` reads 1 from the cycle after a frame starts to the
+       cycle in which its last pixel, or the pixel that aborts it, is taken.
        [2] ``TMPL_SET``, the template set that the next frame uses.
        [3] ``RING_BUSY``, a frame is held or being received, or an accepted
        frame still owes its record (see `Moving the ring`_).
@@ -626,7 +629,9 @@ moment. A frame boundary is any of these:
 * the cycle in which a frame is aborted, so a ``tuser`` that aborts a frame
   starts its own frame with the new set
 * any cycle in which no frame is in progress, including while the block is
-  disabled
+  disabled: a ``COMMIT`` write whose access phase is in cycle c is then
+  captured in cycle c + 2, and ``ACT_*`` and ``COMMIT_PENDING`` show it from
+  cycle c + 3
 
 The block holds ``tready`` low for the cycle of the capture, so the start of
 frame that follows always uses the captured set. A frame already in progress
@@ -709,8 +714,10 @@ Interrupt
 ~~~~~~~~~
 
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. A status
-bit is set by its event and cleared by writing 1 to it. When an event and a
-clearing write meet in one cycle, the bit stays set.
+bit is set by its event and cleared by writing 1 to it. A bit is set in the
+cycle in which the counter of its event rises. ``ORDER_ACQUIRED``, which has
+no counter, is set before its event leaves on the result stream. When an
+event and a clearing write meet in one cycle, the bit stays set.
 
 .. list-table::
    :header-rows: 1
@@ -746,7 +753,7 @@ clearing write meet in one cycle, the bit stays set.
        read error
    * - 8
      - ``CAND_OVERFLOW``
-     - A frame had more than 128 candidates
+     - A frame, not aborted, had more than 128 candidates
    * - 9
      - ``TMPL_REFUSED``
      - A template write was refused
@@ -799,7 +806,7 @@ Counters are 32 bits, read only, cleared by reset, and wrap.
      - Frames, not aborted, with more than 128 candidates
    * - 0x128
      - ``CNT_ION_OVERFLOW``
-     - Frames with more than 64 ions
+     - Frames, not aborted, with more than 64 ions
    * - 0x12C
      - ``CNT_RECORDS``
      - Records published

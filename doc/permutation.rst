@@ -171,7 +171,7 @@ A frame is processed in these steps, in this order.
       else:                                    n[i] = 0
       if n[i] >= max(ACQUIRE frames, 1):       conf[i] = 1, c[i] = a[i], n[i] = 0
 
-   A confirmed site keeps ``n = 0``. When one or more sites acquire in a
+   Every site that is confirmed after step 5 gets ``n = 0``. When one or more sites acquire in a
    frame, one order-acquired event is raised for the frame and
    ``perm_count_order_acquired`` pulses once. Acquisition never raises a
    reorder event.

@@ -60,7 +60,14 @@ checked against the RTL. ``rst_n`` is named as the reset.
 
 Every top is built with the same constraints. On a unit top they budget 30%
 of the clock for the logic outside each port (900 ps), which assumes that
-the neighbouring unit registers its outputs.
+the neighbouring unit registers its outputs. The reset is no exception: at
+a unit top ``rst_n`` is the synchronized reset that ``pxt_top`` wires to
+every asynchronously reset register of the unit, so its release is timed
+from the port with the same budget, as a recovery check at every
+asynchronous reset pin. Only in ``pxt_top``, where ``rst_n`` feeds the reset
+synchronizer alone, is the path from ``rst_n`` into the synchronizer left
+untimed, because its release is asynchronous by design. Synthesis leaves
+the reset nets unbuffered for layout.
 
 Summary
 -------
@@ -92,6 +99,9 @@ unit turns out smaller than expected.
    * - ``estimate_ps``, ``estimate_path``
      - Worst setup slack by the layout estimate, which adds the clock tree,
        placed wires and port buffers, and its path
+   * - ``recovery_ps``
+     - Worst recovery slack at the asynchronous reset pins, with an ideal
+       clock and the reset net unbuffered (``recovery.txt`` has the path)
    * - ``macros``
      - Macro types and counts
    * - ``clock``
@@ -451,8 +461,10 @@ output), with three differences:
 * Inputs are driven by a ``BUFx2`` and outputs load 2 fF.
 * The asynchronous reset pins of the registers are not timed until
   placement has buffered the reset nets. ``syn/restore_reset_timing.tcl``
-  lifts that exception before clock tree synthesis, so recovery and removal
-  are timed from then on and in every report of the routed design.
+  lifts that exception before clock tree synthesis, so recovery at WC and
+  removal at BC are timed from then on, through repair and routing, and in
+  every report of the routed design. At a unit top they are timed from the
+  port ``rst_n``, with its input delays.
 
 Before global routing, ``syn/macro_edge_blockage.tcl`` extends the M4
 obstruction of the register-file macros to their outline, as described in
@@ -462,8 +474,11 @@ kinds, whose obstructions already reach their outline, as they are.
 
 ``syn/corner_report.tcl`` runs after the flow's final report. It writes the
 die and core size, the cell and macro counts, the unrouted nets, the
-unconstrained ports and endpoints, setup slack at WC and hold slack at BC
-to ``6_corners.rpt``, with the worst path of each beside it.
+unconstrained ports and endpoints, setup slack at WC and hold slack at BC,
+and the recovery slack at WC and removal slack at BC of the asynchronous
+reset pins to ``6_corners.rpt``, with the worst path of each beside it.
+Setup and hold include these two checks, and the target also fails when
+either of them misses.
 
 Results
 ~~~~~~~

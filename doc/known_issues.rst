@@ -13,15 +13,16 @@ a tests list, or ``ID::testcase`` for one testcase.
 
    * - Test id
      - Reason
-   * - ``top.rotate::step_and_centre_commits``
-     - Fails at ``PXT_TB_SEED`` 3 on its scene plan alone and passes at the
-       default seeds, where ``make test`` prints it as ``XPASS``. Every
-       record, event and register of the block equals the model. The plan
-       asks that frame 6, the first with the committed ``ROT_STEP`` of 0.3
-       rad, turns by 0.3 rad within 0.01 rad, but the model turns it by
-       0.2880 rad, because ``theta`` had drifted 0.011 rad from the true
-       turn by frame 5 and frame 6 took that correction. The scene at that
-       seed, not the block, misses the plan.
+   * - ``top.rotate::step_commit_turn``
+     - Fails at ``PXT_TB_SEED`` 3 and passes at the default seeds, where
+       ``make test`` prints it as ``XPASS``. The testcase checks one point
+       of the plan of ``step_and_centre_commits``: frame 6, the first with
+       the committed ``ROT_STEP`` of 0.3 rad, must have ``omega`` and its
+       turn within 0.01 rad of 0.3 rad. At that seed the model's frame 6
+       has ``omega`` 0.2996 rad but turns by 0.2880 rad, because ``theta``
+       had drifted 0.011 rad from the true turn by frame 5 and frame 6 took
+       that correction. The scene at that seed, not the block, misses the
+       plan, and ``step_and_centre_commits`` passes there.
 
 .. list-table:: Checks not run or not finished
    :header-rows: 1

@@ -233,17 +233,23 @@ def commit_scene(seed):
 
 
 def commit_plan(check, scene, records, events):
-    count, step_change = len(scene.images), scene.notes["step_change"]
-    by_frame = {frame: words for _, frame, words in records}
+    count = len(scene.images)
     check(cleared_frames(records) == [0], f"cleared {cleared_frames(records)}")
     check(frames_with(records, "accepted") == list(range(1, count)), f"accepted {frames_with(records, 'accepted')}")
+    residuals = [rotation(words)["residual"] for _, frame, words in records if frame >= scene.notes["centre_change"]]
+    check(residuals and max(residuals) < 0x100, f"residuals {residuals} after the centre moved with the crystal")
+
+
+def step_turn_plan(check, scene, records):
+    """Omega and the turn of the first frame that carries the committed ROT_STEP."""
+    step_change = scene.notes["step_change"]
+    by_frame = {frame: words for _, frame, words in records}
+    check(step_change in by_frame and step_change - 1 in by_frame, f"records of frames {sorted(by_frame)}")
     if step_change in by_frame and step_change - 1 in by_frame:
         fields = rotation(by_frame[step_change])
         turned = radians_of(fields["theta"] - rotation(by_frame[step_change - 1])["theta"])
         check(abs(radians_of(fields["omega"]) - 0.3) < 0.01 and abs(turned - 0.3) < 0.01,
               f"frame {step_change}: omega {radians_of(fields['omega']):.4f} rad, turned {turned:.4f} rad")
-    residuals = [rotation(words)["residual"] for _, frame, words in records if frame >= scene.notes["centre_change"]]
-    check(residuals and max(residuals) < 0x100, f"residuals {residuals} after the centre moved with the crystal")
 
 
 def window_scene(seed):
@@ -403,6 +409,10 @@ async def jump_lost_and_reacquired(dut):
     await finish_rotating(tb, host)
 
 
+# Scene and model records of step_and_centre_commits for step_commit_turn
+COMMIT_RUN = {}
+
+
 async def read_after_frame(tb, host, number):
     """ROT_ANGLE and ROT_RATE after each record, against the model and the record itself."""
     seen = await compare_rotation_registers(tb, f"after frame {number}: ")
@@ -426,11 +436,28 @@ async def step_and_centre_commits(dut):
             started.append(cocotb.start_soon(watch_angle(tb, values, stop)))
         await read_after_frame(tb, host, number)
 
-    tb, host, _ = await run_scene(dut, "commit", drain_each=True, after_frame=after_frame)
+    tb, host, scene = await run_scene(dut, "commit", drain_each=True, after_frame=after_frame)
+    COMMIT_RUN.update(scene=scene, records=model_records(tb))
     stop.append(True)
     await tb.wait_cycles(20)
     check_angle_sequence(tb, values, host.records)
     await finish_rotating(tb, host, events="exact")
+
+
+@cocotb.test()
+async def step_commit_turn(dut):
+    """The model's frame 6 of step_and_centre_commits: omega and the turn within 0.01 rad of 0.3"""
+    assert COMMIT_RUN, "step_and_centre_commits left no records, so the turn of its step commit cannot be checked"
+    missed = []
+
+    def check(condition, message):
+        if not condition:
+            dut._log.error("plan: %s", message)
+            missed.append(message)
+
+    step_turn_plan(check, COMMIT_RUN["scene"], COMMIT_RUN["records"])
+    assert not missed, f"plan: {'; '.join(missed)}"
+    dut._log.info("the step commit of step_and_centre_commits turns its frame as planned")
 
 
 @cocotb.test(timeout_time=80, timeout_unit="ms")

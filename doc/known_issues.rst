@@ -363,6 +363,32 @@ a tests list, or ``ID::testcase`` for one testcase.
        short sequences, but no target. Only the 1,400 sequences of ``make
        rotate-study`` judge them. The study runs on the reference model,
        not on the RTL.
+   * - Drift of ``theta`` in the dark readout scene
+     - ``top.rotate::dark_readout_step_zero`` requires ``theta`` to stay
+       within 0.02 rad of 0 on its still crystal. At ``PXT_SEED`` 3 (scene
+       seed 6103) ``theta`` reaches 0.0220 rad in frame 15, so the testcase
+       fails there, with every record, event and register of the block
+       equal to the model. Three accepted frames of three matched tracks
+       each correct ``theta`` by 0.005 to 0.007 rad in the same sense,
+       ``omega`` grows to 0.0006 rad a frame, and the coasting frames carry
+       it on until every ion is lit again in frame 16. It passes at the
+       default seed and at the other seeds run (see :doc:`verification`,
+       Top-level tests). On the model alone (``run_on_model`` of the
+       rotating-mode test helpers) the scene passes 0.02 rad at 2 of the 60
+       scene seeds 100 to 159, reaching 0.0399 rad at most.
+   * - Residuals after the centre move of the commit scene
+     - ``top.rotate::step_and_centre_commits`` requires every residual
+       ``R`` from frame 10, where the centre moves with the crystal, to
+       stay below 0x40 (0.25 px²). It fails at ``PXT_SEED`` 4 (scene seed
+       7105) with 0x53 and at ``PXT_SEED`` 5 (scene seed 8105) with 0x8e,
+       both in frame 10, with every record, event and register of the
+       block equal to the model. At ``PXT_SEED`` 5 frame 8, before the
+       move, already reaches 0x47. It passes at the default seed and at the
+       other seeds run (see :doc:`verification`, Top-level tests). On the
+       model alone the scene reaches 0x40 or more at 18 of the 60 scene
+       seeds 100 to 159 in frames 1 to 9 and at 11 of them in frames 10 to
+       13, so the limit lies within the scatter of the residual of seven
+       ions rather than marking the centre move.
    * - Rotating mode at the top level
      - The top-level rotating tests compare every record and event with
        the bit-exact model, but none sets a ``ROT_STEP`` error while an ion

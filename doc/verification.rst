@@ -768,6 +768,72 @@ RTL. ``warm_up_weighs_early_estimates_alike`` and the other testcases of
 ``top.motion`` at ``PXT_TB_SEED`` 1 and 4, and ``top.motion_scenes`` at
 other seeds, were not run on this RTL.
 
+Two plans of ``top.rotate`` were run at more seeds, each time with
+``dark_readout_step_zero``, ``step_and_centre_commits`` and
+``step_commit_turn`` alone
+(``COCOTB_TEST_FILTER='dark_readout_step_zero|step_and_centre_commits|step_commit_turn'``).
+``dark_readout_step_zero`` requires ``theta`` within 0.02 rad of 0 after
+frame 0, and ``step_and_centre_commits`` every residual ``R`` below 0x40
+from the centre move in frame 10 on. The block equalled the model at every
+seed, and the misses are listed in :doc:`known_issues`.
+
+.. list-table:: Rotating plans at other seeds
+   :header-rows: 1
+   :widths: 22 18 18 42
+
+   * - Seed
+     - Largest ``|theta|``
+     - Largest ``R``
+     - Result
+   * - Default (4103, 4105)
+     - 0.0120 rad
+     - 0x1e
+     - Passed
+   * - ``PXT_TB_SEED`` 1
+     - 0.0069 rad
+     - 0x31
+     - Passed
+   * - ``PXT_TB_SEED`` 2
+     - 0.0055 rad
+     - 0x2b
+     - Passed
+   * - ``PXT_TB_SEED`` 3
+     - 0.0068 rad
+     - 0x24
+     - ``step_commit_turn`` failed, frame 6 turned by 0.2880 rad
+   * - ``PXT_TB_SEED`` 4
+     - 0.0080 rad
+     - 0x27
+     - Passed
+   * - ``PXT_TB_SEED`` 5
+     - 0.0138 rad
+     - 0x22
+     - Passed
+   * - ``PXT_TB_SEED`` 6
+     - 0.0103 rad
+     - 0x2e
+     - Passed
+   * - ``PXT_SEED`` 2
+     - 0.0076 rad
+     - 0x26
+     - Passed
+   * - ``PXT_SEED`` 3
+     - 0.0220 rad
+     - 0x21
+     - ``dark_readout_step_zero`` failed
+   * - ``PXT_SEED`` 4
+     - 0.0114 rad
+     - 0x53
+     - ``step_and_centre_commits`` failed
+   * - ``PXT_SEED`` 5
+     - 0.0097 rad
+     - 0x8e
+     - ``step_and_centre_commits`` failed
+   * - ``PXT_SEED`` 6
+     - 0.0110 rad
+     - 0x3a
+     - Passed
+
 ``make test`` counts no cover point, so the width-table bypass was
 counted with the script of ``make coverage`` on single rows
 (``dv/scripts/coverage.py --out DIR ROW``). ``c_out_bypass`` was hit 24

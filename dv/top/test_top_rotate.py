@@ -179,8 +179,9 @@ def dark_plan(check, scene, records, events):
           f"tracks held {[held(words) for _, _, words in records]}")
     check(cleared_frames(records) == [0], f"tracks cleared in frames {cleared_frames(records)}")
     theta = sorted({rotation(words)["theta"] for _, frame, words in records if frame > 0})
-    check(all(abs(signed24(value)) < angle_of(0.1) for value in theta),
-          f"theta strayed to {[hex(value) for value in theta]} on a still crystal, past the default ROT_LIMIT")
+    furthest = max((abs(signed24(value)) for value in theta), default=0)
+    check(furthest < angle_of(0.02), f"theta strayed to {[hex(value) for value in theta]} on a still crystal, "
+          f"{radians_of(furthest):.4f} rad at most")
 
 
 def jump_scene(seed):
@@ -237,7 +238,8 @@ def commit_plan(check, scene, records, events):
     check(cleared_frames(records) == [0], f"cleared {cleared_frames(records)}")
     check(frames_with(records, "accepted") == list(range(1, count)), f"accepted {frames_with(records, 'accepted')}")
     residuals = [rotation(words)["residual"] for _, frame, words in records if frame >= scene.notes["centre_change"]]
-    check(residuals and max(residuals) < 0x100, f"residuals {residuals} after the centre moved with the crystal")
+    check(residuals and max(residuals) < 0x40, f"residuals {[hex(value) for value in residuals]} after the centre "
+          f"moved with the crystal, {max(residuals, default=0):#x} at most")
 
 
 def step_turn_plan(check, scene, records):

@@ -153,14 +153,16 @@ module pxt_result_writer
   assign aw_load = rec_active_q && !rec_drop_q && burst_ready && (!awvalid_q || m_axi_awready);
   assign aw_fire = awvalid_q && m_axi_awready;
 
-  // Read staged words of bursts whose address has gone out
+  // Read staged words of bursts whose address is loaded
   assign w_read = rec_active_q && !rec_drop_q && (w_idx_q != w_limit_q) &&
                   (32'(w_fifo_count) + 32'(w_inflight_q) < WFifoDepth);
   assign w_read_last = (w_idx_q[BeatW-1:0] == BeatW'(MaxBurstBeats - 1)) ||
                        (cur_done && (w_idx_q + 1'b1 == cur_words));
   assign stage_rd_addr = stage_addr(rd_buf_q, w_idx_q);
 
-  // Retire in the cycle of the last response, so the outcome shows in the cycle after it
+  // Retire in the cycle of the last response, so the outcome shows in the cycle after it.
+  // A response needs both the address and the last beat of its burst, so counting
+  // responses against loaded bursts holds whichever of the two goes first.
   assign b_fire = m_axi_bvalid && bready_q;
   assign rec_retire = rec_active_q && (rec_drop_q ? cur_done :
       (bursts_all && !awvalid_q && b_count_q + BurstIdxW'(b_fire) == aw_burst_q));
@@ -251,11 +253,11 @@ module pxt_result_writer
       w_idx_q     <= '0;
       rec_error_q <= 1'b0;
     end else begin
+      // Release the words of a burst with its address, not at the handshake,
+      // because a subordinate may hold AWREADY low until it sees WVALID
       if (aw_load) begin
         aw_burst_q <= aw_burst_q + 1'b1;
-      end
-      if (aw_fire) begin
-        w_limit_q <= w_limit_q + WordIdxW'(awlen_q) + 1'b1;
+        w_limit_q  <= w_limit_q + WordIdxW'(burst_len) + 1'b1;
       end
       if (w_read) begin
         w_idx_q <= w_idx_q + 1'b1;

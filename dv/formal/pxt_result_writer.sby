@@ -1,4 +1,4 @@
-# pxt_result_writer head publication and record order, staging RAM replaced by free read data
+# pxt_result_writer head publication, record order and write burst order, staging RAM replaced by free read data
 [tasks]
 prove
 cover
@@ -15,8 +15,8 @@ smtbmc yices
 [script]
 read_slang pxt_pkg.sv pxt_ram_1r1w_free.sv pxt_fifo.sv pxt_result_writer.sv pxt_formal_reset.sv pxt_result_writer_prop.sv --top pxt_result_writer
 prep -top pxt_result_writer
-# Drop the data outputs, so that only the control is left to prove
-delete -port pxt_result_writer/m_axi_wdata pxt_result_writer/m_axi_awaddr
+# Drop the data output, so that only the control and the burst offsets are left to prove
+delete -port pxt_result_writer/m_axi_wdata
 opt_clean
 
 [files]

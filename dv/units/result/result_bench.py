@@ -127,18 +127,26 @@ class EventModel:
 
 
 class AxiMemory:
-    """AXI4 write subordinate with random ready, random B latency and injected errors."""
+    """AXI4 write subordinate with random ready, random B latency and injected errors.
+
+    Data may arrive before, with or after its address. With aw_after_w set,
+    awready stays low until wvalid has been high for the burst on the
+    address channel, as a subordinate may do."""
 
     def __init__(self, rng, p_aw=1.0, p_w=1.0, b_latency=(0, 0)):
         self.rng = rng
         self.p_aw, self.p_w, self.b_latency = p_aw, p_w, b_latency
+        self.aw_after_w = False
         self.mem = {}
         self.fail = {}  # AW serial -> response
         self.reset()
 
     def reset(self):
         self.aw = deque()  # (addr, len, resp) awaiting data
-        self.beat = 0
+        self.w = deque()  # beats of whole bursts awaiting their address
+        self.beats = []  # beats of the burst under way
+        self.w_seen = 0  # bursts whose data has shown wvalid
+        self.ahead = 0  # beats taken before their address
         self.b = deque()  # (cycle due, resp)
         self.aw_serial = 0
         self.b_out = None
@@ -365,8 +373,18 @@ class ResultBench:
         self.state_drop_expect = self.events.state_dropped - self.state_drops_seen - state_dropped
         self.state_drops_seen += state_dropped
 
+        # Burst numbers on the two channels: accepted addresses, whole bursts of data
+        w_burst = axi.aw_serial - len(axi.aw) + len(axi.w)
+        if wvalid:
+            # The writer offers the data of a burst only once its address is valid
+            assert w_burst < axi.aw_serial + awvalid, \
+                f"cycle {cyc}: data of burst {w_burst} before its address"
+            axi.w_seen = max(axi.w_seen, w_burst + 1)
+
         # AXI address
         axi.awready = int(self.rng.random() < axi.p_aw)
+        if axi.aw_after_w and axi.w_seen <= axi.aw_serial:
+            axi.awready = 0
         dut.awready.value = axi.awready
         if awvalid and axi.awready:
             addr, alen = int(dut.awaddr.value), int(dut.awlen.value)
@@ -378,23 +396,29 @@ class ResultBench:
             axi.aw_serial += 1
             axi.aw.append((addr, alen, resp))
 
-        # AXI data, written only for bursts that answer OKAY
+        # AXI data, paired with addresses in order
         axi.wready = int(self.rng.random() < axi.p_w)
         dut.wready.value = axi.wready
         if wvalid and axi.wready:
-            assert axi.aw, f"cycle {cyc}: W beat with no address"
-            addr, alen, resp = axi.aw[0]
-            last = int(dut.wlast.value)
-            assert last == (axi.beat == alen), f"cycle {cyc}: wlast {last} on beat {axi.beat}"
+            if len(axi.aw) <= len(axi.w):
+                axi.ahead += 1
+            axi.beats.append(int(dut.wdata.value))
+            assert len(axi.beats) <= BURST_BEATS, f"cycle {cyc}: burst of over 16 beats"
+            if int(dut.wlast.value):
+                axi.w.append(axi.beats)
+                axi.beats = []
+
+        # Whole bursts with their address: written only when they answer OKAY
+        while axi.aw and axi.w:
+            addr, alen, resp = axi.aw.popleft()
+            beats = axi.w.popleft()
+            assert len(beats) == alen + 1, \
+                f"cycle {cyc}: wlast on beat {len(beats) - 1} of a burst with awlen {alen}"
             if resp == RESP_OKAY:
-                axi.mem[addr + 8 * axi.beat] = int(dut.wdata.value)
-            if last:
-                axi.aw.popleft()
-                axi.beat = 0
-                lo, hi = axi.b_latency
-                axi.b.append((cyc + 1 + self.rng.randint(lo, hi), resp))
-            else:
-                axi.beat += 1
+                for k, word in enumerate(beats):
+                    axi.mem[addr + 8 * k] = word
+            lo, hi = axi.b_latency
+            axi.b.append((cyc + 1 + self.rng.randint(lo, hi), resp))
 
         # AXI response, in order, each after its own latency
         if axi.b_out is None and axi.b and axi.b[0][0] <= cyc:
@@ -466,7 +490,8 @@ class ResultBench:
         for _ in range(limit):
             await self.step()
             if (not self.rec_queue and self.rec_word is None and not self.in_flight
-                    and not self.axi.aw and not self.axi.b and self.axi.b_out is None
+                    and not self.axi.aw and not self.axi.w and not self.axi.beats
+                    and not self.axi.b and self.axi.b_out is None
                     and not self.events.queue and not self.events.order
                     and not self.track_events and not self.err_events
                     and self.drop_pulse_expect == 0 and not self.raised_before

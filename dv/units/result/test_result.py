@@ -115,6 +115,25 @@ async def test_backpressure(dut):
 
 
 @cocotb.test()
+async def test_address_after_data(dut):
+    """A subordinate that holds awready low until it sees wvalid: every record written."""
+    bench = ResultBench(dut, 18)
+    bench.slots = 8
+    bench.host_follow = True
+    bench.axi.aw_after_w = True
+    bench.axi.p_aw, bench.axi.p_w, bench.axi.b_latency = 0.5, 0.6, (0, 10)
+    await bench.start()
+    frames = Frames(bench.rng)
+    counts = [1, 64, 5, 14] + [bench.rng.randint(1, 64) for _ in range(4)]
+    records(bench, frames, counts)
+    await bench.run_until_idle()
+    assert len(bench.published) == len(counts), f"{len(bench.published)} records published"
+    dut._log.info("%d beats taken ahead of their address in %d cycles",
+                  bench.axi.ahead, bench.cycle_no)
+    assert bench.axi.ahead > 0, "no beat went ahead of its address"
+
+
+@cocotb.test()
 async def test_throughput(dut):
     """With a free bus, a full record streams in without a stall and records overlap."""
     bench = ResultBench(dut, 15)

@@ -99,8 +99,9 @@ bursts of 16 beats and one of six. A slot is 2 KiB aligned and a record is
 at most 1,584 bytes, so no burst crosses a 4 KiB boundary and the bytes of a
 slot past its record are never written. The address of a burst is
 issued once all of its words are staged, so the writes of a record overlap its
-arrival. The data of a burst is issued only in the cycles after its address
-handshake, never in the same cycle and never ahead of it. Any number of
+arrival. The data of a burst is offered once its address is valid, so it can
+go before, with or after the address handshake, and ``wvalid`` never waits
+for ``awready``. Any number of
 bursts of one record may be outstanding. ``m_axi_bready`` is high whenever
 the unit is out of reset.
 

@@ -190,7 +190,8 @@ compares with and every testcase. The rows are these:
        search, corner sizes 0 to 64, forbidden entries, and the cycle bound
    * - ``result``
      - Record addresses, ring wrap, ring full, write errors with slot reuse,
-       AXI backpressure, a held result stream with merges and drops, reset in
+       AXI backpressure, a memory that holds ``awready`` until it sees
+       ``wvalid``, a held result stream with merges and drops, reset in
        mid-burst
    * - ``result.review``
      - Record outcome in the cycle after the last response, errors on the
@@ -1232,7 +1233,7 @@ reads disagree and the proof fails on a trace that cannot happen.
    * - ``pxt_result_writer_prove``
      - Full geometry, staging read data free
      - smtbmc (yices), k-induction of depth 12
-     - Full proof, passed in 5.3 s
+     - Full proof, passed in 3.7 s
    * - ``pxt_cal_fetch_prove``
      - Full geometry, row reader cut, buffer read data free
      - abc pdr
@@ -1325,6 +1326,11 @@ register.
        the head moves. Records finish in the order of their first words,
        each with exactly one outcome (an event or a discard), and a
        frame-done or error event carries the frame number of its own record.
+       Burst k of a record has offset 128k in its slot and 16 beats, the
+       last burst the rest of the record. The beats of each burst follow in
+       order with ``m_axi_wlast`` on the last, before, with or after the
+       address handshake, but never before the address is valid, and a
+       record finishes only after all its beats.
    * - ``pxt_cal_fetch``
      - Every burst has at most 16 beats and ends within the 4 KB page it
        starts in. At most eight bursts are outstanding, counted from the
@@ -1390,7 +1396,7 @@ register.
        k-induction of depth 8.
 
 The result writer proof also asserts, and proves, lemmas on the internal
-state of the staging buffers and burst counters, because plain k-induction
+state of the staging buffers, the burst counters and the write data FIFO, because plain k-induction
 needs them. The calibration fetch (address alignment, the descriptor count
 and the count of open bursts), the event queue (the place of the followed
 event), the fitter (the output queue and the followed frame) and the solver
@@ -1404,8 +1410,8 @@ The environment is restricted by these assumptions:
   releases a bank once and only after it is complete, and no reader asks
   for a bank that it has released or releases in the same cycle.
 * Result writer: a record of at most 196 words, a fixed ``RING_SLOTS`` of 2
-  or more, and a write response only for a burst whose address was
-  accepted. The last rule is looser than AXI, which also waits for the data.
+  or more, and a write response only for a burst whose address and last
+  beat were both accepted, as AXI requires.
 * Calibration fetch: a window of 16 to 512 by 8 to 128 pixels, and map
   bases, stride and list base that are multiples of 8 (the register rules).
   Read beats may arrive in any cycle, also when no burst owes one. The row

@@ -101,9 +101,9 @@ slot past its record are never written. The address of a burst is
 issued once all of its words are staged, so the writes of a record overlap its
 arrival. The data of a burst is offered once its address is valid, so it can
 go before, with or after the address handshake, and ``wvalid`` never waits
-for ``awready``. Any number of
-bursts of one record may be outstanding. ``m_axi_bready`` is high whenever
-the unit is out of reset.
+for ``awready``. Any number of bursts of one record may be outstanding.
+``m_axi_bready`` rises in the fourth cycle after reset and stays high (see
+:doc:`interface`, Reset).
 
 When the last response of the record has returned, the writer finishes it:
 

@@ -156,7 +156,7 @@ async def ring_moved_with_frames_in_flight(dut):
     tb.checker.expect(len(tb.memory.bursts) > first_owed, tb.cycle, "no record written after the refused ring writes")
     late = [burst for burst in tb.memory.bursts if burst.cycle >= seen_at]
     tb.checker.expect(not late, tb.cycle, f"{len(late)} write bursts issued after the busy bit read clear")
-    tb.checker.expect(not tb.memory.responses and not tb.memory.pending_data, tb.cycle,
+    tb.checker.expect(not tb.memory.responses and not tb.memory.data_outstanding(), tb.cycle,
                       "write responses or data outstanding after the busy bit read clear")
     await tb.wait_cycles(3000)
     after = await record_counts(tb)

@@ -26,19 +26,30 @@ class Burst:
 class AxiMemory:
     """Byte-addressed sparse memory with random channel timing.
 
-    Write responses come back in order after a random latency. A response
-    other than OKAY can be set per address range or per burst index; such a
-    burst leaves memory untouched. Reads are answered from memory, in order,
-    after read_latency cycles, with a response per word from read_errors, and
-    every read is logged as unexpected while reads_expected is False."""
+    Write data may come before, with or after its address. Beats that come
+    ahead are kept and paired with the next addresses in order. Write
+    responses come back in order after a random latency, counted from the
+    later of the address and the last beat. A response other than OKAY can
+    be set per address range or per burst index; such a burst leaves memory
+    untouched. Reads are answered from memory, in order, after read_latency
+    cycles, with a response per word from read_errors, and every read is
+    logged as unexpected while reads_expected is False.
+
+    awready_waits_for_w is the share of bursts whose address is held until
+    wvalid of that burst was seen high in an earlier cycle (1.0 every burst).
+    With wready_waits_for_aw, wready is raised only behind an accepted
+    address, as the old subordinate did."""
 
     def __init__(self, dut, seed, checker, awready_probability=1.0, wready_probability=1.0,
-                 b_latency=(0, 0)):
+                 b_latency=(0, 0), awready_waits_for_w=0.0, wready_waits_for_aw=False):
         self.rng = random.Random(seed)
         self.checker = checker
         self.awready_probability = awready_probability
         self.wready_probability = wready_probability
         self.b_latency = b_latency
+        self.awready_waits_for_w = awready_waits_for_w
+        self.wready_waits_for_aw = wready_waits_for_aw
+        self.waiting_bursts = []
         self.error_ranges = []
         self.error_bursts = {}
         self.fail_next = deque()
@@ -66,6 +77,12 @@ class AxiMemory:
 
     def reset_state(self):
         self.pending_data = deque()
+        self.early = deque()
+        self.early_open = False
+        self.w_bursts_done = 0
+        self.w_bursts_seen = 0
+        self.aw_accepted = 0
+        self.aw_wait_drawn = None
         self.responses = deque()
         self.reads = deque()
         self.aw_held = None
@@ -135,10 +152,7 @@ class AxiMemory:
                 check.expect(fields == self.aw_held, cycle, f"AW changed while waiting: {self.aw_held} -> {fields}")
             self.check_aw(cycle, fields)
             if self.awready:
-                burst = Burst(len(self.bursts), fields, cycle)
-                burst.resp = self.response_for(burst)
-                self.bursts.append(burst)
-                self.pending_data.append(burst)
+                self.take_address(cycle, fields)
                 self.aw_held = None
             else:
                 self.aw_held = fields
@@ -151,9 +165,8 @@ class AxiMemory:
             beat = (port["wdata"].get(), port["wstrb"].get(), port["wlast"].get())
             if self.w_held is not None:
                 check.expect(beat == self.w_held, cycle, f"W changed while waiting: {self.w_held} -> {beat}")
-            if not self.pending_data and not awvalid:
-                check.error(cycle, "wvalid ahead of its write address")
-            if self.pending_data and self.wready:
+            self.w_bursts_seen = max(self.w_bursts_seen, self.w_bursts_done + 1)
+            if self.wready:
                 self.take_beat(cycle, beat)
                 self.w_held = None
             else:
@@ -226,8 +239,54 @@ class AxiMemory:
         end = addr + 8 * (fields["arlen"] + 1) - 1
         check.expect(addr >> 7 == end >> 7, cycle, f"read burst at {addr:#x}, {fields['arlen'] + 1} beats, crosses 128 bytes")
 
+    # Write pairing
+    def take_address(self, cycle, fields):
+        burst = Burst(len(self.bursts), fields, cycle)
+        burst.resp = self.response_for(burst)
+        self.bursts.append(burst)
+        self.aw_accepted += 1
+        self.aw_wait_drawn = None
+        if not self.early:
+            self.pending_data.append(burst)
+            return
+        beats = self.early.popleft()
+        whole = bool(self.early) or not self.early_open
+        if not self.early:
+            self.early_open = False
+        for beat_cycle, beat in beats:
+            if burst.beats > burst.len:
+                self.checker.error(beat_cycle, f"beat {burst.beats} ahead of burst len {burst.len + 1} at {burst.addr:#x}")
+                break
+            self.write_beat(beat_cycle, burst, beat)
+        if burst.beats > burst.len:
+            self.respond(cycle, burst)
+        elif whole:
+            self.checker.error(cycle, f"{len(beats)} beats ahead of burst len {burst.len + 1} at {burst.addr:#x}")
+            self.respond(cycle, burst)
+        else:
+            self.pending_data.append(burst)
+
     def take_beat(self, cycle, beat):
-        burst = self.pending_data[0]
+        last = beat[2]
+        if self.pending_data:
+            burst = self.pending_data[0]
+            self.write_beat(cycle, burst, beat)
+            if burst.beats > burst.len:
+                self.pending_data.popleft()
+                self.respond(cycle, burst)
+        else:
+            if not self.early_open:
+                self.early.append([])
+                self.early_open = True
+            self.early[-1].append((cycle, beat))
+            self.checker.expect(last or len(self.early[-1]) < 16, cycle,
+                                f"{len(self.early[-1])} beats ahead of their address without wlast")
+            if last:
+                self.early_open = False
+        if last:
+            self.w_bursts_done += 1
+
+    def write_beat(self, cycle, burst, beat):
         data, strobe, last = beat
         addr = burst.addr + 8 * burst.beats
         self.checker.expect(strobe == 0xFF, cycle, f"wstrb {strobe:#x} at {addr:#x}")
@@ -240,16 +299,30 @@ class AxiMemory:
             self.write_word(addr, data, strobe)
         self.writes.append((cycle, addr, burst.index))
         burst.beats += 1
-        if final or burst.beats > burst.len:
-            self.pending_data.popleft()
-            latency = self.rng.randint(*self.b_latency)
-            self.responses.append((cycle + 1 + latency, burst.fields["awid"], burst.resp))
+
+    def respond(self, cycle, burst):
+        """Queue the response of a burst whose address and last beat are both in."""
+        latency = self.rng.randint(*self.b_latency)
+        self.responses.append((cycle + 1 + latency, burst.fields["awid"], burst.resp))
+
+    def data_outstanding(self):
+        return bool(self.pending_data or self.early)
+
+    def address_ready(self):
+        """awready for the next cycle: the draw, held while the burst waits for its data."""
+        if self.aw_wait_drawn is None:
+            self.aw_wait_drawn = self.rng.random() < self.awready_waits_for_w
+            self.waiting_bursts.append(self.aw_wait_drawn)
+        if self.aw_wait_drawn and self.w_bursts_seen <= self.aw_accepted:
+            return 0
+        return int(self.rng.random() < self.awready_probability)
 
     def drive(self, cycle):
         port = self.port
-        self.awready = int(self.rng.random() < self.awready_probability)
-        # Take write data only behind an accepted address
-        self.wready = int(bool(self.pending_data) and self.rng.random() < self.wready_probability)
+        self.awready = self.address_ready()
+        self.wready = int(self.rng.random() < self.wready_probability)
+        if self.wready_waits_for_aw and not self.pending_data:
+            self.wready = 0
         port["awready"].set(self.awready)
         port["wready"].set(self.wready)
         if not self.bvalid and self.responses and self.responses[0][0] <= cycle:

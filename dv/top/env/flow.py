@@ -18,14 +18,15 @@ from .tb import PxtTb
 
 async def bring_up(dut, seed, width, height, ions, ring_slots=64, poll_cycles=64, auto_free=True,
                    watchdog_cycles=200_000, extra=(), mode=0, species=1, sizes=None, templates=None,
-                   fit_iters=1, **options):
+                   fit_iters=1, ring_base=0x1000_0000, **options):
     """Clock, reset, ID check, configuration with templates and a running host."""
     tb = PxtTb(dut, seed, watchdog_cycles=watchdog_cycles, **options)
     dut._log.info("seed %d", seed)
     await tb.start()
     ident = await tb.read_ok(REGS.ID)
     tb.checker.expect(ident == REGS.ID_VALUE, tb.cycle, f"ID {ident}, expected {REGS.ID_VALUE:#x}")
-    await tb.configure(width, height, ions, mode=mode, ring_slots=ring_slots, cal_offset=SCENE_SETUP["cal_offset"],
+    await tb.configure(width, height, ions, mode=mode, ring_base=ring_base, ring_slots=ring_slots,
+                       cal_offset=SCENE_SETUP["cal_offset"],
                        extra=SCENE_REGISTERS + tuple(extra), species=species, sizes=sizes, templates=templates,
                        fit_iters=fit_iters)
     host = RingHost(tb, poll_cycles=poll_cycles, auto_free=auto_free)

@@ -82,7 +82,7 @@ class AxiMemory:
         self.w_bursts_done = 0
         self.w_bursts_seen = 0
         self.aw_accepted = 0
-        self.aw_wait_drawn = None
+        self.aw_draw = None
         self.responses = deque()
         self.reads = deque()
         self.aw_held = None
@@ -245,7 +245,8 @@ class AxiMemory:
         burst.resp = self.response_for(burst)
         self.bursts.append(burst)
         self.aw_accepted += 1
-        self.aw_wait_drawn = None
+        self.waiting_bursts.append(self.address_waits())
+        self.aw_draw = None
         if not self.early:
             self.pending_data.append(burst)
             return
@@ -308,12 +309,17 @@ class AxiMemory:
     def data_outstanding(self):
         return bool(self.pending_data or self.early)
 
+    def address_waits(self):
+        """Whether the next address waits for its data. The draw is made once
+        a burst and compared with the share in force, so that a test can set
+        the share after bring-up."""
+        if self.aw_draw is None:
+            self.aw_draw = self.rng.random()
+        return self.aw_draw < self.awready_waits_for_w
+
     def address_ready(self):
-        """awready for the next cycle: the draw, held while the burst waits for its data."""
-        if self.aw_wait_drawn is None:
-            self.aw_wait_drawn = self.rng.random() < self.awready_waits_for_w
-            self.waiting_bursts.append(self.aw_wait_drawn)
-        if self.aw_wait_drawn and self.w_bursts_seen <= self.aw_accepted:
+        """awready for the next cycle, held low while the address waits for its data."""
+        if self.address_waits() and self.w_bursts_seen <= self.aw_accepted:
             return 0
         return int(self.rng.random() < self.awready_probability)
 

@@ -22,6 +22,14 @@ a tests list, or ``ID::testcase`` for one testcase.
        0.2880 rad, because ``theta`` had drifted 0.011 rad from the true
        turn by frame 5 and frame 6 took that correction. The scene at that
        seed, not the block, misses the plan.
+   * - ``top.axi_order``
+     - Fails on the current result writer, which offers no write data
+       before the address handshake of its burst. A subordinate that holds
+       ``awready`` low until it has seen ``wvalid`` of the burst, as AXI4
+       allows, then waits for ever. ``awvalid`` stays high, ``wvalid``
+       stays low, ``RING_HEAD`` stays 0 and ``STATUS.RING_BUSY`` stays 1,
+       and both testcases end on their hang check 30,000 cycles after the
+       last record was due.
 
 .. list-table:: Checks not run or not finished
    :header-rows: 1

@@ -28,8 +28,8 @@ a tests list, or ``ID::testcase`` for one testcase.
        ``awready`` low until it has seen ``wvalid`` of the burst, as AXI4
        allows, then waits for ever. ``awvalid`` stays high, ``wvalid``
        stays low, ``RING_HEAD`` stays 0 and ``STATUS.RING_BUSY`` stays 1,
-       and both testcases end on their hang check 30,000 cycles after the
-       last record was due.
+       and both testcases end on their hang check, which allows 30,000
+       cycles beyond the time the frames take to send.
 
 .. list-table:: Checks not run or not finished
    :header-rows: 1

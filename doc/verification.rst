@@ -32,6 +32,15 @@ these frame invariants:
 * a state report only for the last complete frame
 * record words that the discriminator changes only in their state bits
 
+The AXI4 write checker (``pxt_axi_chk``) follows the write dependencies of
+AXI4, not an order of its own. Write data may come before, with or after
+its address, and the checker pairs data bursts with addresses in the order
+of each. It requires ``wlast`` exactly on the last beat of each burst, at
+most 16 beats of data ahead of an address, and a response only in a cycle
+after both the address and the last beat of its burst. The specification
+sets no bound on how far the data may run ahead of the addresses, so the
+checker sets none (it holds up to 63 unpaired bursts).
+
 For rotating mode they
 carry the lock rule (``pxt_track_rotate_chk``): a loss exactly on the
 ``ROT_COAST``-th rejected frame in a row, at most one outcome a frame, one
@@ -353,13 +362,15 @@ Top-level tests
 
 Top-level tests drive ``pxt_top`` with a camera model that honours
 ``tready`` and inserts random gaps, an AXI memory with random ready, random
-response latency and error injection, an APB driver that takes every address
+response latency and error injection that takes write data before, with or
+after its address and can hold a write address until it has seen the data
+of its burst, an APB driver that takes every address
 from ``include/pxt_regs.h`` and a result-stream sink with random and long
 backpressure. Records are read from the memory as ``RING_HEAD`` advances and
 compared word for word with the model, state bits included, and every
 state report series must equal the model's and leave whole, ahead of its
 frame-done event. Windows are 64x16 to 128x32 with 2 to 8 ions, except in
-the measurement rows and ``top.trace``. The module README in ``dv/top``
+the measurement rows, ``top.trace`` and ``top.axi_order``. The module README in ``dv/top``
 lists every testcase. Rows marked long run under ``make test-long`` only,
 and ``make test`` runs some of their testcases in rows of their own (see
 `Running the tests`_).
@@ -389,6 +400,10 @@ and ``make test`` runs some of their testcases in rows of their own (see
      - Ring full then freed, write errors (SLVERR and DECERR) with slot reuse
    * - ``top.events``
      - Result stream held throughout and in long random holds
+   * - ``top.axi_order``
+     - A subordinate that takes each write address only after it has seen
+       ``wvalid`` of the burst, on every burst of one record and on about
+       half the bursts of eight records
    * - ``top.tracking``
      - A dark ion that coasts while its neighbour stays, and one that is lost
        past the coast limit of its species

@@ -37,9 +37,10 @@ AXI4, not an order of its own. Write data may come before, with or after
 its address, and the checker pairs data bursts with addresses in the order
 of each. It requires ``wlast`` exactly on the last beat of each burst, at
 most 16 beats of data ahead of an address, and a response only in a cycle
-after both the address and the last beat of its burst. The specification
-sets no bound on how far the data may run ahead of the addresses, so the
-checker sets none (it holds up to 63 unpaired bursts).
+after both the address and the last beat of its burst. Bound to the result
+writer, it also holds the writer to its own order: data only of a burst
+whose address is valid or accepted (``a_w_address_valid``). It holds up to
+63 unpaired bursts.
 
 For rotating mode they
 carry the lock rule (``pxt_track_rotate_chk``): a loss exactly on the

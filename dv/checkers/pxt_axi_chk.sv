@@ -7,7 +7,9 @@ module pxt_axi_chk #(
     parameter int unsigned MaxBeats  = 16,
     parameter int unsigned BeatBytes = 8,
     // Bursts waiting to be paired, a power of two so that the pointers wrap
-    parameter int unsigned Depth     = 64
+    parameter int unsigned Depth     = 64,
+    // The result writer's own order: data only once its address is valid
+    parameter bit          DataWithAddress = 1'b0
 ) (
     input logic             clk,
     // Assertions disable on rst_n and the bookkeeping resets on it
@@ -152,6 +154,12 @@ module pxt_axi_chk #(
   a_b_after_aw_w :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> b_owed != 0)
   else $error("pxt_axi_chk %m: B before the address and the last beat of its burst (subordinate)");
+
+  // Data of a burst only while its address is valid or owed data
+  a_w_address_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      DataWithAddress && wvalid |-> aw_count != 0 || (awvalid && early_count == 0))
+  else $error("pxt_axi_chk %m: write data offered before the address of its burst is valid");
 
   // Checker capacity
   a_book_room :

@@ -42,7 +42,9 @@ bind pxt_result pxt_result_chk u_pxt_result_chk (
     .event_drain_idx             (u_events.drain_idx)
 );
 
-bind pxt_result pxt_axi_chk u_pxt_axi_chk (
+bind pxt_result pxt_axi_chk #(
+    .DataWithAddress(1'b1)
+) u_pxt_axi_chk (
     .clk    (clk),
     .rst_n  (rst_n),
     .awvalid(m_axi_awvalid),

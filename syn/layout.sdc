@@ -31,6 +31,9 @@ foreach pin [all_registers -async_pins] {
   }
 }
 puts "reset synchronizer pins left untimed from rst_n: [llength $reset_sync_pins]"
+if {[llength $reset_sync_pins] != 0 && [llength $reset_sync_pins] != 2} {
+  error "[llength $reset_sync_pins] reset pins match the synchronizer, which has two"
+}
 if {[llength $reset_sync_pins] > 0} {
   set_false_path -from [get_ports rst_n] -to $reset_sync_pins
 }

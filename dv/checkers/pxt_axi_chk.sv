@@ -201,7 +201,8 @@ module pxt_axi_chk #(
 
       aw_count <= aw_count + 32'(aw_fire && !aw_takes_early) - 32'(w_end && w_len_known);
       early_count <= early_count + 32'(w_end && !w_len_known) - 32'(aw_takes_early);
-      b_owed <= b_owed + 32'(aw_takes_early) + 32'(w_end && w_len_known) - 32'(b_fire);
+      // Stop at zero, so that a response with none owed does not blind the checks after it
+      b_owed <= b_owed + 32'(aw_takes_early) + 32'(w_end && w_len_known) - 32'(b_fire && b_owed != 0);
     end
   end
 

@@ -141,9 +141,31 @@ async def reset_mid_record(dut):
     await tb.wait_cycles(3)
     tb.log.info("cycle %d: burst %d in flight, %d responses due", tb.cycle, len(tb.memory.bursts),
                 len(tb.memory.responses))
-    tb.checker.expect(tb.memory.pending_data or tb.memory.responses, tb.cycle,
+    tb.checker.expect(tb.memory.data_outstanding() or tb.memory.responses, tb.cycle,
                       "no burst in flight at the reset, the test missed its point")
     await reset_then_access(tb, host, images[2])
+    await finish_after_reset(tb, host, images[3:])
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def reset_with_data_ahead_of_address(dut):
+    """Reset while write data was taken ahead of its address, which the memory drops with the block"""
+    seed = seed_from_env(305)
+    tb, host = await bring_up(dut, seed, WIDTH, HEIGHT, IONS, wready=0.5)
+    tb.memory.awready_waits_for_w = 1.0
+    images = chain_frames(IONS, 6, WIDTH, HEIGHT, seed)
+    tb.camera.send(frame_beats(images[0]))
+    await drain(tb, host)
+
+    # Reset once the memory holds beats of a burst whose address it has not taken
+    tb.camera.send(frame_beats(images[1]))
+    start = tb.cycle
+    while not tb.memory.early and tb.cycle - start < 20 * WIDTH * HEIGHT:
+        await tb.wait_cycles(1)
+    tb.log.info("cycle %d: %d bursts with data ahead of their address", tb.cycle, len(tb.memory.early))
+    tb.checker.expect(bool(tb.memory.early), tb.cycle, "no write data ahead of its address, the test missed its point")
+    await reset_then_access(tb, host, images[2])
+    tb.memory.awready_waits_for_w = 0.5
     await finish_after_reset(tb, host, images[3:])
 
 

@@ -38,7 +38,7 @@ class AxiMemory:
     awready_waits_for_w is the share of bursts whose address is held until
     wvalid of that burst was seen high in an earlier cycle (1.0 every burst).
     With wready_waits_for_aw, wready is raised only behind an accepted
-    address, as the old subordinate did."""
+    address, as a subordinate does that takes data only behind an address."""
 
     def __init__(self, dut, seed, checker, awready_probability=1.0, wready_probability=1.0,
                  b_latency=(0, 0), awready_waits_for_w=0.0, wready_waits_for_aw=False):

@@ -435,12 +435,12 @@ A row of ``WIDTH`` pixels at one pixel per clock gives the fetch about
 rows, without holding ``tready`` after row 0 of the first frame, when the
 memory returns one beat per cycle and the first beat of each burst within 150
 cycles of its address. No test measures this bound. The slow-memory test of
-``make test-top.cal`` lets each burst start 120 to 150 cycles after its
-address and answers the bursts in order, one beat per cycle, so a burst
-queued behind others starts later than that. A memory that starts every
-burst 150 cycles after its address does not meet the bound, because its
-queued bursts start up to 255 cycles after their addresses, and with some
-windows ``tready`` then falls for a cycle at the first pixel of a row. A row
+``make test-top.cal`` readies each burst 120 to 150 cycles after its address
+and answers the bursts in order, one beat per cycle, so a burst queued
+behind others starts later. A memory that readies every burst 150 cycles
+after its address does not meet the bound either, because its queued
+bursts then start up to 255 cycles after their addresses, and with some
+windows ``tready`` falls for a cycle at the first pixel of a row. A row
 with many list entries needs one cycle per entry, entries above the window
 cost one cycle each before row 0 of every frame, and narrow windows leave less
 time per row, so they hold ``tready`` at lower latencies.

@@ -204,7 +204,9 @@ processed, a record being written (its bursts are abandoned, so the host must
 not rely on a slot that was not published), queued events and an APB
 transfer in progress (it ends without ``pready``, and the bus master must
 restart it). Every register returns to its reset value, which clears the
-track table, the head and tail pointers and all counters.
+track table, the head and tail pointers and all counters. As AXI4 requires,
+the memory behind ``m_axi`` is reset with the block, because a reset can
+leave reads outstanding and write data taken ahead of its address.
 
 Inside the block the reset is released on the second rising clock edge after
 ``rst_n`` rises. Counting cycle ``k`` as the cycle that ends at the k-th

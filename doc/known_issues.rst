@@ -374,7 +374,7 @@ a tests list, or ``ID::testcase`` for one testcase.
        it on until every ion is lit again in frame 16. It passes at the
        default seed and at the other seeds run (see :doc:`verification`,
        Top-level tests). On the model alone (``run_on_model`` of the
-       rotating-mode test helpers) the scene passes 0.02 rad at 2 of the 60
+       rotating-mode test helpers) ``theta`` exceeds 0.02 rad at 2 of the 60
        scene seeds 100 to 159, reaching 0.0399 rad at most.
    * - Residuals after the centre move of the commit scene
      - ``top.rotate::step_and_centre_commits`` requires every residual

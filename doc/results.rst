@@ -100,10 +100,11 @@ at most 1,584 bytes, so no burst crosses a 4 KiB boundary and the bytes of a
 slot past its record are never written. The address of a burst is
 issued once all of its words are staged, so the writes of a record overlap its
 arrival. The data of a burst is offered once its address is valid, so it can
-go before, with or after the address handshake, and ``wvalid`` never waits
-for ``awready``. Any number of bursts of one record may be outstanding.
-``m_axi_bready`` rises in the fourth cycle after reset and stays high (see
-:doc:`interface`, Reset).
+go before, with or after the address handshake, and never waits for that
+handshake. The address of the next burst, and so its data, follows the
+handshake of the one before. Any number of bursts of one record may be
+outstanding. ``m_axi_bready`` stays high from the cycle given in
+:doc:`interface`, Reset.
 
 When the last response of the record has returned, the writer finishes it:
 

@@ -177,8 +177,7 @@ the design of rotating mode.
        near the 20,000-cycle limit.
      - medium
      - Measured on the densest chain that the detector resolves (5 widths,
-       two neighbours an ion): 10,120 cycles (10,114 before the two
-       rotation words) with four position and two width rounds (``make
+       two neighbours an ion): 10,114 cycles with four position and two width rounds (``make
        test-top.measure``). The six-neighbour case is not
        reached at the top level (:doc:`known_issues`).
      - ``top.measure::latency_32_ions_dense``, ``fit.review::test_cycle_formula``

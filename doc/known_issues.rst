@@ -35,7 +35,7 @@ a tests list, or ``ID::testcase`` for one testcase.
        fitter and stopped in global placement after about 39 minutes, with
        the machine short of memory (placement held 7.5 GB beside other runs).
        It was not tried again on the 1,008,413-cell netlist of release 1.1,
-       the 1,070,165-cell netlist of release 1.2 or the 1,146,044-cell
+       the 1,070,165-cell netlist of release 1.2 or the 1,128,727-cell
        netlist of this release. All 12 units are
        routed one by one from the same configuration and constraints
        instead (see :doc:`synthesis`, Layout), which is allowed past 40,000
@@ -46,19 +46,19 @@ a tests list, or ``ID::testcase`` for one testcase.
        two width rounds on every ion). All four rows passed:
        ``gate.top.reset``, ``gate.top.linear``, ``gate.top.2d`` and
        ``gate.top.rotate``.
-   * - Layout of ``pxt_frame_store`` and ``pxt_assign`` on this release
-     - Neither was laid out again, because their ports and their own files
-       have not changed since release 1.1. Their layout figures and routed
-       equivalence checks are those of release 1.1 (see :doc:`synthesis`,
-       Layout). Every other unit was laid out on the final RTL.
+   * - Coverage of the final RTL
+     - ``make coverage`` last ran before the result writer's write-order
+       mend, the AXI checker's rewrite and the tests ``top.axi_order`` and
+       ``top.reset::reset_with_data_ahead_of_address``. Its figures in the
+       README and the Verification chapter are those of that run.
    * - Long top-level rows outside CI
      - ``make test`` leaves out the eight rows marked ``long`` so that CI
        ends within its hour, and runs a few of their testcases in rows of
        their own (see :doc:`verification`, Running the tests).
        ``top.clean_random``, ``top.measure_dense`` and ``top.state_measure``
        have no testcase in CI. ``make test-long`` passed all 45 testcases
-       of the eight rows on the final RTL in 1,468 s with eight jobs, the
-       longest row ``top.measure`` in 1,464 s.
+       of the eight rows on the final RTL in 392 s with four jobs, the
+       longest row ``top.measure`` in 300 s.
 
 .. list-table:: Missed targets and weaknesses
    :header-rows: 1
@@ -72,17 +72,14 @@ a tests list, or ``ID::testcase`` for one testcase.
        the low byte of a pixel in ``pxt_match_mac`` (release 1.1 gave +68
        ps on the same matcher files, before the frame context grew). The
        layout estimate is +16 ps, and the routed matcher meets setup by
-       +584.6 ps at WC (``make pnr-pxt_matcher``). The product was not
-       split further in the RTL, because the miss was found after the
-       layouts, gate-level runs and ``make check`` of this release, and a
-       change would have needed all of them again.
+       +590.3 ps at WC (``make pnr-pxt_matcher``). The product has not been
+       split further in the RTL.
    * - Dense top-level latency row
      - No 32-ion chain that the detector resolves in full gives every ion six
        neighbours. With the default registers and 2,000 to 5,000 photons, all
        32 ions are resolved only from about 5 widths (6 pixels), where each
        ion has two neighbours, and ``top.measure::latency_32_ions_dense``
-       measures that chain at 10,120 cycles (10,114 before the two rotation
-       words) with four position and two width rounds (``make
+       measures that chain at 10,114 cycles with four position and two width rounds (``make
        test-top.measure``). At 4 widths the detector resolves 20 to 26 ions,
        at 3 widths 10 to 12. The fitter's worst case of 63 neighbours an ion
        is measured on the fitter alone (``make test-fit.review``, 21,690
@@ -143,8 +140,10 @@ a tests list, or ``ID::testcase`` for one testcase.
        multiply units still miss by up to 246 ps, from ``part_q`` to
        ``prod_q`` of ``pxt_fit_mac``. The RTL is left as it is, and the
        fitter's timing is judged on the routed design, which meets setup at
-       WC by 58.5 ps and hold at BC by 7.4 ps (``make pnr-pxt_fitter``, see
-       :doc:`synthesis`, Layout).
+       WC by 113.9 ps and hold at BC by 9.4 ps (``make pnr-pxt_fitter``, see
+       :doc:`synthesis`, Layout). In ``make synth-pxt_top`` the worst
+       ideal-clock path of the whole design is one of these multiply units,
+       at -323 ps.
 
        These attempts were made, each measured with ``make synth-pxt_fitter``
        on the RTL named. Log-depth adders and a separate step shifter took an
@@ -163,6 +162,13 @@ a tests list, or ``ID::testcase`` for one testcase.
        clock, a setting of the synthesis script that ``make synth-pxt_fitter``
        does not use, gave +3 ps with an ideal clock and +301 ps by the
        estimate for 0.3% more area.
+   * - Reset release in the layout report
+     - The report takes the worst recovery and removal slack over every
+       asynchronous reset pin, whatever the path starts at. It does not
+       check that each such pin is reached from ``rst_n``, so an exception
+       that cut the reset off some pins would not show in it. The
+       constraints hold no exception but the one into the reset
+       synchronizer of ``pxt_top``, which refuses any other match.
    * - Stray read beats at the calibration fetch
      - A read beat that arrives while an accepted burst still owes beats
        cannot be told from that burst's data, because every read uses ID 0.

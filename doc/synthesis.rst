@@ -149,44 +149,36 @@ top, ``pxt_top`` included, and results go to ``build/syn/equiv/<top>/``.
 Results
 -------
 
-The spare time is read from the ``clock`` line. Area includes the macros.
-Before the micromotion estimator, ``make synth`` on release 1.1 gave 1,008,413
-cells for ``pxt_top``, 359,309 for ``pxt_fitter`` and 138,367 for
-``pxt_track``. The ``pxt_fitter`` row is that of the final fitter RTL, whose
-multiply units register their operands a cycle ahead (see :doc:`fitter`,
-Solver), with the frame context widened for rotating mode. Its worst
-ideal-clock path lies in a neighbour lane, as :doc:`known_issues` describes.
-The same fitter files with the package without the rotating-mode fields gave
-379,159 cells, 76,384 um² and -252 ps, and before the registered operands the
-fitter had 375,665 cells, 75,798 um² and -226 ps (``make synth-pxt_fitter``).
-
-The ``pxt_top`` row is that of the RTL of this release, rotating mode
-included. Release 1.2 gave 1,070,165 cells, 302,328 um², an ideal-clock
-slack of -292 ps and an estimate of 0 ps (``make synth-pxt_top`` on
-release 1.2). The worst ideal-clock path of
-this release runs inside a neighbour lane of the fitter, from the delay
-line of its exponential unit to a partial product of its model multiply
-unit (47 cells, 19 of them full adders).
+Every top was synthesized on the final RTL of this release with the timed
+reset release. The spare time is read from the ``clock`` line, and area
+includes the macros. The worst ideal-clock path of ``pxt_top`` runs inside
+the fitter's solver, from a partial product to the product register of one
+of its multiply units (75 cells, 32 of them full adders), and that of
+``pxt_fitter`` inside a neighbour lane, as :doc:`known_issues` describes.
+The recovery column is the slack of the reset release at the asynchronous
+reset pins, with the reset net unbuffered, which layout then buffers.
 
 .. list-table:: Slow corner (SS, RVT), 3.0 ns clock
    :header-rows: 1
-   :widths: 16 9 9 8 8 8 9 20 13
+   :widths: 14 8 8 7 7 7 7 8 20 14
 
    * - Top
      - Cells
      - Area (um²)
      - Slack (ps)
      - Estimate (ps)
+     - Recovery (ps)
      - Spare (ps)
      - Status
      - Macros
      - Measured by
    * - ``pxt_top``
-     - 1,146,044
-     - 313,052
-     - -210
+     - 1,128,727
+     - 310,924
+     - -323
      - 2
-     - -
+     - 2,558
+     - 919
      - marginal
      - 32 ``fakeram7_2048x39``, 6 ``fakeram7_256x256``, 55 ``fakeregfile_128x64``, 43 ``fakeregfile_32x46``, 26 ``fakeregfile_64x64``
      - ``make synth-pxt_top``
@@ -195,6 +187,7 @@ unit (47 cells, 19 of them full adders).
      - 762
      - 84
      - 193
+     - 1,938
      - 846
      - met
      - none
@@ -204,6 +197,7 @@ unit (47 cells, 19 of them full adders).
      - 109,922
      - 176
      - 16
+     - 2,016
      - 695
      - met
      - 32 ``fakeram7_2048x39``
@@ -213,15 +207,17 @@ unit (47 cells, 19 of them full adders).
      - 16,980
      - 152
      - 26
+     - 1,938
      - 1,529
      - met
      - 37 ``fakeregfile_128x64``
      - ``make synth-pxt_detector``
    * - ``pxt_track``
-     - 248,037
-     - 36,476
-     - 209
-     - 181
+     - 248,024
+     - 36,467
+     - 53
+     - 235
+     - 1,858
      - 1,866
      - met
      - none
@@ -231,16 +227,18 @@ unit (47 cells, 19 of them full adders).
      - 21,387
      - 338
      - 160
+     - 1,861
      - 1,485
      - met
      - 18 ``fakeregfile_64x64``
      - ``make synth-pxt_assign``
    * - ``pxt_result``
-     - 10,573
-     - 2,668
-     - 157
-     - 73
-     - 690
+     - 10,559
+     - 2,665
+     - 101
+     - 6
+     - 1,861
+     - 688
      - met
      - 4 ``fakeregfile_128x64``
      - ``make synth-pxt_result``
@@ -249,6 +247,7 @@ unit (47 cells, 19 of them full adders).
      - 2,199
      - 585
      - 315
+     - 1,858
      - 912
      - met
      - none
@@ -258,6 +257,7 @@ unit (47 cells, 19 of them full adders).
      - 28,526
      - -114
      - 16
+     - 1,938
      - 1,191
      - marginal
      - 8 ``fakeregfile_64x64``
@@ -267,15 +267,17 @@ unit (47 cells, 19 of them full adders).
      - 76,488
      - -264
      - 2
+     - 1,840
      - -
      - marginal
      - 6 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``, 43 ``fakeregfile_32x46``
      - ``make synth-pxt_fitter``
    * - ``pxt_perm``
-     - 68,669
-     - 9,854
-     - 179
-     - 45
+     - 68,667
+     - 9,856
+     - 76
+     - 5
+     - 1,861
      - 1,375
      - met
      - none
@@ -285,117 +287,92 @@ unit (47 cells, 19 of them full adders).
      - 3,360
      - 268
      - 287
+     - 1,861
      - 1,362
      - met
      - 4 ``fakeregfile_128x64``
      - ``make synth-pxt_cal_fetch``
    * - ``pxt_state``
      - 34,185
-     - 5,409
+     - 5,408
      - 97
      - 244
+     - 1,935
      - 1,549
      - met
      - 1 ``fakeregfile_128x64``
      - ``make synth-pxt_state``
 
-The routed netlist of a unit is checked against its RTL, which is the stronger
-check, because the router only adds buffers, resizes cells and builds the
-clock tree on the synthesized netlist. Of the five units laid out again on
-this release, ``pxt_result``, ``pxt_regs`` and ``pxt_state`` had their
-synthesized netlists proved equal to its final RTL (``make equiv-<unit>``,
-about two minutes each on 3 threads). The synthesized ``pxt_fitter`` was
-proved equal in about 18 minutes of checking on 4 threads (``make
-equiv-pxt_fitter SYN_THREADS=4 EQ_WALL_S=4000``), after a first run beside
-other jobs had ended without an answer when the kernel stopped the checker
-for want of memory. The synthesized ``pxt_track``, whose first run had
-ended the same way, was proved equal in about 9 minutes of checking and 12
-minutes in all (``make equiv-pxt_track SYN_THREADS=4 EQ_WALL_S=4000``).
-Both runs wrote, byte for byte, the netlists that were laid out.
-
-After these runs, elaboration checks of the fitter's and the track
-table's widths were added, with named widths in place of bare numbers and
-a signed rounding constant in the fitter's output stage. ``make
-synth-pxt_fitter`` and ``make synth-pxt_track`` on that RTL wrote, byte for
-byte, the netlists that were laid out and proved, so every figure and
-check of both units in this chapter holds for the final RTL.
-
-The routed netlists of all five units were proved equal to the final RTL.
-The routed ``pxt_track`` and ``pxt_fitter`` were checked with the stages
-of ``make equiv-pxt_track`` and ``make equiv-pxt_fitter`` as hints,
-because those runs wrote, byte for byte, the netlists that were laid out
-(``make equiv-routed-pxt_track EQ_ROUTED_HINTS=1 EQ_WALL_S=4500``, 57
-minutes on 3 threads with a peak of 8.1 GB, and ``make
-equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1 EQ_WALL_S=5400``, 53 minutes of
-checking on 4 threads with a peak of 11.9 GB, both beside other jobs).
-They were not checked without hints. The other three needed no hints and
-took under a minute each. Of the units laid out again for the wider frame
-context, the routed ``pxt_ingest``, ``pxt_cal_fetch``, ``pxt_detector`` and
-``pxt_matcher`` were proved equal to the final RTL without hints (``make
-equiv-routed-<unit>``, under four minutes each), and the routed
-``pxt_perm`` with the stages of ``make equiv-pxt_perm`` as hints, whose
-synthesis wrote the netlist that was laid out (``make equiv-routed-pxt_perm
-EQ_ROUTED_HINTS=1``, 623 s for both runs). ``pxt_frame_store`` and
-``pxt_assign`` keep the checks of release 1.1, where both routed checks
-ended with a proof. Where the
-reference holds constant unknown values, which its findings list, they
-were taken as don't-care.
+The routed netlist of a unit is checked against its RTL, which is the
+stronger check, because the router only adds buffers, resizes cells and
+builds the clock tree on the synthesized netlist. Every unit was laid out
+again on this release, and every routed netlist was checked against the
+final RTL (``make equiv-routed-<unit>``, one to six minutes each on an idle
+machine). The routed netlist is flat, so each unit is checked on a layout
+of its own, against a reference written from the sources that its
+synthesis read. The routed ``pxt_track``, ``pxt_fitter`` and ``pxt_perm``
+were checked with the stages of ``make equiv-<unit>`` as hints, which are
+used only when that run wrote, byte for byte, the netlist that was laid out
+(``make equiv-routed-<unit> EQ_ROUTED_HINTS=1``). Without hints the check
+of the routed ``pxt_perm`` ran out of its 1,800 s with six compare points
+undecided. Where the reference holds constant unknown
+values, which its findings list, they were taken as don't-care.
 
 .. list-table:: Equivalence of netlists and RTL
    :header-rows: 1
-   :widths: 18 34 20 28
+   :widths: 18 30 22 30
 
    * - Top
      - Synthesized netlist
      - Routed netlist
      - Measured by
    * - ``pxt_ingest``
-     - not rerun (routed netlist checked)
-     - equivalent, on the RTL of this release
+     - not run (routed netlist checked)
+     - equivalent
      - ``make equiv-pxt_ingest``, ``make equiv-routed-pxt_ingest``
    * - ``pxt_frame_store``
-     - not rerun (routed netlist checked)
+     - not run (routed netlist checked)
      - equivalent
      - ``make equiv-pxt_frame_store``, ``make equiv-routed-pxt_frame_store``
    * - ``pxt_detector``
-     - not rerun (routed netlist checked)
-     - equivalent, on the RTL of this release
+     - not run (routed netlist checked)
+     - equivalent
      - ``make equiv-pxt_detector``, ``make equiv-routed-pxt_detector``
    * - ``pxt_track``
-     - equivalent, on the RTL of this release
-     - equivalent (with hints), on the RTL of this release
+     - equivalent
+     - equivalent (with hints)
      - ``make equiv-pxt_track``, ``make equiv-routed-pxt_track EQ_ROUTED_HINTS=1``
    * - ``pxt_assign``
-     - not rerun (routed netlist checked)
+     - not run (routed netlist checked)
      - equivalent
      - ``make equiv-pxt_assign``, ``make equiv-routed-pxt_assign``
    * - ``pxt_result``
-     - equivalent, on the RTL of this release
-     - equivalent, on the RTL of this release
+     - not run (routed netlist checked)
+     - equivalent
      - ``make equiv-pxt_result``, ``make equiv-routed-pxt_result``
    * - ``pxt_regs``
-     - equivalent, on the RTL of this release
-     - equivalent, on the RTL of this release
+     - not run (routed netlist checked)
+     - equivalent
      - ``make equiv-pxt_regs``, ``make equiv-routed-pxt_regs``
    * - ``pxt_matcher``
-     - not rerun (routed netlist checked)
-     - equivalent, on the RTL of this release
+     - not run (routed netlist checked)
+     - equivalent
      - ``make equiv-pxt_matcher``, ``make equiv-routed-pxt_matcher``
    * - ``pxt_fitter``
-     - equivalent, on the final RTL
-     - equivalent (with hints), on the final RTL
-     - ``make equiv-pxt_fitter``, ``make equiv-routed-pxt_fitter``
+     - equivalent
+     - equivalent (with hints)
+     - ``make equiv-pxt_fitter``, ``make equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1``
    * - ``pxt_perm``
-     - equivalent, on the RTL of this release
-     - equivalent (with hints), on the RTL of this release
+     - equivalent
+     - equivalent (with hints)
      - ``make equiv-pxt_perm``, ``make equiv-routed-pxt_perm EQ_ROUTED_HINTS=1``
    * - ``pxt_cal_fetch``
-     - not rerun (routed netlist checked)
-     - equivalent, on the RTL of this release
+     - not run (routed netlist checked)
+     - equivalent
      - ``make equiv-pxt_cal_fetch``, ``make equiv-routed-pxt_cal_fetch``
    * - ``pxt_state``
-     - equivalent, on the RTL of this release
-     - equivalent, on the RTL of this release
+     - not run (routed netlist checked)
+     - equivalent
      - ``make equiv-pxt_state``, ``make equiv-routed-pxt_state``
 
 Layout
@@ -485,36 +462,18 @@ Results
 
 The whole design is far past 40,000 cells, so every unit is laid out on
 its own with the same configuration and constraints, each as a flat block
-of its own size. Every figure of a routed layout below is measured after
-detailed routing with extracted parasitics. Setup is at WC and hold at BC.
-The units whose own files changed on this release (``pxt_fitter``,
-``pxt_track``, ``pxt_result``, ``pxt_regs`` and ``pxt_state``) were laid
-out again on its final RTL, and so were the units whose ports carry the
-wider frame context and live parameters of this release (``pxt_ingest``,
-``pxt_cal_fetch``, ``pxt_detector`` and ``pxt_matcher``, with the
-rotating-mode fields and the two-bit mode) or receive the two-bit mode in
-a job (``pxt_perm``). They are marked ``1.3`` in the RTL column. These five
-ran on 2 threads each, beside a coverage run and ``.ci/run``. The ports of
-``pxt_frame_store`` and ``pxt_assign`` did not change and none of their own
-files has changed since release 1.1, so they keep the layouts of release
-1.1, marked ``1.1``.
-
-The fitter was laid out from the netlist of ``make synth-pxt_fitter``,
-whose ideal-clock slack is -264 ps, and the routed design meets the clock.
-It ran on 3 threads beside an equivalence check, gate-level simulations
-and other layouts, at a load of about 19 on the eight cores. Its worst
-setup path runs from the window-row input (``match_fit_beat``, with the
-900 ps budgeted outside the port) to the saturated-pixel marks of the
-width rounds, and its worst hold path from the solver's update stage to a
-window-row macro. The same fitter files with the package without the
-rotating-mode fields met setup by 217.2 ps and hold by 13.0 ps with
-447,944 cells, and before its multiply units registered their operands
-the fitter met them by 12.1 ps and 7.2 ps with 439,626 cells on a die of
-417.5 x 417.5 um (``make pnr-pxt_fitter``).
+of its own size. Every unit was laid out on the final RTL of this release.
+Every figure below is measured after detailed routing with extracted
+parasitics, setup and recovery at WC, hold and removal at BC. The recovery
+and removal paths of every unit run from the port ``rst_n`` through the
+reset buffers that repair inserts. The worst setup path of ``pxt_fitter``
+runs from the window-row input (``match_fit_beat``, with the 900 ps
+budgeted outside the port), and that of ``pxt_frame_store`` from its read
+request input (``det_store_req``).
 
 .. list-table:: Unit layouts
    :header-rows: 1
-   :widths: 13 9 6 11 8 8 5 8 14 18
+   :widths: 13 8 6 11 8 8 8 8 5 7 18
 
    * - Top
      - Cells
@@ -522,130 +481,143 @@ the fitter met them by 12.1 ps and 7.2 ps with 439,626 cells on a die of
      - Die (um)
      - Setup WNS (ps)
      - Hold WNS (ps)
+     - Recovery WNS (ps)
+     - Removal WNS (ps)
      - DRC
      - Unrouted nets
-     - RTL
      - Measured by
    * - ``pxt_ingest``
-     - 6,939
+     - 6,937
      - 0
-     - 45.2 x 45.2
-     - +720.8
+     - 45.1 x 45.1
+     - +721.2
      - +18.8
+     - +1,682.0
+     - +46.8
      - 0
      - 0
-     - 1.3
      - ``make pnr-pxt_ingest``
    * - ``pxt_cal_fetch``
-     - 18,743
+     - 18,709
      - 4
      - 90.7 x 90.7
-     - +849.7
-     - +20.5
+     - +854.9
+     - +20.9
+     - +1,380.5
+     - +51.6
      - 0
      - 0
-     - 1.3
      - ``make pnr-pxt_cal_fetch``
    * - ``pxt_frame_store``
-     - 27,037
+     - 27,245
      - 32
      - 500.6 x 500.6
-     - +31.7
-     - +9.1
+     - +53.8
+     - +9.0
+     - +443.9
+     - +160.6
      - 0
      - 0
-     - 1.1
      - ``make pnr-pxt_frame_store``
    * - ``pxt_detector``
-     - 64,348
+     - 64,497
      - 37
-     - 199.5 x 199.5
-     - +772.7
-     - +10.1
+     - 199.4 x 199.4
+     - +748.5
+     - +14.4
+     - +1,280.3
+     - +53.8
      - 0
      - 0
-     - 1.3
      - ``make pnr-pxt_detector``
    * - ``pxt_matcher``
-     - 238,671
+     - 239,046
      - 8
      - 255.9 x 255.9
-     - +584.6
-     - +17.6
+     - +590.3
+     - +16.7
+     - +1,071.5
+     - +122.6
      - 0
      - 0
-     - 1.3
      - ``make pnr-pxt_matcher``
    * - ``pxt_fitter``
-     - 439,106
+     - 446,351
      - 58
      - 419.4 x 419.4
-     - +58.5
-     - +7.4
+     - +113.9
+     - +9.4
+     - +359.1
+     - +188.2
      - 0
      - 0
-     - 1.3
-     - ``make pnr-pxt_fitter``
+     - ``make pnr-pxt_fitter PNR_CORES=3``
    * - ``pxt_state``
-     - 48,130
+     - 48,270
      - 1
      - 113.7 x 113.7
-     - +864.7
-     - +17.6
+     - +861.6
+     - +17.3
+     - +927.1
+     - +82.6
      - 0
      - 0
-     - 1.3
-     - ``make pnr-pxt_state PNR_CORES=3``
+     - ``make pnr-pxt_state``
    * - ``pxt_track``
-     - 327,855
+     - 323,884
      - 0
      - 288.7 x 288.7
-     - +550.0
-     - +14.2
+     - +462.0
+     - +18.6
+     - +695.7
+     - +64.7
      - 0
      - 0
-     - 1.3
      - ``make pnr-pxt_track PNR_CORES=3``
    * - ``pxt_assign``
-     - 163,078
+     - 162,168
      - 18
      - 222.4 x 222.4
-     - +855.2
-     - +17.4
+     - +804.3
+     - +17.5
+     - +943.8
+     - +105.4
      - 0
      - 0
-     - 1.1
      - ``make pnr-pxt_assign``
    * - ``pxt_perm``
-     - 76,622
+     - 77,869
      - 0
      - 152.0 x 152.0
-     - +1,026.3
-     - +18.9
+     - +1,116.3
+     - +18.5
+     - +1,313.6
+     - +93.0
      - 0
      - 0
-     - 1.3
      - ``make pnr-pxt_perm``
    * - ``pxt_result``
-     - 17,536
+     - 17,298
      - 4
      - 81.3 x 81.3
-     - +625.4
-     - +15.7
+     - +517.2
+     - +20.9
+     - +1,349.6
+     - +58.2
      - 0
      - 0
-     - 1.3
-     - ``make pnr-pxt_result PNR_CORES=3``
+     - ``make pnr-pxt_result``
    * - ``pxt_regs``
-     - 17,883
+     - 17,918
      - 0
      - 73.9 x 73.9
-     - +626.4
+     - +625.6
      - +22.2
+     - +1,462.3
+     - +47.1
      - 0
      - 0
-     - 1.3
-     - ``make pnr-pxt_regs PNR_CORES=3``
+     - ``make pnr-pxt_regs``
 
 .. list-table:: Utilization, power and run time of the unit layouts
    :header-rows: 1
@@ -658,85 +630,87 @@ the fitter met them by 12.1 ps and 7.2 ps with 439,626 cells on a die of
      - Peak memory
      - Measured by
    * - ``pxt_ingest``
-     - 54%
-     - 0.59
-     - 1:40
+     - 57%
+     - 0.57
+     - 0:32
      - 0.4 GB
      - ``make pnr-pxt_ingest``
    * - ``pxt_cal_fetch``
      - 50%
      - 9.61
-     - 1:33
+     - 0:45
      - 0.5 GB
      - ``make pnr-pxt_cal_fetch``
    * - ``pxt_frame_store``
      - 46%
-     - 36.0
-     - 1:41
+     - 36.1
+     - 6:52
      - 1.5 GB
      - ``make pnr-pxt_frame_store``
    * - ``pxt_detector``
      - 50%
-     - 79.4
-     - 2:45
+     - 79.1
+     - 3:13
      - 1.2 GB
      - ``make pnr-pxt_detector``
    * - ``pxt_matcher``
      - 53%
-     - 38.7
-     - 6:10
-     - 3.1 GB
+     - 37.2
+     - 5:18
+     - 3.2 GB
      - ``make pnr-pxt_matcher``
    * - ``pxt_fitter``
-     - 48%
+     - 49%
      - 139
-     - 1:38:42
-     - 4.8 GB
+     - 9:08
+     - 5.7 GB
      - ``make pnr-pxt_fitter PNR_CORES=3``
    * - ``pxt_state``
      - 57%
-     - 7.68
-     - 11:34
+     - 7.69
+     - 1:30
      - 0.8 GB
-     - ``make pnr-pxt_state PNR_CORES=3``
+     - ``make pnr-pxt_state``
    * - ``pxt_track``
-     - 54%
-     - 24.3
-     - 1:38:24
+     - 53%
+     - 24.5
+     - 6:34
      - 4.5 GB
      - ``make pnr-pxt_track PNR_CORES=3``
    * - ``pxt_assign``
      - 51%
      - 42.5
-     - 7:02
+     - 10:22
      - 2.4 GB
      - ``make pnr-pxt_assign``
    * - ``pxt_perm``
      - 49%
-     - 8.45
-     - 3:36
-     - 1.4 GB
+     - 9.54
+     - 3:25
+     - 1.3 GB
      - ``make pnr-pxt_perm``
    * - ``pxt_result``
      - 56%
-     - 9.64
-     - 16:53
+     - 9.56
+     - 0:54
      - 0.5 GB
-     - ``make pnr-pxt_result PNR_CORES=3``
+     - ``make pnr-pxt_result``
    * - ``pxt_regs``
      - 53%
-     - 1.90
-     - 10:43
+     - 1.9
+     - 1:13
      - 0.5 GB
-     - ``make pnr-pxt_regs PNR_CORES=3``
+     - ``make pnr-pxt_regs``
 
 Power is that of the flow's final report, with its default switching
-activity. Wall time and peak memory are those of the flow in the make
-call, on a machine shared with other jobs: 8 threads for the rows of
-release 1.1, and for the rows of this release the ``PNR_CORES`` that
-their ``Measured by`` column names. The four units other than the fitter
-were laid out at a load average of 10 to 25 on the eight cores, where
-``pxt_track`` took 98 minutes.
+activity. Wall time and peak memory are those of the flow in the make call
+(``PNR_SYNTH=0``, on the netlists of ``make synth-<unit>``), with the
+``PNR_CORES`` that the ``Measured by`` column names (2 by default), on an
+eight-core machine that ran two layouts and up to eight simulations at a
+time. Each routed netlist was the same, byte for byte, as that of an
+earlier run of the same netlists and settings before the constraints
+gained their check of the synchronizer match, which changes nothing at a
+unit top, so the equivalence checks above hold for it.
 
 Routing at the register-file macros
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -837,81 +811,6 @@ synthesis leaves nets of high fan-out unbuffered and with cells of low
 drive. Resizing and buffering in the same step brought the worst slack to
 +627 ps, so these are not long paths of the RTL.
 
-The routed netlist is flat, so ``make equiv-routed-<top>`` checks a unit
-on a layout of its own, against a reference written from the sources that
-its synthesis read. No hints are given to the checker unless the table
-says so. The rows of ``pxt_fitter``, ``pxt_state``, ``pxt_track``,
-``pxt_result`` and ``pxt_regs`` were checked on the layouts and RTL of
-this release, the others on those of release 1.1.
-
-.. list-table:: Equivalence of routed netlist and RTL
-   :header-rows: 1
-   :widths: 22 22 20 36
-
-   * - Top
-     - Result
-     - Unknown values
-     - Measured by
-   * - ``pxt_ingest``
-     - equivalent
-     - none
-     - ``make equiv-routed-pxt_ingest``
-   * - ``pxt_cal_fetch``
-     - equivalent
-     - don't-care
-     - ``make equiv-routed-pxt_cal_fetch``
-   * - ``pxt_frame_store``
-     - equivalent
-     - none
-     - ``make equiv-routed-pxt_frame_store``
-   * - ``pxt_detector``
-     - equivalent
-     - don't-care
-     - ``make equiv-routed-pxt_detector``
-   * - ``pxt_matcher``
-     - equivalent
-     - don't-care
-     - ``make equiv-routed-pxt_matcher``
-   * - ``pxt_fitter``
-     - equivalent, with hints
-     - don't-care
-     - ``make equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1``
-   * - ``pxt_state``
-     - equivalent
-     - don't-care
-     - ``make equiv-routed-pxt_state``
-   * - ``pxt_track``
-     - equivalent, with hints
-     - don't-care
-     - ``make equiv-routed-pxt_track EQ_ROUTED_HINTS=1``
-   * - ``pxt_assign``
-     - equivalent
-     - don't-care
-     - ``make equiv-routed-pxt_assign``
-   * - ``pxt_perm``
-     - equivalent, with hints
-     - don't-care
-     - ``make equiv-routed-pxt_perm EQ_ROUTED_HINTS=1``
-   * - ``pxt_result``
-     - equivalent
-     - don't-care
-     - ``make equiv-routed-pxt_result``
-   * - ``pxt_regs``
-     - equivalent
-     - don't-care
-     - ``make equiv-routed-pxt_regs``
-
-Without hints, the checks of the routed fitter and the routed permutation unit
-ended without an answer, which fails (``make equiv-routed-pxt_fitter`` and
-``make equiv-routed-pxt_perm`` without ``EQ_ROUTED_HINTS``). The fitter's
-stopped after 28 minutes with 9,723 registers that found no partner, and the
-permutation unit's used up its 1,800 s with five compare points undecided.
-``EQ_ROUTED_HINTS=1`` gives the checker the stages of ``make equiv-<unit>`` as
-hints. For both units that run wrote the same netlist, byte for byte, as the
-synthesis that fed the layout, and with its hints the check passed in 53
-minutes on 4 threads for the fitter's final RTL and in about 5 minutes on 4
-threads for the permutation unit of release 1.1.
-
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -932,7 +831,7 @@ On the netlist, each test has a row of its own, run in this order:
 ``gate.top.reset``, ``gate.top.linear``, ``gate.top.2d`` and
 ``gate.top.rotate``. Each row is judged as soon as it ends, so the reset
 check reports within minutes and does not wait for the long tests. Every
-row reads the netlist again, which takes 1.5 to 4 minutes and about 9 GB.
+row reads the netlist again, which takes 1.5 to 4 minutes.
 ``GATE_ROWS`` picks the rows, and two calls can run side by side when each
 has its own ``PXT_BUILD`` (the folder of the RTL run) and ``GATE_DIR``, for
 example:
@@ -953,21 +852,14 @@ it comes.
 
 No routed netlist of ``pxt_top`` exists, so the runs were made on the
 synthesized one (``make gate-sim GATE_NETLIST=synth``), the netlist of this
-release from ``make synth-pxt_top`` in the table above (1,146,044 cells).
+release from ``make synth-pxt_top`` in the table above (1,128,727 cells).
 The tests run two width rounds on every ion and check that the records
-carry motion estimates. The rows ran as two calls side by side on a
-machine whose other jobs kept a load of about 18 and left little memory.
-The first tries of the reset and rotating rows were stopped by the kernel
-for lack of memory and failed. The reset row passed when run again, in
-116 s with a peak of 9.5 GB. The linear row took 6,450 s with a peak of
-8.9 GB (release 1.2: 3,154 s, beside a coverage run). The 2D row ran
-later in a call of its own beside ``make check`` and passed in 5,806 s
-with a peak of 10.2 GB of resident memory, part of it swapped out
-(release 1.2: 2,275 s and 14.3 GB). The rotating row did not finish in two
-earlier tries for lack of time, and passed in a call of its own (``make
-gate-sim GATE_NETLIST=synth GATE_ROWS=gate.top.rotate``), 3,899 s for its
-test and 1 h 06 min for the call with the RTL run before it, with a peak of
-17.1 GB beside an equivalence run.
+carry motion estimates. Each row ran in a call of its own
+(``GATE_ROWS``), one or two at a time on an eight-core machine. The reset
+row took 41 s, the linear row 1,309 s, the 2D row 1,340 s and the rotating
+row 1,849 s, and a call peaked at 15 to 17 GB of resident memory. The first
+tries of the linear and 2D rows were stopped by the kernel for lack of
+memory beside other jobs and were run again alone.
 
 .. list-table:: Gate-level run of the synthesized ``pxt_top``
    :header-rows: 1
@@ -977,9 +869,7 @@ test and 1 h 06 min for the call with the RTL run before it, with a peak of
      - Result
      - Measured by
    * - Control outputs known after reset
-     - passed on the second try, all 12 known on each of the 32 cycles (the
-       first try passed its test, then the kernel stopped the simulator for
-       lack of memory)
+     - passed, all 12 known on each of the 32 cycles
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.reset``
    * - Linear mode, two 64x16 frames with two width rounds
      - passed, both records and all five events equal to the model's, the
@@ -987,7 +877,8 @@ test and 1 h 06 min for the call with the RTL run before it, with a peak of
        entries with a motion estimate
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.linear``
    * - 2D mode, two 64x16 frames with two width rounds
-     - passed, both records and all five events equal to the model's, six
+     - passed, both records and all five events equal to the model's, the
+       records on the same cycles as in the RTL run (3,294 and 4,370), six
        entries with a motion estimate
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.2d``
    * - Rotating mode, three 64x16 frames with two width rounds
@@ -997,13 +888,13 @@ test and 1 h 06 min for the call with the RTL run before it, with a peak of
      - ``make gate-sim GATE_NETLIST=synth``, row ``gate.top.rotate``
 
 The RTL run of the same module (row ``gate.rtl``) passed all four tests,
-and ``m_axi_wlast`` is known from reset in both runs. Synthesis turns register
-bits without reset that it finds constant into constants, taking their
-power-up value to be that constant (1,106 bits in the netlist of this
-release, from ``make synth-pxt_top``). On those bits the
-netlist started from unknown values is more defined than the RTL, and the
-RTL run from unknown values passes the reset check as well. The check covers the 12 one-bit
-control outputs, not data outputs such as ``prdata`` or ``m_axi_awaddr``.
+and ``m_axi_wlast`` is known from reset in both runs. Synthesis turns
+register bits without reset that it finds constant into constants, taking
+their power-up value to be that constant. On those bits the netlist started
+from unknown values is more defined than the RTL, and the RTL run from
+unknown values passes the reset check as well. The check covers the 12
+one-bit control outputs, not data outputs such as ``prdata`` or
+``m_axi_awaddr``.
 
 Not run
 ~~~~~~~
@@ -1017,7 +908,7 @@ The following was not run or did not finish, so no figure above covers it:
   above is the router's own check.
 * Power with the switching activity of a test. The power figures use the
   flow's default activity.
-* ``make equiv`` as one call to the end. It was stopped during
-  ``pxt_regs`` together with the layout run of ``pxt_top``, and the
-  remaining units were checked by their own targets, which run exactly the
-  same steps.
+* ``make equiv`` as one call. On this release only the synthesized
+  netlists that the routed checks took hints from were checked, by their
+  own targets, which run the same steps. The routed netlist of every unit
+  was checked.

@@ -1811,18 +1811,14 @@ write (``c_out_bypass_write``).
        fitter had 375,665 cells and 75,798 um², and before the width rounds
        359,309 cells and 72,418 um²
    * - ``make equiv-pxt_fitter``
-     - Equivalent, in about 18 minutes of checking and 24 minutes in all on
-       4 threads (``SYN_THREADS=4 EQ_WALL_S=4000``), with the checker's
-       processes at about 11 GB and 7 GB. Its synthesis wrote, byte for
-       byte, the netlist that was laid out. An earlier run beside the layout
-       ended without an answer when the kernel stopped the checker for want
-       of memory
+     - Equivalent, in about 5 minutes on 3 threads (``SYN_THREADS=3
+       EQ_WALL_S=4000``), with the timed reset release. Its synthesis wrote,
+       byte for byte, the netlist that was laid out
    * - ``make pnr-pxt_fitter``
-     - 439,106 cells and 58 macros routed on a die of 419.4 x 419.4 um at
-       48% utilization, with no DRC fault or unrouted net. Setup +58.5 ps
-       at WC, hold +7.4 ps at BC, 139 mW at WC, in 1:38:42 of wall time and
-       4.8 GB on 3 threads beside other jobs (before the registered
-       operands +12.1 ps and +7.2 ps)
+     - 446,351 cells and 58 macros routed on a die of 419.4 x 419.4 um at
+       49% utilization, with no DRC fault or unrouted net. Setup +113.9 ps
+       and recovery +359.1 ps at WC, hold +9.4 ps and removal +188.2 ps at
+       BC, 139 mW at WC, in 9:08 of wall time and 5.7 GB on 3 threads
    * - ``make equiv-routed-pxt_fitter EQ_ROUTED_HINTS=1``
      - Equivalent, with the stages of ``make equiv-pxt_fitter``
-       as hints, in 53 minutes of checking on 4 threads and 11.9 GB
+       as hints, in about 6 minutes on 3 threads

@@ -405,7 +405,8 @@ and ``make test`` runs some of their testcases in rows of their own (see
    * - ``top.axi_order``
      - A subordinate that takes each write address only after it has seen
        ``wvalid`` of the burst, on every burst of one record and on about
-       half the bursts of eight records
+       half the bursts of eight records, and one that raises ``wready`` only
+       behind an accepted address
    * - ``top.tracking``
      - A dark ion that coasts while its neighbour stays, and one that is lost
        past the coast limit of its species

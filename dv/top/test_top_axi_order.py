@@ -131,3 +131,32 @@ async def awready_waits_on_some_bursts(dut):
     tb.checker.expect(0 < waited < len(memory.bursts), tb.cycle,
                       f"{waited} of {len(memory.bursts)} bursts waited for wvalid, a mix wanted")
     await finish(tb, host)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def wready_after_awready(dut):
+    """Eight frames of ten ions, wready raised only behind an accepted address: the other legal order"""
+    seed = seed_from_env(1103)
+    width, height, ions, count = 96, 16, 10, 8
+    tb, host = await bring_up(dut, seed, width, height, ions, ring_slots=16, awready=0.5, wready=0.7,
+                              b_latency=(0, 12), result_ready=0.8)
+    memory = tb.memory
+    memory.wready_waits_for_aw = True
+    watch = WriteWatch(tb)
+    images = chain_frames(ions, count, width, height, seed)
+
+    # Send the frames back to back
+    limit = count * width * height + HANG_CYCLES
+    tb.extend_watchdog(limit + 20_000, f"with {count} frames sent")
+    for image in images:
+        tb.camera.send(frame_beats(image))
+    dut._log.info("cycle %d: %d frames sent, waiting up to %d cycles for their records", tb.cycle, count, limit)
+    await wait_records(tb, count, watch, limit)
+    await drain(tb, host)
+    watch.stop()
+
+    # No beat may have been taken ahead of its address
+    ahead = data_ahead(memory)
+    dut._log.info("cycle %d: %d bursts, %d with data ahead of the address", tb.cycle, len(memory.bursts), ahead)
+    tb.checker.expect(ahead == 0, tb.cycle, f"{ahead} bursts took data ahead of their address")
+    await finish(tb, host)

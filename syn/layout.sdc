@@ -24,16 +24,30 @@ set_output_delay -clock clk -min $io_min [all_outputs]
 # Leave only the reset synchronizer's own input untimed. At pxt_top rst_n
 # feeds the synchronizer alone, whose release is asynchronous by design. At a
 # unit top rst_n is the synchronized reset, so its release is timed as data.
-set reset_sync_pins {}
+# A mapped register of the synchronizer may have a set pin beside its clear
+# pin, tied off, so its pins are the ones that rst_n reaches.
+set sync_async_pins {}
 foreach pin [all_registers -async_pins] {
   if {[string match *u_reset_sync* [get_full_name $pin]]} {
-    lappend reset_sync_pins $pin
+    lappend sync_async_pins $pin
+  }
+}
+set reset_sync_pins {}
+if {[llength $sync_async_pins] > 0} {
+  set reached [dict create]
+  foreach pin [get_fanout -from [get_ports rst_n] -endpoints_only -flat] {
+    dict set reached [get_full_name $pin] 1
+  }
+  foreach pin $sync_async_pins {
+    if {[dict exists $reached [get_full_name $pin]]} {
+      lappend reset_sync_pins $pin
+    }
+  }
+  if {[llength $reset_sync_pins] != 2} {
+    error "rst_n reaches [llength $reset_sync_pins] asynchronous pins of the reset synchronizer, which has two registers"
   }
 }
 puts "reset synchronizer pins left untimed from rst_n: [llength $reset_sync_pins]"
-if {[llength $reset_sync_pins] != 0 && [llength $reset_sync_pins] != 2} {
-  error "[llength $reset_sync_pins] reset pins match the synchronizer, which has two"
-}
 if {[llength $reset_sync_pins] > 0} {
   set_false_path -from [get_ports rst_n] -to $reset_sync_pins
 }

@@ -20,6 +20,8 @@ set_output_delay -clock clk -min $io_min [all_outputs]
 # Leave only the reset synchronizer's own input untimed. At pxt_top rst_n
 # feeds the synchronizer alone, whose release is asynchronous by design. At a
 # unit top rst_n is the synchronized reset, so its release is timed as data.
+# Synthesis reads this file before it maps the registers, when each register
+# of the synchronizer has its clear pin alone.
 set reset_sync_pins {}
 foreach pin [all_registers -async_pins] {
   if {[string match *u_reset_sync* [get_full_name $pin]]} {

@@ -25,7 +25,8 @@ set_output_delay -clock clk -min $io_min [all_outputs]
 # feeds the synchronizer alone, whose release is asynchronous by design. At a
 # unit top rst_n is the synchronized reset, so its release is timed as data.
 # A mapped register of the synchronizer may have a set pin beside its clear
-# pin, tied off, so its pins are the ones that rst_n reaches.
+# pin, tied off, so its pins are the ones that rst_n reaches, and rst_n must
+# reach nothing else.
 set sync_async_pins {}
 foreach pin [all_registers -async_pins] {
   if {[string match *u_reset_sync* [get_full_name $pin]]} {
@@ -43,8 +44,8 @@ if {[llength $sync_async_pins] > 0} {
       lappend reset_sync_pins $pin
     }
   }
-  if {[llength $reset_sync_pins] != 2} {
-    error "rst_n reaches [llength $reset_sync_pins] asynchronous pins of the reset synchronizer, which has two registers"
+  if {[llength $reset_sync_pins] != 2 || [dict size $reached] != 2} {
+    error "rst_n reaches [dict size $reached] endpoints, [llength $reset_sync_pins] of them asynchronous pins of the reset synchronizer, where it must reach the synchronizer's two registers alone"
   }
 }
 puts "reset synchronizer pins left untimed from rst_n: [llength $reset_sync_pins]"

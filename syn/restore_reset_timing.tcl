@@ -24,8 +24,8 @@ if {[llength $sync_async_pins] > 0} {
       lappend sync_pins $pin
     }
   }
-  if {[llength $sync_pins] != 2} {
-    error "rst_n reaches [llength $sync_pins] asynchronous pins of the reset synchronizer, which has two registers"
+  if {[llength $sync_pins] != 2 || [dict size $reached] != 2} {
+    error "rst_n reaches [dict size $reached] endpoints, [llength $sync_pins] of them asynchronous pins of the reset synchronizer, where it must reach the synchronizer's two registers alone"
   }
   set_false_path -from [get_ports rst_n] -to $sync_pins
 }

@@ -183,7 +183,7 @@ pnr-$(1): $(if $(filter 0,$(PNR_SYNTH)),,synth-$(1))
 	  > $(PNR_DIR)/$(1)/flow.log 2>&1; status=$$$$?; \
 	  grep -E 'Elapsed \(wall|Maximum resident' $(PNR_DIR)/$(1)/time.log; \
 	  if [ $$$$status -ne 0 ]; then echo "pnr $(1): flow failed, see $(PNR_DIR)/$(1)/flow.log"; \
-	    grep -m 5 'ERROR' $(PNR_DIR)/$(1)/flow.log; exit 1; fi
+	    grep -m 5 -E 'ERROR|^Error' $(PNR_DIR)/$(1)/flow.log || tail -5 $(PNR_DIR)/$(1)/flow.log; exit 1; fi
 	@$(PYTHON) syn/pnr_report.py $(PNR_DIR)/$(1) $(1) > $(PNR_DIR)/$(1)/summary.txt; \
 	  status=$$$$?; cat $(PNR_DIR)/$(1)/summary.txt; exit $$$$status
 endef

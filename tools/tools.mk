@@ -105,6 +105,11 @@ EQ_X_KINDS   := x|undriven|full_case|parallel_case
 eq_comma     := ,
 eq_quoted     = $(subst ' ','$(eq_comma) ',$(foreach f,$(1),'$(f)'))
 
+# pxt_top clears its registers through the reset synchronizer, and the
+# check finds no pairing of their states without a reset, so its job holds
+# rst_n low for three cycles, one more than the synchronizer's depth.
+EQ_RESET_TOPS ?= pxt_top
+
 # $(call EQ_JOB,top,folder[,hints folder]). Unknown values of the reference count as don't
 # care only where its findings name them.
 EQ_JOB = { \
@@ -119,6 +124,7 @@ EQ_JOB = { \
       echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
     echo "coarse_cells: true"; \
     echo "clock: ['clk']"; \
+    $(if $(filter $(EQ_RESET_TOPS),$(1)),echo "reset: {rst_n: 0}"; echo "reset_cycles: 3";) \
     $(if $(3),echo "hints: ['$(3)']";) \
     echo "budget_wall_s: $(EQ_WALL_S)"; \
     echo "threads: $(SYN_THREADS)"; \

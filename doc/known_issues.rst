@@ -30,20 +30,21 @@ a tests list, or ``ID::testcase`` for one testcase.
 
    * - Check
      - Reason
-   * - Layout of the whole ``pxt_top``
-     - ``make pnr`` was started on the 1.14 M-cell netlist of the earlier
-       fitter and stopped in global placement after about 39 minutes, with
-       the machine short of memory (placement held 7.5 GB beside other runs).
-       It was not tried again on the 1,008,413-cell netlist of release 1.1,
-       the 1,070,165-cell netlist of release 1.2 or the 1,128,727-cell
-       netlist of this release. All 12 units are
-       routed one by one from the same configuration and constraints
-       instead (see :doc:`synthesis`, Layout), which is allowed past 40,000
-       cells.
-   * - Gate-level simulation of a routed ``pxt_top``
-     - No routed ``pxt_top`` exists, so the synthesized netlist of this
-       release was run instead (``make gate-sim GATE_NETLIST=synth``, with
-       two width rounds on every ion). All four rows passed:
+   * - Equivalence of the routed ``pxt_top``
+     - Not proved. ``make equiv-routed-pxt_top`` was tried twice on the
+       netlist of ``make pnr``. Without a reset the check ended after 24
+       minutes with no answer, having found no pairing of the register
+       states. With ``rst_n`` held low for three cycles, the setting it now
+       has, it ran out of its 3,600 s budget with no answer. No hints were
+       given, since they need the stages of ``make equiv-pxt_top``, which
+       was not run. Every unit is proved on a routed netlist of its own
+       (see :doc:`synthesis`, Equivalence).
+   * - Gate-level simulation of the routed ``pxt_top``
+     - Only the reset row ran on the routed netlist of ``make pnr``
+       (``make gate-sim GATE_ROWS=gate.top.reset``), and passed in 50 s with
+       17.4 GB at most. The other three rows ran on the synthesized netlist
+       of the final RTL (``make gate-sim GATE_NETLIST=synth``, with two
+       width rounds on every ion), where all four rows passed:
        ``gate.top.reset``, ``gate.top.linear``, ``gate.top.2d`` and
        ``gate.top.rotate``.
    * - Coverage of the final RTL
@@ -168,7 +169,30 @@ a tests list, or ``ID::testcase`` for one testcase.
        check that each such pin is reached from ``rst_n``, so an exception
        that cut the reset off some pins would not show in it. The
        constraints hold no exception but the one into the reset
-       synchronizer of ``pxt_top``, which refuses any other match.
+       synchronizer of ``pxt_top``, which stops the layout unless
+       ``rst_n`` reaches the synchronizer's two clear pins and nothing else.
+   * - Reset synchronizer in the synthesis constraints
+     - ``syn/pxt_top.sdc`` finds the synchronizer's registers by name, before
+       they are mapped, and does not check that ``rst_n`` reaches them. Its
+       error on a count other than two would not stop synthesis either,
+       because synthesis reports a failing constraint as a warning and goes
+       on. The layout constraints make the full check and stop the run.
+   * - Synchronizer found by name in the layout
+     - The layout constraints and the pre-CTS hook find the reset
+       synchronizer by its instance name (``u_reset_sync``). A top whose
+       synchronizer had another name would be taken for a unit top, with the
+       path from ``rst_n`` into the synchronizer timed as data, and no error.
+   * - Slew, capacitance and fan-out limits in the layout report
+     - The layout target does not read the flow's counts of slew,
+       capacitance and fan-out violations. In ``make pnr`` the flow's final
+       report lists two outputs of repair buffers above the library's slew
+       limit of 320 ps, at 351.03 and 345.05 ps, and no capacitance or fan-out
+       violation. ``make pnr-pxt_regs`` and ``make pnr-pxt_ingest`` list none.
+       The slew of the other unit layouts was not read.
+   * - Clock nets in the count of unrouted nets
+     - The layout report counts unrouted signal nets only, and leaves out
+       the nets of the clock tree. In the DEF of ``make pnr``, all 16,282
+       clock nets have routed wire. The unit layouts were not read for this.
    * - Stray read beats at the calibration fetch
      - A read beat that arrives while an accepted burst still owes beats
        cannot be told from that burst's data, because every read uses ID 0.

@@ -374,6 +374,10 @@ values, which its findings list, they were taken as don't-care.
      - not run (routed netlist checked)
      - equivalent
      - ``make equiv-pxt_state``, ``make equiv-routed-pxt_state``
+   * - ``pxt_top``
+     - not run
+     - not proved (no answer within 3,600 s, see :doc:`known_issues`)
+     - ``make equiv-routed-pxt_top``
 
 Layout
 ------
@@ -441,7 +445,13 @@ output), with three differences:
   lifts that exception before clock tree synthesis, so recovery at WC and
   removal at BC are timed from then on, through repair and routing, and in
   every report of the routed design. At a unit top they are timed from the
-  port ``rst_n``, with its input delays.
+  port ``rst_n``, with its input delays. At ``pxt_top`` they are timed from
+  the second register of the reset synchronizer, and only the path from
+  ``rst_n`` into the synchronizer's two clear pins stays untimed. The
+  constraints and the hook take those pins as the synchronizer's
+  asynchronous pins that ``rst_n`` reaches, because each mapped register
+  also has a set pin, tied off. They stop the run unless ``rst_n`` reaches
+  those two pins and nothing else.
 
 Before global routing, ``syn/macro_edge_blockage.tcl`` extends the M4
 obstruction of the register-file macros to their outline, as described in
@@ -460,9 +470,9 @@ either of them misses.
 Results
 ~~~~~~~
 
-The whole design is far past 40,000 cells, so every unit is laid out on
-its own with the same configuration and constraints, each as a flat block
-of its own size. Every unit was laid out on the final RTL of this release.
+Every unit is also laid out on its own with the same configuration and
+constraints, each as a flat block of its own size, as the whole design is
+past 40,000 cells. Every unit was laid out on the final RTL of this release.
 Every figure below is measured after detailed routing with extracted
 parasitics, setup and recovery at WC, hold and removal at BC. The recovery
 and removal paths of every unit run from the port ``rst_n`` through the
@@ -773,43 +783,44 @@ routed without a fault both before the change and with it.
 Whole design
 ~~~~~~~~~~~~
 
-The whole design did not reach routing on the shared machine. ``make pnr``
-on the 1,143,278-cell netlist of an earlier ``pxt_top`` ran on 2 threads of
-an eight-core machine that other jobs kept at a load of about 30. The steps
-that finished are listed below. It was stopped in timing-driven global
-placement (iteration 60, overflow 0.36), after about 39 minutes in the
-flow, when that step held 7.5 GB and the machine had 2 GB left. It was not
-tried again on the final RTL.
+``make pnr`` lays out ``pxt_top`` whole, as one flat netlist of
+1,128,727 cells with its 162 macros, from the same configuration and
+constraints as the units. On the final RTL it routed with no router DRC
+fault and no unrouted net, and met setup, hold, recovery and removal with
+every port constrained. The figures below are those of ``make pnr`` from a
+clean checkout, with the default two threads. A second run of the same
+netlist with ``make pnr-pxt_top PNR_SYNTH=0 PNR_CORES=8`` wrote the same
+database after every step and the same routed netlist, byte for byte, in
+12:36 with 14.7 GB at most.
 
-.. list-table:: ``make pnr`` on ``pxt_top``, steps reached
+.. list-table:: ``make pnr`` on ``pxt_top``
    :header-rows: 1
-   :widths: 40 20 20
+   :widths: 40 60
 
-   * - Step
-     - Wall time
-     - Peak memory
-   * - Floorplan, with repair of the unbuffered netlist
-     - 16:42
-     - 6.7 GB
-   * - Macro placement (117 macros)
-     - 3:32
-     - 3.5 GB
-   * - Tap cells and power grid
-     - 1:07
-     - 1.4 GB
-   * - Global placement without the pins, pin placement
-     - 5:59
-     - 1.9 GB
-   * - Global placement with timing
-     - stopped after about 10 minutes
-     - 7.5 GB when stopped
+   * - Figure
+     - Result
+   * - Cells after routing, macros
+     - 1,305,992, 162
+   * - Die, utilization
+     - 838.7 um square, 47%
+   * - Setup at WC
+     - +52.9 ps, from the input ``m_axi_bvalid`` (with the 900 ps
+       budgeted outside the port) to the result writer's response count
+   * - Hold at BC
+     - +4.6 ps, into the write data of a frame-store RAM macro
+   * - Recovery at WC, removal at BC
+     - +1,000.1 ps and +76.3 ps, from the second register of the reset
+       synchronizer
+   * - Router DRC faults, unrouted nets, unconstrained ports and endpoints
+     - 0, 0, 0
+   * - Power at WC
+     - 380 mW
+   * - Wall time, peak memory
+     - 35:21 for the whole make call, synthesis included (31:54 in the
+       flow's steps), 14.5 GB at most
 
-The floorplan has a core of 682,696 um² at 45% utilization. Before its
-repair, the netlist missed the clock by up to 5,951 ps on 54
-endpoints (the worst at ``u_perm.u_events.hold_payload_q[10]``), because
-synthesis leaves nets of high fan-out unbuffered and with cells of low
-drive. Resizing and buffering in the same step brought the worst slack to
-+627 ps, so these are not long paths of the RTL.
+The flow's final report also lists two pins above the 320 ps slew limit
+of the library, which the target does not check (see :doc:`known_issues`).
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

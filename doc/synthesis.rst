@@ -720,7 +720,11 @@ eight-core machine that ran two layouts and up to eight simulations at a
 time. Each routed netlist was the same, byte for byte, as that of an
 earlier run of the same netlists and settings before the constraints
 gained their check of the synchronizer match, which changes nothing at a
-unit top, so the equivalence checks above hold for it.
+unit top, so the equivalence checks above hold for it. The later choice of
+the synchronizer's pins by the fanout of ``rst_n`` changes nothing there
+either. ``make pnr-pxt_regs`` and ``make pnr-pxt_ingest`` wrote the same
+routed netlists, byte for byte, with the constraints and hook before it
+and after it.
 
 Routing at the register-file macros
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

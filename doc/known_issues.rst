@@ -39,14 +39,6 @@ a tests list, or ``ID::testcase`` for one testcase.
        given, since they need the stages of ``make equiv-pxt_top``, which
        was not run. Every unit is proved on a routed netlist of its own
        (see :doc:`synthesis`, Equivalence).
-   * - Gate-level simulation of the routed ``pxt_top``
-     - Only the reset row ran on the routed netlist of ``make pnr``
-       (``make gate-sim GATE_ROWS=gate.top.reset``), and passed in 50 s with
-       17.4 GB at most. The other three rows ran on the synthesized netlist
-       of the final RTL (``make gate-sim GATE_NETLIST=synth``, with two
-       width rounds on every ion), where all four rows passed:
-       ``gate.top.reset``, ``gate.top.linear``, ``gate.top.2d`` and
-       ``gate.top.rotate``.
    * - Coverage of the final RTL
      - ``make coverage`` last ran before the result writer's write-order
        mend, the AXI checker's rewrite and the tests ``top.axi_order`` and
